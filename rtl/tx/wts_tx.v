@@ -1,0 +1,288 @@
+// Egress unit
+
+module wts_tx (
+    clk,
+    rst_n,
+    csr_reg_valid,
+    csr_reg_write,
+    csr_reg_addr,
+    csr_reg_wdata,
+    csr_reg_sel,
+    bm_rd_valid,
+    bm_rd,
+    tx_e_tvalid,
+    tx_e_tready,
+    tx_e_tdata,
+    tx_e_tkeep,
+    tx_e_tlast,
+    tx_e_tuser,
+    tx_e_sof,
+    tx_e_sof_offset,
+    tx_p_tvalid,
+    tx_p_tready,
+    tx_p_tdata,
+    tx_p_tkeep,
+    tx_p_tlast,
+    tx_p_tuser,
+    tx_p_sof,
+    tx_p_sof_offset,
+    ptp_time,
+    ptp_lead_time,
+    ptp_resid,
+    ptp_resid_lead,
+    ptp_addend,
+    csr_port_stag,
+    csr_rtag_etype,
+    csr_port_one_step,
+    csr_port_tx_latency,
+    csr_port_rst_req,
+    csr_port_rst,
+    tx_reg_ack,
+    tx_reg_rdata,
+    tx_reg_err,
+    tx_credit,
+    tx_stream_busy,
+    tx_port_quiesced,
+    tx_stat_valid,
+    tx_stat,
+    tx_irq_two_step
+);
+
+  parameter integer NUM_PORTS = 12;
+
+  `include "wts_defs.vh"
+  `include "wts_regs.vh"
+  `include "wts_tx.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire csr_reg_valid;
+  // Every offset answers SLVERR until the timestamp registers exist.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire csr_reg_write;
+  input wire [WTS_AXI_ADDR_W-1:0] csr_reg_addr;
+  input wire [WTS_AXI_DATA_W-1:0] csr_reg_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire csr_reg_sel;
+  input wire bm_rd_valid;
+  input wire [WTS_RD_W-1:0] bm_rd;
+  output wire [NUM_PORTS-1:0] tx_e_tvalid;
+  input wire [NUM_PORTS-1:0] tx_e_tready;
+  output wire [NUM_PORTS * WTS_WORD_DATA_W-1:0] tx_e_tdata;
+  output wire [NUM_PORTS * WTS_WORD_KEEP_W-1:0] tx_e_tkeep;
+  output wire [NUM_PORTS-1:0] tx_e_tlast;
+  output wire [NUM_PORTS-1:0] tx_e_tuser;
+  // Egress timestamps and the one-step correction are not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NUM_PORTS-1:0] tx_e_sof;
+  input wire [NUM_PORTS * WTS_SUBCYCLE_W-1:0] tx_e_sof_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [NUM_PORTS-1:0] tx_p_tvalid;
+  input wire [NUM_PORTS-1:0] tx_p_tready;
+  output wire [NUM_PORTS * WTS_WORD_DATA_W-1:0] tx_p_tdata;
+  output wire [NUM_PORTS * WTS_WORD_KEEP_W-1:0] tx_p_tkeep;
+  output wire [NUM_PORTS-1:0] tx_p_tlast;
+  output wire [NUM_PORTS-1:0] tx_p_tuser;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NUM_PORTS-1:0] tx_p_sof;
+  input wire [NUM_PORTS * WTS_SUBCYCLE_W-1:0] tx_p_sof_offset;
+  input wire [WTS_TIME_W-1:0] ptp_time;
+  input wire [WTS_TIME_W-1:0] ptp_lead_time;
+  input wire [WTS_RESID_W-1:0] ptp_resid;
+  input wire [WTS_RESID_W-1:0] ptp_resid_lead;
+  input wire [WTS_ADDEND_W-1:0] ptp_addend;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [NUM_PORTS-1:0] csr_port_stag;
+  input wire [WTS_ETYPE_W-1:0] csr_rtag_etype;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NUM_PORTS-1:0] csr_port_one_step;
+  input wire [NUM_PORTS * 32-1:0] csr_port_tx_latency;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [NUM_PORTS-1:0] csr_port_rst_req;
+  input wire [NUM_PORTS-1:0] csr_port_rst;
+  output wire tx_reg_ack;
+  output wire [WTS_AXI_DATA_W-1:0] tx_reg_rdata;
+  output wire tx_reg_err;
+  output wire [2 * NUM_PORTS-1:0] tx_credit;
+  output wire [2 * NUM_PORTS-1:0] tx_stream_busy;
+  output wire [NUM_PORTS-1:0] tx_port_quiesced;
+  output wire tx_stat_valid;
+  output wire [WTS_TXS_W-1:0] tx_stat;
+  output wire tx_irq_two_step;
+
+  localparam integer NUM_STREAMS = 2 * NUM_PORTS;
+  localparam integer CREDIT_W = 2;
+
+  genvar g;
+
+  // Requests to reset each port, held until the port leaves reset
+  wire [NUM_PORTS-1:0] port_reset = csr_port_rst_req | csr_port_rst;
+
+  // Shared edit pipeline
+  wire edit_push0;
+  wire edit_push1;
+  wire [WTS_STREAM_W-1:0] edit_stream;
+  wire [WTS_TXQ_W-1:0] edit_entry0;
+  wire [WTS_TXQ_W-1:0] edit_entry1;
+  wire [CREDIT_W*NUM_STREAMS-1:0] edit_credit;
+  wire [NUM_STREAMS-1:0] edit_busy;
+
+  wts_tx_edit #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_edit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bm_rd_valid(bm_rd_valid),
+      .bm_rd(bm_rd),
+      .csr_port_stag(csr_port_stag),
+      .csr_rtag_etype(csr_rtag_etype),
+      .port_reset(port_reset),
+      .edit_push0(edit_push0),
+      .edit_push1(edit_push1),
+      .edit_stream(edit_stream),
+      .edit_entry0(edit_entry0),
+      .edit_entry1(edit_entry1),
+      .edit_credit(edit_credit),
+      .edit_busy(edit_busy)
+  );
+
+  // Per-stream FIFOs and gearboxes
+  wire [NUM_STREAMS-1:0] stream_tvalid;
+  wire [NUM_STREAMS-1:0] stream_tready;
+  wire [NUM_STREAMS*WTS_WORD_DATA_W-1:0] stream_tdata;
+  wire [NUM_STREAMS*WTS_WORD_KEEP_W-1:0] stream_tkeep;
+  wire [NUM_STREAMS-1:0] stream_tlast;
+  wire [NUM_STREAMS-1:0] stream_tuser;
+  wire [NUM_STREAMS-1:0] stream_busy;
+  wire [NUM_STREAMS-1:0] stream_quiesced;
+  wire [NUM_STREAMS-1:0] stat_valid;
+  wire [NUM_STREAMS-1:0] stat_pop;
+  wire [NUM_STREAMS*WTS_TX_STATQ_W-1:0] stat_record;
+
+  generate
+    for (g = 0; g < NUM_STREAMS; g = g + 1) begin : g_stream
+      wire stream_hit = (edit_stream == g[WTS_STREAM_W-1:0]);
+
+      wts_tx_stream u_stream (
+          .clk(clk),
+          .rst_n(rst_n),
+          .port_reset(port_reset[g/2]),
+          .push0(edit_push0 && stream_hit),
+          .push1(edit_push1 && stream_hit),
+          .push_entry0(edit_entry0),
+          .push_entry1(edit_entry1),
+          .credit_direct(edit_credit[CREDIT_W*g+:CREDIT_W]),
+          .tvalid(stream_tvalid[g]),
+          .tready(stream_tready[g]),
+          .tdata(stream_tdata[WTS_WORD_DATA_W*g+:WTS_WORD_DATA_W]),
+          .tkeep(stream_tkeep[WTS_WORD_KEEP_W*g+:WTS_WORD_KEEP_W]),
+          .tlast(stream_tlast[g]),
+          .tuser(stream_tuser[g]),
+          .stat_pop(stat_pop[g]),
+          .stat_valid(stat_valid[g]),
+          .stat_record(stat_record[WTS_TX_STATQ_W*g+:WTS_TX_STATQ_W]),
+          .credit(tx_credit[g]),
+          .busy(stream_busy[g]),
+          .quiesced(stream_quiesced[g])
+      );
+    end
+
+    // Map streams onto the express and preemptable MAC interfaces
+    for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_port
+      localparam integer EXPRESS = 2 * g + WTS_STREAM_EXPRESS;
+      localparam integer PREEMPTABLE = 2 * g + WTS_STREAM_PREEMPTABLE;
+
+      assign tx_e_tvalid[g] = stream_tvalid[EXPRESS];
+      assign tx_e_tdata[WTS_WORD_DATA_W*g+:WTS_WORD_DATA_W] =
+          stream_tdata[WTS_WORD_DATA_W*EXPRESS+:WTS_WORD_DATA_W];
+      assign tx_e_tkeep[WTS_WORD_KEEP_W*g+:WTS_WORD_KEEP_W] =
+          stream_tkeep[WTS_WORD_KEEP_W*EXPRESS+:WTS_WORD_KEEP_W];
+      assign tx_e_tlast[g] = stream_tlast[EXPRESS];
+      assign tx_e_tuser[g] = stream_tuser[EXPRESS];
+      assign stream_tready[EXPRESS] = tx_e_tready[g];
+
+      assign tx_p_tvalid[g] = stream_tvalid[PREEMPTABLE];
+      assign tx_p_tdata[WTS_WORD_DATA_W*g+:WTS_WORD_DATA_W] =
+          stream_tdata[WTS_WORD_DATA_W*PREEMPTABLE+:WTS_WORD_DATA_W];
+      assign tx_p_tkeep[WTS_WORD_KEEP_W*g+:WTS_WORD_KEEP_W] =
+          stream_tkeep[WTS_WORD_KEEP_W*PREEMPTABLE+:WTS_WORD_KEEP_W];
+      assign tx_p_tlast[g] = stream_tlast[PREEMPTABLE];
+      assign tx_p_tuser[g] = stream_tuser[PREEMPTABLE];
+      assign stream_tready[PREEMPTABLE] = tx_p_tready[g];
+
+      assign tx_port_quiesced[g] = csr_port_rst_req[g] &&
+          stream_quiesced[EXPRESS] && stream_quiesced[PREEMPTABLE];
+    end
+  endgenerate
+
+  assign tx_stream_busy = stream_busy | edit_busy;
+
+  // Serialize the statistics records
+  wire [NUM_STREAMS-1:0] stat_grant;
+  wire [$clog2(NUM_STREAMS)-1:0] stat_grant_index;
+
+  wts_rr_arb #(
+      .N(NUM_STREAMS)
+  ) u_stat_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(stat_valid),
+      .advance(1'b1),
+      .grant(stat_grant),
+      .grant_index(stat_grant_index)
+  );
+
+  assign stat_pop = stat_grant;
+
+  // Number the granted stream at full width
+  reg [WTS_STREAM_W-1:0] stat_stream;
+  integer s;
+
+  always @(*) begin
+    stat_stream = {WTS_STREAM_W{1'b0}};
+    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+      if (stat_grant[s]) begin
+        stat_stream = s[WTS_STREAM_W-1:0];
+      end
+    end
+  end
+
+  wire [WTS_TX_STATQ_W-1:0] stat_granted = stat_record[WTS_TX_STATQ_W*stat_grant_index+:WTS_TX_STATQ_W];
+  reg stat_out_valid;
+  reg [WTS_TXS_W-1:0] stat_out;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_out_valid <= 1'b0;
+    end else begin
+      stat_out_valid <= |stat_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    stat_out[WTS_TXS_PORT_LSB+:WTS_PORT_W] <= stat_stream[WTS_STREAM_W-1:1];
+    stat_out[WTS_TXS_PMAC_LSB] <= stat_stream[0];
+    stat_out[WTS_TXS_LEN_LSB+:WTS_LEN_W] <= stat_granted[WTS_LEN_W-1:0];
+    stat_out[WTS_TXS_ERR_LSB] <= stat_granted[WTS_LEN_W];
+  end
+
+  assign tx_stat_valid = stat_out_valid;
+  assign tx_stat = stat_out;
+
+  // Answer every register access with SLVERR
+  reg reg_ack;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_ack <= 1'b0;
+    end else begin
+      reg_ack <= csr_reg_valid && csr_reg_sel;
+    end
+  end
+
+  assign tx_reg_ack = reg_ack;
+  assign tx_reg_rdata = {WTS_AXI_DATA_W{1'b0}};
+  assign tx_reg_err = 1'b1;
+  assign tx_irq_two_step = 1'b0;
+
+endmodule

@@ -1,0 +1,293 @@
+// Egress stream FIFO and gearbox
+
+module wts_tx_stream (
+    clk,
+    rst_n,
+    port_reset,
+    push0,
+    push1,
+    push_entry0,
+    push_entry1,
+    credit_direct,
+    tvalid,
+    tready,
+    tdata,
+    tkeep,
+    tlast,
+    tuser,
+    stat_pop,
+    stat_valid,
+    stat_record,
+    credit,
+    busy,
+    quiesced
+);
+
+  `include "wts_defs.vh"
+  `include "wts_tx.vh"
+
+  localparam [WTS_TX_FIFO_PTR_W-1:0] LAST_SLOT = WTS_TX_FIFO_DEPTH[WTS_TX_FIFO_PTR_W-1:0] - 1'b1;
+  localparam [WTS_TX_FIFO_COUNT_W-1:0] START_BEATS = WTS_TX_START_BEATS[WTS_TX_FIFO_COUNT_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire port_reset;
+  input wire push0;
+  input wire push1;
+  input wire [WTS_TXQ_W-1:0] push_entry0;
+  input wire [WTS_TXQ_W-1:0] push_entry1;
+  input wire [1:0] credit_direct;
+  output wire tvalid;
+  input wire tready;
+  output wire [WTS_WORD_DATA_W-1:0] tdata;
+  output wire [WTS_WORD_KEEP_W-1:0] tkeep;
+  output wire tlast;
+  output wire tuser;
+  input wire stat_pop;
+  output wire stat_valid;
+  output wire [WTS_TX_STATQ_W-1:0] stat_record;
+  output wire credit;
+  output wire busy;
+  output wire quiesced;
+
+  function [WTS_TX_FIFO_PTR_W-1:0] next_slot;
+    input [WTS_TX_FIFO_PTR_W-1:0] slot;
+    begin
+      next_slot = (slot == LAST_SLOT) ? {WTS_TX_FIFO_PTR_W{1'b0}} : slot + 1'b1;
+    end
+  endfunction
+
+  // Output FIFO
+  reg [WTS_TXQ_W-1:0] fifo_mem[0:WTS_TX_FIFO_DEPTH-1];
+  reg [WTS_TX_FIFO_PTR_W-1:0] fifo_wr_ptr;
+  reg [WTS_TX_FIFO_PTR_W-1:0] fifo_rd_ptr;
+  reg [WTS_TX_FIFO_COUNT_W-1:0] fifo_count;
+  reg [WTS_TX_FIFO_COUNT_W-1:0] fifo_last_count;
+  wire [WTS_TX_FIFO_PTR_W-1:0] fifo_wr_next = next_slot(fifo_wr_ptr);
+  wire [WTS_TX_FIFO_PTR_W-1:0] fifo_wr_second = next_slot(fifo_wr_next);
+  wire [WTS_TX_FIFO_PTR_W-1:0] fifo_rd_next = next_slot(fifo_rd_ptr);
+  reg fifo_pop;
+
+  // Head entry fields
+  wire [WTS_TXQ_W-1:0] head = fifo_mem[fifo_rd_ptr];
+  wire head_valid = (fifo_count != {WTS_TX_FIFO_COUNT_W{1'b0}});
+  wire [WTS_BEAT_DATA_W-1:0] head_data = head[WTS_TXQ_DATA_LSB+:WTS_BEAT_DATA_W];
+  wire [WTS_BEAT_BYTES_W-1:0] head_bytes = head[WTS_TXQ_BYTES_LSB+:WTS_BEAT_BYTES_W];
+  wire head_first = head[WTS_TXQ_FIRST_LSB];
+  wire head_last = head[WTS_TXQ_LAST_LSB];
+  wire head_err = head[WTS_TXQ_ERR_LSB];
+  wire [WTS_TXQ_CREDITS_W-1:0] head_credits = head[WTS_TXQ_CREDITS_LSB+:WTS_TXQ_CREDITS_W];
+
+  always @(posedge clk) begin
+    if (push0) begin
+      fifo_mem[fifo_wr_ptr] <= push_entry0;
+    end
+    if (push1) begin
+      fifo_mem[fifo_wr_next] <= push_entry1;
+    end
+  end
+
+  // Track the level and the number of buffered frame ends
+  wire [WTS_TX_FIFO_COUNT_W-1:0] push_count = {3'd0, push0} + {3'd0, push1};
+  wire [WTS_TX_FIFO_COUNT_W-1:0] push_last_count =
+      {3'd0, push0 && push_entry0[WTS_TXQ_LAST_LSB]} +
+      {3'd0, push1 && push_entry1[WTS_TXQ_LAST_LSB]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_wr_ptr <= {WTS_TX_FIFO_PTR_W{1'b0}};
+      fifo_rd_ptr <= {WTS_TX_FIFO_PTR_W{1'b0}};
+      fifo_count <= {WTS_TX_FIFO_COUNT_W{1'b0}};
+      fifo_last_count <= {WTS_TX_FIFO_COUNT_W{1'b0}};
+    end else begin
+      if (push1) begin
+        fifo_wr_ptr <= fifo_wr_second;
+      end else if (push0) begin
+        fifo_wr_ptr <= fifo_wr_next;
+      end
+      if (fifo_pop) begin
+        fifo_rd_ptr <= fifo_rd_next;
+      end
+      fifo_count <= fifo_count + push_count - {3'd0, fifo_pop};
+      fifo_last_count <= fifo_last_count + push_last_count - {3'd0, fifo_pop && head_last};
+    end
+  end
+
+  // Word of the head entry
+  reg [WTS_TX_WORD_INDEX_W-1:0] word_index;
+  // An entry holds 1 to 32 bytes, so the top bit of bytes - 1 is always clear.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WTS_BEAT_BYTES_W-1:0] head_bytes_m1 = head_bytes - 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WTS_TX_WORD_INDEX_W-1:0] head_last_word = head_bytes_m1[4:3];
+  wire word_entry_end = (word_index == head_last_word);
+  wire word_frame_end = word_entry_end && head_last;
+  wire [WTS_WORD_DATA_W-1:0] word_data = head_data[WTS_WORD_DATA_W*word_index+:WTS_WORD_DATA_W];
+  wire [2:0] word_tail = head_bytes_m1[2:0];
+  wire [WTS_WORD_KEEP_W-1:0] word_keep = word_entry_end ? (8'hFF >> (3'd7 - word_tail)) : 8'hFF;
+  wire [WTS_TX_WORD_COUNT_W-1:0] word_count = word_entry_end ? {1'b0, word_tail} + 1'b1 : 4'd8;
+
+  // Start a frame only when it is whole or deep enough to run without a gap
+  wire start_ready = head_valid && head_first &&
+      ((fifo_last_count != {WTS_TX_FIFO_COUNT_W{1'b0}}) || (fifo_count >= START_BEATS));
+
+  // Output word register
+  reg out_valid;
+  reg [WTS_WORD_DATA_W-1:0] out_data;
+  reg [WTS_WORD_KEEP_W-1:0] out_keep;
+  reg out_last;
+  reg out_user;
+  reg [WTS_TX_WORD_COUNT_W-1:0] out_count;
+  wire out_free = !out_valid || tready;
+  wire out_accept = out_valid && tready;
+
+  // Gearbox control
+  reg [1:0] gear_state;
+  reg [1:0] gear_state_next;
+  reg gear_load;
+  reg gear_end;
+
+  always @(*) begin
+    fifo_pop = 1'b0;
+    gear_load = 1'b0;
+    gear_end = 1'b0;
+    gear_state_next = gear_state;
+    case (gear_state)
+      WTS_TXG_IDLE: begin
+        if (port_reset || (head_valid && !head_first)) begin
+          fifo_pop = head_valid;
+        end else if (start_ready && out_free) begin
+          gear_load = 1'b1;
+        end
+      end
+      WTS_TXG_SEND: begin
+        if (out_free) begin
+          if (port_reset || !head_valid) begin
+            gear_end = 1'b1;
+          end else begin
+            gear_load = 1'b1;
+          end
+        end
+      end
+      WTS_TXG_DRAIN: begin
+        if (port_reset) begin
+          gear_state_next = WTS_TXG_IDLE;
+        end else if (head_valid) begin
+          fifo_pop = 1'b1;
+          if (head_last) begin
+            gear_state_next = WTS_TXG_IDLE;
+          end
+        end
+      end
+      default: gear_state_next = WTS_TXG_IDLE;
+    endcase
+
+    if (gear_load) begin
+      fifo_pop = word_entry_end;
+      gear_state_next = word_frame_end ? WTS_TXG_IDLE : WTS_TXG_SEND;
+    end
+    if (gear_end) begin
+      gear_state_next = port_reset ? WTS_TXG_IDLE : WTS_TXG_DRAIN;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gear_state <= WTS_TXG_IDLE;
+      word_index <= {WTS_TX_WORD_INDEX_W{1'b0}};
+      out_valid  <= 1'b0;
+    end else begin
+      gear_state <= gear_state_next;
+      if (gear_load) begin
+        word_index <= word_entry_end ? {WTS_TX_WORD_INDEX_W{1'b0}} : word_index + 1'b1;
+      end else if (gear_end) begin
+        word_index <= {WTS_TX_WORD_INDEX_W{1'b0}};
+      end
+      if (gear_load || gear_end) begin
+        out_valid <= 1'b1;
+      end else if (out_free) begin
+        out_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Load the next word, or the word that ends the frame early
+  always @(posedge clk) begin
+    if (gear_load) begin
+      out_data  <= word_data;
+      out_keep  <= word_keep;
+      out_last  <= word_frame_end;
+      out_user  <= word_frame_end && head_err;
+      out_count <= word_count;
+    end else if (gear_end) begin
+      out_data  <= {WTS_WORD_DATA_W{1'b0}};
+      out_keep  <= WTS_TX_END_KEEP;
+      out_last  <= 1'b1;
+      out_user  <= 1'b1;
+      out_count <= WTS_TX_END_COUNT;
+    end
+  end
+
+  assign tvalid = out_valid;
+  assign tdata  = out_data;
+  assign tkeep  = out_keep;
+  assign tlast  = out_last;
+  assign tuser  = out_user;
+
+  // Count the bytes of the frame on the wire
+  reg [WTS_LEN_W-1:0] frame_len;
+  wire [WTS_LEN_W-1:0] frame_len_next = frame_len + {{(WTS_LEN_W - WTS_TX_WORD_COUNT_W) {1'b0}}, out_count};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_len <= {WTS_LEN_W{1'b0}};
+    end else if (out_accept) begin
+      frame_len <= out_last ? {WTS_LEN_W{1'b0}} : frame_len_next;
+    end
+  end
+
+  // Queue one statistics record per frame
+  wire stat_empty;
+  // A frame takes at least 8 cycles and the round robin serves every stream
+  // within 24, so the queue of 4 never fills and its flags are not used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire stat_full;
+  wire [$clog2(WTS_TX_STATQ_DEPTH + 1)-1:0] stat_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wts_fifo #(
+      .WIDTH(WTS_TX_STATQ_W),
+      .DEPTH(WTS_TX_STATQ_DEPTH)
+  ) u_stat_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(out_accept && out_last),
+      .push_data({out_user, frame_len_next}),
+      .full(stat_full),
+      .pop(stat_pop),
+      .pop_data(stat_record),
+      .empty(stat_empty),
+      .count(stat_count)
+  );
+
+  assign stat_valid = !stat_empty;
+
+  // Return credits one per cycle
+  reg [WTS_TX_CREDIT_COUNT_W-1:0] credit_pending;
+  wire credit_out = (credit_pending != {WTS_TX_CREDIT_COUNT_W{1'b0}});
+  wire [WTS_TX_CREDIT_COUNT_W-1:0] credit_add =
+      {2'd0, fifo_pop ? head_credits : 2'd0} + {2'd0, credit_direct};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_pending <= {WTS_TX_CREDIT_COUNT_W{1'b0}};
+    end else begin
+      credit_pending <= credit_pending + credit_add - {3'd0, credit_out};
+    end
+  end
+
+  assign credit = credit_out;
+  assign busy = head_valid || (gear_state != WTS_TXG_IDLE) || out_valid;
+  assign quiesced = (gear_state != WTS_TXG_SEND) && !out_valid;
+
+endmodule
