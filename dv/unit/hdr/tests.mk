@@ -1,0 +1,42 @@
+HDR_SRCS := rtl/common/wts_ram_1rw.v rtl/common/wts_ram_1r1w.v \
+  rtl/prs/wts_prs_hash.v rtl/prs/wts_prs_sid.v rtl/prs/wts_prs.v \
+  rtl/psfp/wts_psfp_filter.v rtl/psfp/wts_psfp.v \
+  rtl/frer/wts_frer_gen.v rtl/frer/wts_frer_dec.v rtl/frer/wts_frer.v \
+  dv/checkers/wts_prs_chk.sv dv/checkers/wts_psfp_chk.sv dv/checkers/wts_frer_chk.sv \
+  dv/unit/hdr/tb_hdr_pkg.sv dv/unit/hdr/tb_hdr_fdb.sv dv/unit/hdr/tb_wts_hdr.sv
+HDR_FLAGS := --x-assign unique --x-initial unique
+
+WTS_TESTS += hdr_parse
+hdr_parse_TOP := tb_wts_hdr
+hdr_parse_SRCS := $(HDR_SRCS)
+hdr_parse_FLAGS := $(HDR_FLAGS)
+hdr_parse_BUILD := hdr
+hdr_parse_ARGS := +seed=1 +test=parse +verilator+rand+reset+2 +verilator+seed+1
+
+WTS_TESTS += hdr_sid
+hdr_sid_TOP := tb_wts_hdr
+hdr_sid_SRCS := $(HDR_SRCS)
+hdr_sid_FLAGS := $(HDR_FLAGS)
+hdr_sid_BUILD := hdr
+hdr_sid_ARGS := +seed=2 +test=sid +verilator+rand+reset+2 +verilator+seed+2
+
+WTS_TESTS += hdr_psfp
+hdr_psfp_TOP := tb_wts_hdr
+hdr_psfp_SRCS := $(HDR_SRCS)
+hdr_psfp_FLAGS := $(HDR_FLAGS)
+hdr_psfp_BUILD := hdr
+hdr_psfp_ARGS := +seed=3 +test=psfp +verilator+rand+reset+2 +verilator+seed+3
+
+WTS_TESTS += hdr_frer
+hdr_frer_TOP := tb_wts_hdr
+hdr_frer_SRCS := $(HDR_SRCS)
+hdr_frer_FLAGS := $(HDR_FLAGS)
+hdr_frer_BUILD := hdr
+hdr_frer_ARGS := +seed=4 +test=frer +verilator+rand+reset+2 +verilator+seed+4
+
+WTS_TESTS += hdr_reset
+hdr_reset_TOP := tb_wts_hdr
+hdr_reset_SRCS := $(HDR_SRCS)
+hdr_reset_FLAGS := $(HDR_FLAGS)
+hdr_reset_BUILD := hdr
+hdr_reset_ARGS := +seed=5 +test=reset +verilator+rand+reset+2 +verilator+seed+5
