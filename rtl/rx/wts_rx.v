@@ -1,0 +1,244 @@
+// rx unit
+
+module wts_rx (
+    clk,
+    rst_n,
+    rx_e_tvalid,
+    rx_e_tready,
+    rx_e_tdata,
+    rx_e_tkeep,
+    rx_e_tlast,
+    rx_e_tuser,
+    rx_e_sof,
+    rx_e_sof_offset,
+    rx_p_tvalid,
+    rx_p_tready,
+    rx_p_tdata,
+    rx_p_tkeep,
+    rx_p_tlast,
+    rx_p_tuser,
+    rx_p_sof,
+    rx_p_sof_offset,
+    ptp_time,
+    ptp_resid,
+    ptp_addend,
+    csr_init_done,
+    csr_port_rx_en,
+    csr_port_rst,
+    csr_port_max_len,
+    csr_port_rx_latency,
+    rx_beat_valid,
+    rx_beat,
+    rx_hdr_valid,
+    rx_hdr,
+    rx_end_valid,
+    rx_end,
+    rx_slot_first,
+    rx_stat_valid,
+    rx_stat
+);
+
+  parameter integer NUM_PORTS = 12;
+
+  `include "wts_defs.vh"
+  `include "wts_regs.vh"
+  `include "wts_rx.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NUM_PORTS-1:0] rx_e_tvalid;
+  output wire [NUM_PORTS-1:0] rx_e_tready;
+  input wire [NUM_PORTS * WTS_WORD_DATA_W-1:0] rx_e_tdata;
+  input wire [NUM_PORTS * WTS_WORD_KEEP_W-1:0] rx_e_tkeep;
+  input wire [NUM_PORTS-1:0] rx_e_tlast;
+  input wire [NUM_PORTS-1:0] rx_e_tuser;
+  input wire [NUM_PORTS-1:0] rx_e_sof;
+  input wire [NUM_PORTS * WTS_SUBCYCLE_W-1:0] rx_e_sof_offset;
+  input wire [NUM_PORTS-1:0] rx_p_tvalid;
+  output wire [NUM_PORTS-1:0] rx_p_tready;
+  input wire [NUM_PORTS * WTS_WORD_DATA_W-1:0] rx_p_tdata;
+  input wire [NUM_PORTS * WTS_WORD_KEEP_W-1:0] rx_p_tkeep;
+  input wire [NUM_PORTS-1:0] rx_p_tlast;
+  input wire [NUM_PORTS-1:0] rx_p_tuser;
+  input wire [NUM_PORTS-1:0] rx_p_sof;
+  input wire [NUM_PORTS * WTS_SUBCYCLE_W-1:0] rx_p_sof_offset;
+  input wire [WTS_TIME_W-1:0] ptp_time;
+  input wire [WTS_RESID_W-1:0] ptp_resid;
+  input wire [WTS_ADDEND_W-1:0] ptp_addend;
+  input wire csr_init_done;
+  input wire [NUM_PORTS-1:0] csr_port_rx_en;
+  input wire [NUM_PORTS-1:0] csr_port_rst;
+  input wire [NUM_PORTS * WTS_LEN_W-1:0] csr_port_max_len;
+  input wire [NUM_PORTS * 32-1:0] csr_port_rx_latency;
+  output wire rx_beat_valid;
+  output wire [WTS_BEAT_W-1:0] rx_beat;
+  output wire rx_hdr_valid;
+  output wire [WTS_HDR_W-1:0] rx_hdr;
+  output wire rx_end_valid;
+  output wire [WTS_END_W-1:0] rx_end;
+  output wire rx_slot_first;
+  output wire rx_stat_valid;
+  output wire [WTS_RXS_W-1:0] rx_stat;
+
+  localparam integer NUM_STREAMS = 2 * NUM_PORTS;
+  localparam [WTS_LEN_W-1:0] LEN_MIN = WTS_MIN_FRAME[WTS_LEN_W-1:0];
+  localparam [WTS_LEN_W-1:0] LEN_LIMIT = WTS_MAX_FRAME_LIMIT[WTS_LEN_W-1:0];
+
+  // Port controls
+  reg [NUM_PORTS-1:0] rx_tready_q;
+  reg [NUM_PORTS-1:0] rx_port_reset_q;
+  reg [NUM_PORTS-1:0] rx_port_enable_q;
+  reg [NUM_PORTS*WTS_LEN_W-1:0] rx_max_len_q;
+  reg [NUM_PORTS*32-1:0] rx_latency_q;
+  integer p;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_tready_q <= {NUM_PORTS{1'b0}};
+      rx_port_reset_q <= {NUM_PORTS{1'b1}};
+      rx_port_enable_q <= {NUM_PORTS{1'b0}};
+    end else begin
+      rx_tready_q <= {NUM_PORTS{csr_init_done}} & ~csr_port_rst;
+      rx_port_reset_q <= csr_port_rst;
+      rx_port_enable_q <= csr_port_rx_en;
+    end
+  end
+
+  // Clamp the length limit into the supported range
+  always @(posedge clk) begin
+    rx_latency_q <= csr_port_rx_latency;
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin
+      if (csr_port_max_len[p*WTS_LEN_W+:WTS_LEN_W] < LEN_MIN) begin
+        rx_max_len_q[p*WTS_LEN_W+:WTS_LEN_W] <= LEN_MIN;
+      end else if (csr_port_max_len[p*WTS_LEN_W+:WTS_LEN_W] > LEN_LIMIT) begin
+        rx_max_len_q[p*WTS_LEN_W+:WTS_LEN_W] <= LEN_LIMIT;
+      end else begin
+        rx_max_len_q[p*WTS_LEN_W+:WTS_LEN_W] <= csr_port_max_len[p*WTS_LEN_W+:WTS_LEN_W];
+      end
+    end
+  end
+
+  assign rx_e_tready = rx_tready_q;
+  assign rx_p_tready = rx_tready_q;
+
+  // Delay time values to the timestamp pipeline stages
+  reg [WTS_ADDEND_W-1:0] rx_addend_d1;
+  reg [  WTS_TIME_W-1:0] rx_time_d1;
+  reg [  WTS_TIME_W-1:0] rx_time_d2;
+  reg [  WTS_TIME_W-1:0] rx_time_d3;
+  reg [ WTS_RESID_W-1:0] rx_resid_d1;
+  reg [ WTS_RESID_W-1:0] rx_resid_d2;
+  reg [ WTS_RESID_W-1:0] rx_resid_d3;
+
+  always @(posedge clk) begin
+    rx_addend_d1 <= ptp_addend;
+    rx_time_d1   <= ptp_time;
+    rx_time_d2   <= rx_time_d1;
+    rx_time_d3   <= rx_time_d2;
+    rx_resid_d1  <= ptp_resid;
+    rx_resid_d2  <= rx_resid_d1;
+    rx_resid_d3  <= rx_resid_d2;
+  end
+
+  // Stream front ends
+  wire [NUM_STREAMS-1:0] beat_pop;
+  wire [NUM_STREAMS-1:0] hdr_pop;
+  wire [NUM_STREAMS-1:0] end_pop;
+  wire [NUM_STREAMS-1:0] stat_pop;
+  wire [NUM_STREAMS-1:0] beat_req;
+  wire [NUM_STREAMS-1:0] beat_urgent;
+  wire [NUM_STREAMS-1:0] beat_head_first;
+  wire [NUM_STREAMS*WTS_BEAT_W-1:0] beat_head;
+  wire [NUM_STREAMS-1:0] hdr_ready;
+  wire [NUM_STREAMS*WTS_HDR_DATA_W-1:0] hdr_data;
+  wire [NUM_STREAMS*WTS_TIME_W-1:0] hdr_ts;
+  wire [NUM_STREAMS*WTS_RESID_W-1:0] hdr_resid;
+  wire [NUM_STREAMS-1:0] end_req;
+  wire [NUM_STREAMS*WTS_LEN_W-1:0] end_len;
+  wire [NUM_STREAMS*WTS_RX_FLAG_W-1:0] end_flags;
+  wire [NUM_STREAMS-1:0] stat_req;
+  wire [NUM_STREAMS*WTS_RX_SREC_W-1:0] stat_rec;
+
+  genvar s;
+  generate
+    for (s = 0; s < NUM_STREAMS; s = s + 1) begin : g_stream
+      localparam integer PORT = s / 2;
+      wire preemptable = (s % 2) == 1;
+      wire mac_valid = preemptable ? rx_p_tvalid[PORT] && rx_tready_q[PORT]
+          : rx_e_tvalid[PORT] && rx_tready_q[PORT];
+
+      wts_rx_stream u_stream (
+          .clk(clk),
+          .rst_n(rst_n),
+          .mac_valid(mac_valid),
+          .mac_data(preemptable ? rx_p_tdata[PORT*WTS_WORD_DATA_W+:WTS_WORD_DATA_W]
+              : rx_e_tdata[PORT*WTS_WORD_DATA_W+:WTS_WORD_DATA_W]),
+          .mac_keep(preemptable ? rx_p_tkeep[PORT*WTS_WORD_KEEP_W+:WTS_WORD_KEEP_W]
+              : rx_e_tkeep[PORT*WTS_WORD_KEEP_W+:WTS_WORD_KEEP_W]),
+          .mac_last(preemptable ? rx_p_tlast[PORT] : rx_e_tlast[PORT]),
+          .mac_user(preemptable ? rx_p_tuser[PORT] : rx_e_tuser[PORT]),
+          .mac_sof(preemptable ? rx_p_sof[PORT] : rx_e_sof[PORT]),
+          .mac_sof_offset(preemptable ? rx_p_sof_offset[PORT*WTS_SUBCYCLE_W+:WTS_SUBCYCLE_W]
+              : rx_e_sof_offset[PORT*WTS_SUBCYCLE_W+:WTS_SUBCYCLE_W]),
+          .port_enable(rx_port_enable_q[PORT]),
+          .port_reset(rx_port_reset_q[PORT]),
+          .max_len(rx_max_len_q[PORT*WTS_LEN_W+:WTS_LEN_W]),
+          .rx_latency(rx_latency_q[PORT*32+:32]),
+          .ptp_addend_d1(rx_addend_d1),
+          .ptp_time_d3(rx_time_d3),
+          .ptp_resid_d3(rx_resid_d3),
+          .beat_pop(beat_pop[s]),
+          .hdr_pop(hdr_pop[s]),
+          .end_pop(end_pop[s]),
+          .stat_pop(stat_pop[s]),
+          .beat_req(beat_req[s]),
+          .beat_urgent(beat_urgent[s]),
+          .beat_head(beat_head[s*WTS_BEAT_W+:WTS_BEAT_W]),
+          .beat_head_first(beat_head_first[s]),
+          .hdr_ready(hdr_ready[s]),
+          .hdr_data(hdr_data[s*WTS_HDR_DATA_W+:WTS_HDR_DATA_W]),
+          .hdr_ts(hdr_ts[s*WTS_TIME_W+:WTS_TIME_W]),
+          .hdr_resid(hdr_resid[s*WTS_RESID_W+:WTS_RESID_W]),
+          .end_req(end_req[s]),
+          .end_len(end_len[s*WTS_LEN_W+:WTS_LEN_W]),
+          .end_flags(end_flags[s*WTS_RX_FLAG_W+:WTS_RX_FLAG_W]),
+          .stat_req(stat_req[s]),
+          .stat_rec(stat_rec[s*WTS_RX_SREC_W+:WTS_RX_SREC_W])
+      );
+    end
+  endgenerate
+
+  wts_rx_arb #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .beat_req(beat_req),
+      .beat_urgent(beat_urgent),
+      .beat_head(beat_head),
+      .beat_head_first(beat_head_first),
+      .hdr_ready(hdr_ready),
+      .hdr_data(hdr_data),
+      .hdr_ts(hdr_ts),
+      .hdr_resid(hdr_resid),
+      .end_req(end_req),
+      .end_len(end_len),
+      .end_flags(end_flags),
+      .stat_req(stat_req),
+      .stat_rec(stat_rec),
+      .beat_pop(beat_pop),
+      .hdr_pop(hdr_pop),
+      .end_pop(end_pop),
+      .stat_pop(stat_pop),
+      .rx_beat_valid(rx_beat_valid),
+      .rx_beat(rx_beat),
+      .rx_hdr_valid(rx_hdr_valid),
+      .rx_hdr(rx_hdr),
+      .rx_end_valid(rx_end_valid),
+      .rx_end(rx_end),
+      .rx_slot_first(rx_slot_first),
+      .rx_stat_valid(rx_stat_valid),
+      .rx_stat(rx_stat)
+  );
+
+endmodule
