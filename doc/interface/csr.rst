@@ -1,0 +1,569 @@
+Registers, tables, statistics and interrupts (wts_csr)
+-------------------------------------------------------
+
+``wts_csr`` is the AXI4-Lite slave of the switch. It holds the global,
+per-port and per-class registers, forwards accesses to the unit windows over
+the register bus, runs the indirect table engine, keeps the 64-bit statistics
+counters and collects the interrupts.
+
+AXI4-Lite slave
+~~~~~~~~~~~~~~~
+
+The slave takes a write address and its write data in either order or in the
+same cycle, and it takes a read address independently of both. It holds one
+write and one read at a time, so the next address on a channel is accepted
+once the previous access of that channel has started. Accesses are executed
+one at a time, alternating between reads and writes when both wait, and every
+response comes back in the order of its requests. ``awprot`` and ``arprot``
+are ignored.
+
+While ``rst_n`` is low, ``awready``, ``wready`` and ``arready`` are low. They
+rise at the first rising edge of ``clk`` after ``rst_n`` is released, so a
+request raised in the first cycle after reset is accepted at the next edge
+and answered normally.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Response
+   * - Mapped register, read or write
+     - OKAY
+   * - Write to a read-only register or counter
+     - OKAY, the write is ignored
+   * - Address not listed in this section or in a unit's section
+     - SLVERR, a read returns 0 and a write has no effect
+   * - Address with ``[1:0]`` not zero
+     - SLVERR
+   * - Port at or above ``NUM_PORTS``, class 8 or above
+     - SLVERR
+   * - Unit window, the unit answers with an error
+     - SLVERR
+   * - Write to a unit window with ``wstrb`` other than ``0xF``
+     - SLVERR, not forwarded to the unit
+
+On plain registers ``wstrb`` selects byte lanes, and lanes with a low strobe
+keep their old value. A write to ``IRQ_STATUS`` clears only the bits in lanes
+whose strobe is set. A write to ``TBL_CMD`` starts a command only when
+``wstrb[0]`` is set. Counters ignore writes whatever the strobe.
+
+Access latency
+~~~~~~~~~~~~~~
+
+Plain registers answer within a few cycles. Unit windows answer when the
+unit acks. Table registers answer at once, and a
+table command runs in the background (see below). A counter read waits for
+the counter sweep after reset and then for a free cycle of the counter's
+engine.
+
+Register bus
+~~~~~~~~~~~~
+
+An access to the windows of ``wts_ptp`` (0x02000), ``wts_tx`` (0x03000),
+``wts_tas`` (0x10000), ``wts_psfp`` (0x20000) and ``wts_frer`` (0x30000) is
+forwarded as a one-cycle ``csr_reg_valid`` with the full 20-bit byte address,
+the write flag, the write data and the unit's bit of ``csr_reg_sel`` set.
+``csr_reg_sel`` keeps its value until the next request. The slave waits
+without limit for the selected unit's ack and takes its read data and error
+flag in the ack cycle. Acks from other units are ignored.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+Access types are RW (read and write), RO (read only, writes ignored) and W1C
+(write one to clear).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - [31:0]
+     - RO
+     - 0x5754534E
+     - Block identifier
+   * - 0x004
+     - ``VERSION``
+     - [31:0]
+     - RO
+     - 0x00010000
+     - Register map version
+   * - 0x008
+     - ``CAPABILITY``
+     - [7:0] ports, [15:8] first fast port, [31:16] cells
+     - RO
+     - 0x2000080C (full build), 0x04000204 (layout build)
+     - ``NUM_PORTS``, ``FAST_PORT_BASE`` and ``NUM_CELLS``
+   * - 0x00C
+     - ``STATUS``
+     - [0] ``INIT_DONE``, [1] fdb, [2] prs, [3] psfp, [4] frer, [5] bm, [6]
+       qm, [7] tas, [8] csr
+     - RO
+     - 0
+     - Sweep done per unit. ``INIT_DONE`` is the AND of bits 1 to 8, one
+       cycle later, and equals ``csr_init_done``
+   * - 0x010
+     - ``CTRL``
+     - [0] ``LEARN_EN``, [1] ``AGING_EN``
+     - RW
+     - 0x3
+     - Global learning and aging enables
+   * - 0x014
+     - ``AGING_TIME``
+     - [31:0]
+     - RW
+     - 300000
+     - Aging time, units as in the fdb section
+   * - 0x018
+     - ``RTAG_ETYPE``
+     - [15:0]
+     - RW
+     - 0xF1C1
+     - EtherType of the R-TAG
+   * - 0x01C
+     - ``SCHED_CELL_RESERVE``
+     - [13:0]
+     - RW
+     - ``NUM_CELLS / 8``
+     - Cells reserved for scheduled classes
+   * - 0x020
+     - ``SCHED_DESC_RESERVE``
+     - [13:0]
+     - RW
+     - ``NUM_CELLS / 8``
+     - Descriptors reserved for scheduled classes
+   * - 0x030
+     - ``PORT_RESET``
+     - [P-1:0]
+     - RW
+     - 0
+     - Per-port reset request, one bit per port
+   * - 0x034
+     - ``PORT_RESET_STATUS``
+     - [P-1:0]
+     - RO
+     - 0
+     - Ports in reset (``csr_port_rst``)
+   * - 0x040
+     - ``IRQ_STATUS``
+     - [10:0]
+     - W1C
+     - 0
+     - Latched interrupt events
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - [10:0]
+     - RW
+     - 0
+     - Interrupt mask, 1 = enabled
+   * - 0x050
+     - ``BUF_FREE``
+     - [13:0]
+     - RO
+     - 
+     - Free cells (``bm_free_count``)
+   * - 0x054
+     - ``BUF_USED``
+     - [13:0]
+     - RO
+     - 
+     - Used cells (``bm_used_count``)
+   * - 0x058
+     - ``BUF_INFLIGHT``
+     - [13:0]
+     - RO
+     - 
+     - In-flight cells (``bm_inflight_count``)
+   * - 0x060
+     - ``SCRATCH``
+     - [31:0]
+     - RW
+     - 0
+     - Free for software
+   * - 0x070
+     - ``LEARN_FAIL_LO``
+     - [31:0]
+     - RO
+     - 0
+     - Learning failures, low word of a 64-bit counter
+   * - 0x074
+     - ``LEARN_FAIL_HI``
+     - [31:0]
+     - RO
+     - 0
+     - High word snapshot, see Statistics
+
+Bits not listed read as 0 and ignore writes.
+
+Per-port registers
+~~~~~~~~~~~~~~~~~~
+
+Port ``p`` has its registers at 0x04000 + 0x100 * p.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - 0x00
+     - ``PORT_CTRL``
+     - [0] ``RX_EN``, [1] ``TX_EN``, [2] ``CUT_THROUGH``, [3]
+       ``PREEMPT_EN``, [4] ``ONE_STEP``, [5] ``STAG``, [6] ``LEARN_EN``, [7]
+       ``INGRESS_FILTER``, [9:8] ``SPEED``
+     - RW
+     - 0x3C3 on fast ports, 0x1C3 below ``FAST_PORT_BASE``
+     - Port modes and speed code (0 1G, 1 2.5G, 2 5G, 3 10G)
+   * - 0x04
+     - ``PORT_VLAN``
+     - [11:0] ``PVID``, [15:13] default PCP
+     - RW
+     - 0x0001
+     - VLAN and priority of untagged frames
+   * - 0x08
+     - ``PORT_MAX_LEN``
+     - [10:0]
+     - RW
+     - 1522
+     - Maximum frame length with FCS, saturated to 64 .. 2000
+   * - 0x0C
+     - ``PORT_PCP_MAP``
+     - [23:0], class of priority ``i`` in bits [3i+2:3i]
+     - RW
+     - 0xFAC688
+     - Priority to traffic class map of the egress port
+   * - 0x10
+     - ``PORT_TX_LATENCY``
+     - [31:0]
+     - RW
+     - 0
+     - Transmit latency, 16.16 ns
+   * - 0x14
+     - ``PORT_RX_LATENCY``
+     - [31:0]
+     - RW
+     - 0
+     - Receive latency, 16.16 ns
+   * - 0x18
+     - ``PORT_SCHED_TC``
+     - [7:0]
+     - RW
+     - 0
+     - Scheduled classes, one bit per class
+   * - 0x1C
+     - ``PORT_CELL_LIMIT``
+     - [13:0]
+     - RW
+     - ``NUM_CELLS``
+     - Cell limit of the port
+   * - 0x20
+     - ``PORT_DESC_LIMIT``
+     - [13:0]
+     - RW
+     - ``NUM_CELLS``
+     - Descriptor limit of the port
+   * - 0x24
+     - ``PORT_PREEMPT``
+     - [7:0]
+     - RW
+     - 0
+     - Preemptable classes, one bit per class
+   * - 0x28
+     - ``PORT_HOLD_ADVANCE``
+     - [15:0]
+     - RW
+     - 0
+     - holdAdvance, units as in the pre section
+   * - 0x2C
+     - ``PORT_RELEASE_ADVANCE``
+     - [15:0]
+     - RW
+     - 0
+     - releaseAdvance, units as in the pre section
+   * - 0x30
+     - ``PORT_STATUS``
+     - [0] in reset, [1] preemption active, [3:2] verify status
+     - RO
+     - 
+     - ``csr_port_rst``, ``pre_active`` and ``mac_verify_status`` of the port
+
+A write to ``PORT_MAX_LEN`` stores 2000 when the written word is above 2000
+and 64 when it is below 64. A write to ``SPEED`` on a port below
+``FAST_PORT_BASE`` keeps only bit 8, so codes 2 and 3 become 0 and 1. On a
+fast port a written code 0 is stored as 1.
+
+Per-class registers
+~~~~~~~~~~~~~~~~~~~
+
+Class ``tc`` of port ``p`` has its registers at 0x08000 + 0x100 * p + 0x10 *
+tc.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - 0x0
+     - ``CLASS_MAX_SDU``
+     - [10:0]
+     - RW
+     - 0
+     - queueMaxSDU in bytes without FCS, 0 = no limit
+   * - 0x4
+     - ``CLASS_CELL_LIMIT``
+     - [13:0]
+     - RW
+     - ``NUM_CELLS``
+     - Cell limit of the queue
+   * - 0x8
+     - ``CLASS_DESC_LIMIT``
+     - [13:0]
+     - RW
+     - ``NUM_CELLS``
+     - Descriptor limit of the queue
+   * - 0xC
+     - ``CLASS_IDLE_SLOPE``
+     - [31:0]
+     - RW
+     - 0
+     - idleSlope of the credit-based shaper, units as in the tas section
+
+Every per-port and per-class field drives the ``csr_port_*`` and
+``csr_class_*`` output of the same name from the cycle after the write. A
+per-port reset leaves every register unchanged, and the registers of a port
+in reset answer as usual.
+
+Table access
+~~~~~~~~~~~~
+
+The table window at 0x01000 gives indirect access to the tables of the other
+units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Register
+     - Bits
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``TBL_CMD``
+     - [3:0] table id, [7:4] operation
+     - RW
+     - 0
+     - A write starts the command, a read returns the last command
+   * - 0x004
+     - ``TBL_INDEX``
+     - [15:0]
+     - RW
+     - 0
+     - Entry index
+   * - 0x008
+     - ``TBL_STATUS``
+     - [0] busy, [1] overrun, [7:4] status code
+     - RO
+     - 0
+     - State of the last command
+   * - 0x010 .. 0x01C
+     - ``TBL_DATA0`` .. ``TBL_DATA3``
+     - [31:0]
+     - RW
+     - 0
+     - Entry data, ``TBL_DATA0`` in bits [31:0] of the 128-bit entry
+
+To run an operation, you write ``TBL_DATA0..3`` and ``TBL_INDEX`` as the
+owning unit's section describes, then write ``TBL_CMD``. The engine sets
+busy, waits until the owner's ``STATUS`` bit shows its sweep done, and issues
+one ``csr_tbl_valid`` with the id, operation, index and data. When the owner
+acks, busy clears, the owner's status code goes to ``TBL_STATUS[7:4]``, its
+128 bits of read data replace ``TBL_DATA0..3``, and ``IRQ_STATUS.TABLE_DONE``
+is set. You then poll busy or wait for the interrupt.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table ids
+     - Owner
+   * - 0 ``MAC``, 1 ``VLAN``
+     - wts_fdb
+   * - 2 ``SID``
+     - wts_prs
+   * - 3 ``FILTER``, 6 ``SGATE_LIST``, 7 ``METER``
+     - wts_psfp
+   * - 4 ``GEN``, 8 ``RECOVERY``
+     - wts_frer
+   * - 5 ``GATE_LIST``
+     - wts_tas
+
+A command with a table id that no unit owns (9 to 15) completes in the cycle
+after the write with status ``BAD_TABLE`` (5), sets ``TABLE_DONE`` and
+leaves ``TBL_DATA0..3`` unchanged. A write to ``TBL_CMD``, ``TBL_INDEX`` or
+``TBL_DATA0..3`` while busy is set is ignored with an OKAY response and sets
+the overrun bit. The overrun bit clears when the next command starts. Reads
+while busy return the current register contents.
+
+Statistics
+~~~~~~~~~~
+
+Every counter is 64 bits wide, counts every event and wraps at 2^64. The low
+word is at the counter's address and the high word 4 bytes above it. A read
+of the low word returns the low 32 bits and copies the high 32 bits of the
+same value into the snapshot register of its window. A read of any high word
+in that window returns the snapshot and does not touch the counter. The four
+windows (global for ``LEARN_FAIL``, per port, per filter, per FRER index) have
+one snapshot each. You read the low word first and then the high word, with
+no other low-word read of the same window in between.
+
+Per-port counters sit at 0x40000 + 0x400 * p:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Counter
+     - Counts
+   * - 0x000
+     - ``RX_FRAMES``
+     - Good received frames (``rx_stat`` good)
+   * - 0x008
+     - ``RX_OCTETS``
+     - Stored length + 4 of every good received frame
+   * - 0x010
+     - ``RX_FCS_ERRORS``
+     - Frames with the fcs flag
+   * - 0x018
+     - ``RX_RUNTS``
+     - Frames with the runt flag
+   * - 0x020
+     - ``RX_OVERSIZE``
+     - Frames with the oversize flag
+   * - 0x028
+     - ``RX_MAC_ERRORS``
+     - Frames with the MAC error flag
+   * - 0x030
+     - ``RX_OVERFLOW``
+     - Frames with the overflow flag
+   * - 0x038
+     - ``TX_FRAMES``
+     - Transmitted frames without the error marker
+   * - 0x040
+     - ``TX_OCTETS``
+     - Length + 4 of every frame counted in ``TX_FRAMES``
+   * - 0x048
+     - ``TX_ERRORS``
+     - Transmitted frames with the error marker
+   * - 0x080 + 8 * r
+     - ``DROP[r]``
+     - Frame drops with reason ``r`` (0 to 17) counted at the ingress port
+   * - 0x200 + 8 * tc
+     - ``QUEUE_DROP[tc]``
+     - Copy drops of class ``tc`` counted at the egress port
+
+An ``rx_stat`` event with several error flags increments each of their
+counters. A ``bm_drop`` event with ``qvalid`` set counts as a copy drop at
+its egress port and class, otherwise as a frame drop at its ingress port and
+reason.
+
+Per-filter counters sit at 0x60000 + 0x40 * f for filters 0 to 1023, at
+offsets 0x00 ``MATCHING``, 0x08 ``PASSING``, 0x10 ``GATE_DROP``, 0x18
+``SDU_DROP`` and 0x20 ``METER_DROP``. Each ``psfp_stat`` event increments
+every counter whose flag it carries.
+
+Recovery counters sit at 0x70000 + 0x80 * i + 8 * k for recovery function
+``i`` 0 to 255 and kind ``k`` 1 to 8 (the ``WTS_FRER_*`` kinds). The
+generated-frame counter of the generator of handle ``h`` (kind
+``GEN_FRAME``) sits at 0x78000 + 8 * h for ``h`` 0 to 1023. Each
+``frer_stat`` event increments the counter of its index and kind. The
+recovery flag of the event is not part of the address.
+
+``LEARN_FAIL`` counts ``fdb_learn_fail`` pulses. Offsets of the statistics
+windows not listed here answer SLVERR.
+
+Counter engines
+~~~~~~~~~~~~~~~
+
+Each counter kind has its own engine with a two-port RAM, an 8-entry event
+FIFO and a three-stage read-modify-write pipeline with forwarding, so every
+source can deliver one event per cycle to any counter, repeated counters
+included, in the same cycle as every other source. A management read takes a
+cycle in which its engine has no event waiting. After 16 cycles of waiting it
+takes the next cycle as long as the FIFO can hold the event displaced by it,
+so no event is ever lost. A read of an engine that receives an event in every
+cycle for a long time waits until the events pause.
+
+After ``rst_n`` every engine clears its RAM, one counter per cycle. The
+largest engine (FRER, 5,120 counters) takes 5,120 cycles, after which
+``STATUS.CSR_INIT`` is set and counter reads are answered. A counter
+read issued earlier is answered when the sweep is done. Events that arrive
+during the sweep wait in the FIFO, which holds 8, so sources must not send
+more before ``csr_init_done``.
+
+Interrupts
+~~~~~~~~~~
+
+``IRQ_STATUS`` latches one-cycle event pulses. ``irq`` is a level, registered,
+and equals the OR of ``IRQ_STATUS & IRQ_ENABLE`` one cycle after the status
+changes. When an event sets a bit in the cycle in which software clears it,
+the bit stays set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Source
+   * - 0
+     - ``TABLE_DONE``
+     - A table command completed
+   * - 1, 2
+     - ``PTP_CAPTURE0``, ``PTP_CAPTURE1``
+     - ``ptp_irq_capture[0]``, ``ptp_irq_capture[1]``
+   * - 3
+     - ``PTP_PPS``
+     - ``ptp_irq_pps``
+   * - 4
+     - ``TAS_CHANGE``
+     - ``tas_irq_change``
+   * - 5
+     - ``TAS_ERROR``
+     - ``tas_irq_error``
+   * - 6
+     - ``PSFP_BLOCKED``
+     - ``psfp_irq_blocked``
+   * - 7
+     - ``FRER_LATENT``
+     - ``frer_irq_latent``
+   * - 8
+     - ``TWO_STEP``
+     - ``tx_irq_two_step``
+   * - 9
+     - ``LEARN_FAIL``
+     - ``fdb_learn_fail``
+   * - 10
+     - ``PORT_RESET_DONE``
+     - A port left reset
+
+Per-port reset sequence
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``csr_port_rst_req[p]`` follows ``PORT_RESET[p]``. ``csr_port_rst[p]`` rises
+in the cycle after both ``PORT_RESET[p]`` and ``tx_port_quiesced[p]`` are
+high, and falls in the cycle after ``PORT_RESET[p]`` is low and
+``bm_port_flushed[p]`` is high. The fall sets ``PORT_RESET_DONE``. If you
+clear ``PORT_RESET[p]`` before ``tx_port_quiesced[p]`` rises, the port never
+enters reset and no interrupt is raised.

@@ -1,0 +1,56 @@
+// Counter engine checker
+
+module wts_csr_counter_chk #(
+    parameter  int DEPTH  = 16,
+    parameter  int INC_W  = 1,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic event_valid,
+    input logic [ADDR_W-1:0] event_addr,
+    input logic read_valid,
+    input logic read_pending,
+    input logic read_ack,
+    input logic fifo_full,
+    input logic sweep_done
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Nothing is lost
+  a_no_event_lost :
+  assert property (event_valid |-> !fifo_full)
+  else $error("wts_csr_counter: event for counter %0d lost, FIFO full", event_addr);
+
+  a_event_in_range :
+  assert property (event_valid |-> event_addr < DEPTH)
+  else $error("wts_csr_counter: event address %0d out of range", event_addr);
+
+  // One management read at a time
+  a_one_read :
+  assert property (read_valid |-> !read_pending)
+  else $error("wts_csr_counter: read started while one is pending");
+
+  a_ack_after_sweep :
+  assert property (read_ack |-> sweep_done)
+  else $error("wts_csr_counter: read answered during the sweep");
+
+endmodule
+
+bind wts_csr_counter wts_csr_counter_chk #(
+    .DEPTH(DEPTH),
+    .INC_W(INC_W)
+) u_wts_csr_counter_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .event_valid(event_valid),
+    .event_addr(event_addr),
+    .read_valid(read_valid),
+    .read_pending(read_pending),
+    .read_ack(read_ack),
+    .fifo_full(fifo_full),
+    .sweep_done(sweep_done)
+);

@@ -1,0 +1,1010 @@
+// csr unit testbench
+
+module tb_wts_csr;
+
+  `include "wts_defs.vh"
+  `include "wts_regs.vh"
+  `include "wts_csr.vh"
+
+  localparam int NUM_PORTS = 12;
+  localparam int NUM_CELLS = 8192;
+  localparam int FAST_PORT_BASE = 8;
+  localparam int UNITS = 5;
+  localparam int OWNERS = 5;
+  localparam int TEST_FILTERS = 24;
+  localparam int TEST_FRER = 12;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // AXI4-Lite
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [19:0] s_axil_awaddr;
+  logic [2:0] s_axil_awprot;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [31:0] s_axil_wdata;
+  logic [3:0] s_axil_wstrb;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [19:0] s_axil_araddr;
+  logic [2:0] s_axil_arprot;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+  logic [31:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic irq;
+
+  // Register bus and table port
+  logic csr_reg_valid;
+  logic csr_reg_write;
+  logic [19:0] csr_reg_addr;
+  logic [31:0] csr_reg_wdata;
+  logic [UNITS-1:0] csr_reg_sel;
+  logic [UNITS-1:0] unit_ack;
+  logic [31:0] unit_rdata[UNITS];
+  logic [UNITS-1:0] unit_err;
+  logic csr_tbl_valid;
+  logic [3:0] csr_tbl_id;
+  logic [3:0] csr_tbl_op;
+  logic [15:0] csr_tbl_index;
+  logic [127:0] csr_tbl_wdata;
+  logic [OWNERS-1:0] owner_ack;
+  logic [127:0] owner_rdata[OWNERS];
+  logic [3:0] owner_status[OWNERS];
+
+  // Events and status inputs
+  logic rx_stat_valid;
+  logic [WTS_RXS_W-1:0] rx_stat;
+  logic tx_stat_valid;
+  logic [WTS_TXS_W-1:0] tx_stat;
+  logic bm_drop_valid;
+  logic [WTS_DROPS_W-1:0] bm_drop;
+  logic psfp_stat_valid;
+  logic [WTS_PSFPS_W-1:0] psfp_stat;
+  logic frer_stat_valid;
+  logic [WTS_FRERS_W-1:0] frer_stat;
+  logic fdb_learn_fail;
+  logic [1:0] ptp_irq_capture;
+  logic ptp_irq_pps;
+  logic tas_irq_change;
+  logic tas_irq_error;
+  logic psfp_irq_blocked;
+  logic frer_irq_latent;
+  logic tx_irq_two_step;
+  logic prs_init_done;
+  logic fdb_init_done;
+  logic psfp_init_done;
+  logic frer_init_done;
+  logic bm_init_done;
+  logic qm_init_done;
+  logic tas_init_done;
+  logic [NUM_PORTS-1:0] tx_port_quiesced;
+  logic [NUM_PORTS-1:0] bm_port_flushed;
+  logic [NUM_PORTS-1:0] pre_active;
+  logic [NUM_PORTS*2-1:0] mac_verify_status;
+  logic csr_init_done;
+  logic [NUM_PORTS-1:0] csr_port_rst_req;
+  logic [NUM_PORTS-1:0] csr_port_rst;
+
+  wts_csr #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_CELLS(NUM_CELLS),
+      .FAST_PORT_BASE(FAST_PORT_BASE)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(s_axil_awprot),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(s_axil_arprot),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .irq(irq),
+      .csr_reg_valid(csr_reg_valid),
+      .csr_reg_write(csr_reg_write),
+      .csr_reg_addr(csr_reg_addr),
+      .csr_reg_wdata(csr_reg_wdata),
+      .csr_reg_sel(csr_reg_sel),
+      .csr_tbl_valid(csr_tbl_valid),
+      .csr_tbl_id(csr_tbl_id),
+      .csr_tbl_op(csr_tbl_op),
+      .csr_tbl_index(csr_tbl_index),
+      .csr_tbl_wdata(csr_tbl_wdata),
+      .ptp_reg_ack(unit_ack[WTS_REG_SEL_PTP]),
+      .ptp_reg_rdata(unit_rdata[WTS_REG_SEL_PTP]),
+      .ptp_reg_err(unit_err[WTS_REG_SEL_PTP]),
+      .tx_reg_ack(unit_ack[WTS_REG_SEL_TX]),
+      .tx_reg_rdata(unit_rdata[WTS_REG_SEL_TX]),
+      .tx_reg_err(unit_err[WTS_REG_SEL_TX]),
+      .tas_reg_ack(unit_ack[WTS_REG_SEL_TAS]),
+      .tas_reg_rdata(unit_rdata[WTS_REG_SEL_TAS]),
+      .tas_reg_err(unit_err[WTS_REG_SEL_TAS]),
+      .psfp_reg_ack(unit_ack[WTS_REG_SEL_PSFP]),
+      .psfp_reg_rdata(unit_rdata[WTS_REG_SEL_PSFP]),
+      .psfp_reg_err(unit_err[WTS_REG_SEL_PSFP]),
+      .frer_reg_ack(unit_ack[WTS_REG_SEL_FRER]),
+      .frer_reg_rdata(unit_rdata[WTS_REG_SEL_FRER]),
+      .frer_reg_err(unit_err[WTS_REG_SEL_FRER]),
+      .prs_tbl_ack(owner_ack[WTS_TBL_OWNER_PRS]),
+      .prs_tbl_rdata(owner_rdata[WTS_TBL_OWNER_PRS]),
+      .prs_tbl_status(owner_status[WTS_TBL_OWNER_PRS]),
+      .fdb_tbl_ack(owner_ack[WTS_TBL_OWNER_FDB]),
+      .fdb_tbl_rdata(owner_rdata[WTS_TBL_OWNER_FDB]),
+      .fdb_tbl_status(owner_status[WTS_TBL_OWNER_FDB]),
+      .psfp_tbl_ack(owner_ack[WTS_TBL_OWNER_PSFP]),
+      .psfp_tbl_rdata(owner_rdata[WTS_TBL_OWNER_PSFP]),
+      .psfp_tbl_status(owner_status[WTS_TBL_OWNER_PSFP]),
+      .frer_tbl_ack(owner_ack[WTS_TBL_OWNER_FRER]),
+      .frer_tbl_rdata(owner_rdata[WTS_TBL_OWNER_FRER]),
+      .frer_tbl_status(owner_status[WTS_TBL_OWNER_FRER]),
+      .tas_tbl_ack(owner_ack[WTS_TBL_OWNER_TAS]),
+      .tas_tbl_rdata(owner_rdata[WTS_TBL_OWNER_TAS]),
+      .tas_tbl_status(owner_status[WTS_TBL_OWNER_TAS]),
+      .rx_stat_valid(rx_stat_valid),
+      .rx_stat(rx_stat),
+      .tx_stat_valid(tx_stat_valid),
+      .tx_stat(tx_stat),
+      .bm_drop_valid(bm_drop_valid),
+      .bm_drop(bm_drop),
+      .psfp_stat_valid(psfp_stat_valid),
+      .psfp_stat(psfp_stat),
+      .frer_stat_valid(frer_stat_valid),
+      .frer_stat(frer_stat),
+      .fdb_learn_fail(fdb_learn_fail),
+      .ptp_irq_capture(ptp_irq_capture),
+      .ptp_irq_pps(ptp_irq_pps),
+      .tas_irq_change(tas_irq_change),
+      .tas_irq_error(tas_irq_error),
+      .psfp_irq_blocked(psfp_irq_blocked),
+      .frer_irq_latent(frer_irq_latent),
+      .tx_irq_two_step(tx_irq_two_step),
+      .prs_init_done(prs_init_done),
+      .fdb_init_done(fdb_init_done),
+      .psfp_init_done(psfp_init_done),
+      .frer_init_done(frer_init_done),
+      .bm_init_done(bm_init_done),
+      .qm_init_done(qm_init_done),
+      .tas_init_done(tas_init_done),
+      .tx_port_quiesced(tx_port_quiesced),
+      .bm_port_flushed(bm_port_flushed),
+      .pre_active(pre_active),
+      .mac_verify_status(mac_verify_status),
+      .bm_free_count(14'd100),
+      .bm_used_count(14'd200),
+      .bm_inflight_count(14'd300),
+      .csr_init_done(csr_init_done),
+      .csr_port_rst_req(csr_port_rst_req),
+      .csr_port_rst(csr_port_rst),
+      .csr_port_rx_en(),
+      .csr_port_tx_en(),
+      .csr_port_ct_mode(),
+      .csr_port_preempt_en(),
+      .csr_port_one_step(),
+      .csr_port_stag(),
+      .csr_port_learn_en(),
+      .csr_port_ingress_filter(),
+      .csr_port_speed(),
+      .csr_port_pvid(),
+      .csr_port_default_pcp(),
+      .csr_port_max_len(),
+      .csr_port_pcp_map(),
+      .csr_port_tx_latency(),
+      .csr_port_rx_latency(),
+      .csr_port_sched_tc(),
+      .csr_port_cell_limit(),
+      .csr_port_desc_limit(),
+      .csr_port_preempt_class(),
+      .csr_port_hold_advance(),
+      .csr_port_release_advance(),
+      .csr_class_max_sdu(),
+      .csr_class_cell_limit(),
+      .csr_class_desc_limit(),
+      .csr_class_idle_slope(),
+      .csr_rtag_etype(),
+      .csr_learn_en(),
+      .csr_aging_en(),
+      .csr_aging_time(),
+      .csr_sched_cell_reserve(),
+      .csr_sched_desc_reserve()
+  );
+
+  `include "wts_axil_tasks.svh"
+
+  int passed;
+  int failed;
+
+  function automatic void check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Unit register windows: answer after a random delay
+
+  int unit_delay[UNITS];
+  logic [19:0] unit_last_addr[UNITS];
+  logic [31:0] unit_last_wdata[UNITS];
+  logic unit_last_write[UNITS];
+  int unit_requests[UNITS];
+
+  function automatic logic [31:0] unit_value(input int unit, input logic [19:0] addr);
+    return 32'hA500_0000 ^ (unit << 24) ^ addr;
+  endfunction
+
+  for (genvar u = 0; u < UNITS; u++) begin : g_unit
+    logic pending;
+    int   countdown;
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending <= 1'b0;
+        unit_ack[u] <= 1'b0;
+        unit_err[u] <= 1'b0;
+        unit_rdata[u] <= '0;
+        unit_requests[u] <= 0;
+      end else begin
+        unit_ack[u] <= 1'b0;
+        if (csr_reg_valid && csr_reg_sel[u]) begin
+          pending <= 1'b1;
+          countdown <= unit_delay[u];
+          unit_last_addr[u] <= csr_reg_addr;
+          unit_last_wdata[u] <= csr_reg_wdata;
+          unit_last_write[u] <= csr_reg_write;
+          unit_requests[u] <= unit_requests[u] + 1;
+        end else if (pending) begin
+          if (countdown == 0) begin
+            pending <= 1'b0;
+            unit_ack[u] <= 1'b1;
+            unit_rdata[u] <= unit_value(u, unit_last_addr[u]);
+            unit_err[u] <= (unit_last_addr[u][11:0] == 12'hFFC);
+          end else begin
+            countdown <= countdown - 1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Table owners: answer after a random delay once their sweep is done
+
+  logic [OWNERS-1:0] owner_init;
+  int owner_requests[OWNERS];
+
+  function automatic int owner_of(input logic [3:0] id);
+    case (id)
+      WTS_TBL_MAC, WTS_TBL_VLAN: return WTS_TBL_OWNER_FDB;
+      WTS_TBL_SID: return WTS_TBL_OWNER_PRS;
+      WTS_TBL_FILTER, WTS_TBL_SGATE_LIST, WTS_TBL_METER: return WTS_TBL_OWNER_PSFP;
+      WTS_TBL_GEN, WTS_TBL_RECOVERY: return WTS_TBL_OWNER_FRER;
+      WTS_TBL_GATE_LIST: return WTS_TBL_OWNER_TAS;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic logic [127:0] owner_answer(input logic [3:0] id, input logic [15:0] index,
+                                                input logic [127:0] data);
+    return ~data ^ {8{index}} ^ {32{id}};
+  endfunction
+
+  assign fdb_init_done  = owner_init[WTS_TBL_OWNER_FDB];
+  assign prs_init_done  = owner_init[WTS_TBL_OWNER_PRS];
+  assign psfp_init_done = owner_init[WTS_TBL_OWNER_PSFP];
+  assign frer_init_done = owner_init[WTS_TBL_OWNER_FRER];
+  assign tas_init_done  = owner_init[WTS_TBL_OWNER_TAS];
+
+  for (genvar o = 0; o < OWNERS; o++) begin : g_owner
+    logic pending;
+    int countdown;
+    logic [3:0] id_q;
+    logic [3:0] op_q;
+    logic [15:0] index_q;
+    logic [127:0] data_q;
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending <= 1'b0;
+        owner_ack[o] <= 1'b0;
+        owner_rdata[o] <= '0;
+        owner_status[o] <= '0;
+        owner_requests[o] <= 0;
+      end else begin
+        owner_ack[o] <= 1'b0;
+        if (csr_tbl_valid && owner_of(csr_tbl_id) == o) begin
+          pending <= 1'b1;
+          countdown <= 2 + ($urandom % 20);
+          id_q <= csr_tbl_id;
+          op_q <= csr_tbl_op;
+          index_q <= csr_tbl_index;
+          data_q <= csr_tbl_wdata;
+          owner_requests[o] <= owner_requests[o] + 1;
+        end else if (pending && owner_init[o]) begin
+          if (countdown == 0) begin
+            pending <= 1'b0;
+            owner_ack[o] <= 1'b1;
+            owner_rdata[o] <= owner_answer(id_q, index_q, data_q);
+            owner_status[o] <= op_q;
+          end else begin
+            countdown <= countdown - 1;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Statistics events and their model
+
+  longint unsigned model[logic [19:0]];
+  bit traffic_on = 1'b0;
+  int traffic_rate = 100;
+  int event_count;
+  logic [3:0] last_rx_port;
+  logic [9:0] last_filter;
+
+  function automatic logic [19:0] port_counter(input int port, input logic [9:0] offset);
+    return WTS_WIN_STAT_PORT + port * WTS_STAT_PORT_STRIDE + offset;
+  endfunction
+
+  function automatic void count(input logic [19:0] addr, input longint unsigned amount);
+    if (model.exists(addr)) model[addr] += amount;
+    else model[addr] = amount;
+  endfunction
+
+  function automatic bit fire();
+    return traffic_on && (($urandom % 100) < traffic_rate);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_stat_valid <= 1'b0;
+      tx_stat_valid <= 1'b0;
+      bm_drop_valid <= 1'b0;
+      psfp_stat_valid <= 1'b0;
+      frer_stat_valid <= 1'b0;
+      fdb_learn_fail <= 1'b0;
+      last_rx_port <= '0;
+      last_filter <= '0;
+    end else begin
+      logic [3:0] port;
+      logic [10:0] len;
+      logic [WTS_RXS_W-1:0] rx;
+      logic [WTS_TXS_W-1:0] tx;
+      logic [WTS_DROPS_W-1:0] drop;
+      logic [WTS_PSFPS_W-1:0] ps;
+      logic [WTS_FRERS_W-1:0] fr;
+      logic [9:0] filter;
+      logic [7:0] index;
+      logic [3:0] kind;
+      int pick;
+
+      rx_stat_valid   <= 1'b0;
+      tx_stat_valid   <= 1'b0;
+      bm_drop_valid   <= 1'b0;
+      psfp_stat_valid <= 1'b0;
+      frer_stat_valid <= 1'b0;
+      fdb_learn_fail  <= 1'b0;
+
+      // Receive: half the events repeat the last port to hit forwarding
+      if (fire()) begin
+        port = ($urandom % 2) ? last_rx_port : 4'($urandom % NUM_PORTS);
+        last_rx_port <= port;
+        len = 11'(60 + $urandom % 1990);
+        rx = '0;
+        rx[WTS_RXS_PORT_LSB+:4] = port;
+        rx[WTS_RXS_LEN_LSB+:11] = len;
+        pick = $urandom % 8;
+        case (pick)
+          0: rx[WTS_RXS_FCS_LSB] = 1'b1;
+          1: rx[WTS_RXS_RUNT_LSB] = 1'b1;
+          2: rx[WTS_RXS_OVERSIZE_LSB] = 1'b1;
+          3: begin
+            rx[WTS_RXS_MACERR_LSB] = 1'b1;
+            rx[WTS_RXS_FCS_LSB] = 1'b1;
+          end
+          4: rx[WTS_RXS_OVERFLOW_LSB] = 1'b1;
+          default: rx[WTS_RXS_GOOD_LSB] = 1'b1;
+        endcase
+        rx_stat_valid <= 1'b1;
+        rx_stat <= rx;
+        event_count++;
+        if (rx[WTS_RXS_GOOD_LSB]) begin
+          count(port_counter(port, WTS_STAT_RX_FRAMES), 1);
+          count(port_counter(port, WTS_STAT_RX_OCTETS), len + 4);
+        end
+        if (rx[WTS_RXS_FCS_LSB]) count(port_counter(port, WTS_STAT_RX_FCS_ERRORS), 1);
+        if (rx[WTS_RXS_RUNT_LSB]) count(port_counter(port, WTS_STAT_RX_RUNTS), 1);
+        if (rx[WTS_RXS_OVERSIZE_LSB]) count(port_counter(port, WTS_STAT_RX_OVERSIZE), 1);
+        if (rx[WTS_RXS_MACERR_LSB]) count(port_counter(port, WTS_STAT_RX_MAC_ERRORS), 1);
+        if (rx[WTS_RXS_OVERFLOW_LSB]) count(port_counter(port, WTS_STAT_RX_OVERFLOW), 1);
+      end
+
+      // Transmit
+      if (fire()) begin
+        port = 4'($urandom % NUM_PORTS);
+        len = 11'(60 + $urandom % 1990);
+        tx = '0;
+        tx[WTS_TXS_PORT_LSB+:4] = port;
+        tx[WTS_TXS_PMAC_LSB] = 1'($urandom);
+        tx[WTS_TXS_LEN_LSB+:11] = len;
+        tx[WTS_TXS_ERR_LSB] = ($urandom % 6) == 0;
+        tx_stat_valid <= 1'b1;
+        tx_stat <= tx;
+        event_count++;
+        if (tx[WTS_TXS_ERR_LSB]) begin
+          count(port_counter(port, WTS_STAT_TX_ERRORS), 1);
+        end else begin
+          count(port_counter(port, WTS_STAT_TX_FRAMES), 1);
+          count(port_counter(port, WTS_STAT_TX_OCTETS), len + 4);
+        end
+      end
+
+      // Frame and copy drops
+      if (fire()) begin
+        drop = '0;
+        drop[WTS_DROPS_PORT_LSB+:4] = 4'($urandom % NUM_PORTS);
+        drop[WTS_DROPS_REASON_LSB+:5] = 5'($urandom % WTS_NUM_REASONS);
+        drop[WTS_DROPS_QVALID_LSB] = 1'($urandom);
+        drop[WTS_DROPS_QPORT_LSB+:4] = 4'($urandom % 3);
+        drop[WTS_DROPS_QTC_LSB+:3] = 3'($urandom);
+        bm_drop_valid <= 1'b1;
+        bm_drop <= drop;
+        event_count++;
+        if (drop[WTS_DROPS_QVALID_LSB]) begin
+          count(port_counter(
+                drop[WTS_DROPS_QPORT_LSB+:4],
+                WTS_STAT_QUEUE_DROP_BASE + drop[WTS_DROPS_QTC_LSB+:3] * 8
+                ), 1);
+        end else begin
+          count(port_counter(
+                drop[WTS_DROPS_PORT_LSB+:4], WTS_STAT_DROP_BASE + drop[WTS_DROPS_REASON_LSB+:5] * 8
+                ), 1);
+        end
+      end
+
+      // Stream filters
+      if (fire()) begin
+        filter = ($urandom % 2) ? last_filter : 10'($urandom % TEST_FILTERS);
+        last_filter <= filter;
+        ps = '0;
+        ps[WTS_PSFPS_FILTER_LSB+:10] = filter;
+        ps[WTS_PSFPS_MATCH_LSB] = 1'b1;
+        pick = $urandom % 4;
+        case (pick)
+          0: ps[WTS_PSFPS_GATE_DROP_LSB] = 1'b1;
+          1: ps[WTS_PSFPS_SDU_DROP_LSB] = 1'b1;
+          2: ps[WTS_PSFPS_METER_DROP_LSB] = 1'b1;
+          default: ps[WTS_PSFPS_PASS_LSB] = 1'b1;
+        endcase
+        psfp_stat_valid <= 1'b1;
+        psfp_stat <= ps;
+        event_count++;
+        for (int k = 0; k < 5; k++) begin
+          if (ps[WTS_PSFPS_MATCH_LSB+k])
+            count(WTS_WIN_STAT_FILTER + filter * WTS_STAT_FILTER_STRIDE + k * 8, 1);
+        end
+      end
+
+      // Replication and elimination
+      if (fire()) begin
+        index = 8'($urandom % TEST_FRER);
+        kind = 4'($urandom % WTS_STAT_FRER_KINDS);
+        fr = '0;
+        fr[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] = 10'(index);
+        fr[WTS_FRERS_RECOVERY_LSB] = (kind != WTS_FRER_GEN_FRAME);
+        fr[WTS_FRERS_KIND_LSB+:4] = kind;
+        frer_stat_valid <= 1'b1;
+        frer_stat <= fr;
+        event_count++;
+        if (kind == WTS_FRER_GEN_FRAME) count(WTS_WIN_STAT_GEN + index * WTS_STAT_GEN_STRIDE, 1);
+        else count(WTS_WIN_STAT_FRER + index * WTS_STAT_FRER_STRIDE + kind * 8, 1);
+      end
+
+      // Learning failures
+      if (fire()) begin
+        fdb_learn_fail <= 1'b1;
+        event_count++;
+        count({8'h00, WTS_REG_LEARN_FAIL_LO}, 1);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Helpers
+
+  logic [ 1:0] resp;
+  logic [31:0] data;
+  logic [63:0] value;
+
+  task automatic wait_cycles(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic expect_read(input logic [19:0] addr, input logic [31:0] expected,
+                             input logic [1:0] expected_resp, input string what);
+    logic [31:0] got;
+    logic [ 1:0] got_resp;
+    axil_read(addr, got, got_resp);
+    check(got_resp == expected_resp && (expected_resp != WTS_AXI_OKAY || got == expected),
+          $sformatf(
+          "%s: read 0x%05x got 0x%08x resp %0d, expected 0x%08x resp %0d",
+          what,
+          addr,
+          got,
+          got_resp,
+          expected,
+          expected_resp
+          ));
+  endtask
+
+  task automatic expect_write(input logic [19:0] addr, input logic [31:0] wdata,
+                              input logic [1:0] expected_resp, input string what);
+    logic [1:0] got_resp;
+    axil_write(addr, wdata, got_resp);
+    check(got_resp == expected_resp, $sformatf(
+          "%s: write 0x%05x resp %0d, expected %0d", what, addr, got_resp, expected_resp));
+  endtask
+
+  // Compare every counter the model touched
+  task automatic compare_counters(input string what);
+    int mismatches = 0;
+    int compared = 0;
+    foreach (model[addr]) begin
+      axil_read64(addr, value, resp);
+      compared++;
+      if (resp != WTS_AXI_OKAY || value != model[addr]) begin
+        mismatches++;
+        if (mismatches < 10)
+          $display(
+              "  counter 0x%05x read 0x%016x resp %0d, model 0x%016x",
+              addr,
+              value,
+              resp,
+              model[addr]
+          );
+      end
+    end
+    check(mismatches == 0, $sformatf("%s: %0d of %0d counters differ", what, mismatches, compared));
+    $display("%s: compared %0d counters", what, compared);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Tests
+
+  task automatic test_init_wait();
+    longint start;
+    $display("test: counter read waits for the sweep");
+    start = $time;
+    axil_read(port_counter(0, WTS_STAT_RX_FRAMES), data, resp);
+    check(dut.stat_init_done === 1'b1, "counter answered before the counter sweep ended");
+    check(resp == WTS_AXI_OKAY && data == 0, $sformatf("counter after sweep 0x%08x", data));
+    check(($time - start) / 2 > 4000, $sformatf(
+          "counter read took only %0d cycles", ($time - start) / 2));
+    expect_read({8'h00, WTS_REG_STATUS}, 32'h0000_0160, WTS_AXI_OKAY, "STATUS with units in sweep");
+  endtask
+
+  task automatic test_table();
+    logic [127:0] data_words;
+    logic [3:0] ids[$] = '{
+        WTS_TBL_MAC,
+        WTS_TBL_VLAN,
+        WTS_TBL_SID,
+        WTS_TBL_FILTER,
+        WTS_TBL_GEN,
+        WTS_TBL_GATE_LIST,
+        WTS_TBL_SGATE_LIST,
+        WTS_TBL_METER,
+        WTS_TBL_RECOVERY
+    };
+    int requests_before;
+    $display("test: table engine");
+
+    // Command waits for the owner sweep
+    for (int w = 0; w < 4; w++) begin
+      data_words[w*32+:32] = $urandom;
+      expect_write(WTS_WIN_TABLE + WTS_REG_TBL_DATA0 + w * 4, data_words[w*32+:32], WTS_AXI_OKAY,
+                   "TBL_DATA");
+    end
+    expect_write(WTS_WIN_TABLE + WTS_REG_TBL_INDEX, 32'h0000_1234, WTS_AXI_OKAY, "TBL_INDEX");
+    expect_write(WTS_WIN_TABLE + WTS_REG_TBL_CMD, {24'd0, WTS_TBL_OP_READ, WTS_TBL_MAC},
+                 WTS_AXI_OKAY, "TBL_CMD");
+    wait_cycles(50);
+    expect_read(WTS_WIN_TABLE + WTS_REG_TBL_STATUS, 32'h1, WTS_AXI_OKAY, "busy while fdb sweeps");
+    check(owner_requests[WTS_TBL_OWNER_FDB] == 0, "request issued before the owner's sweep ended");
+
+    // Writes while busy are dropped and flagged
+    expect_write(WTS_WIN_TABLE + WTS_REG_TBL_INDEX, 32'h0000_5555, WTS_AXI_OKAY, "TBL_INDEX busy");
+    expect_read(WTS_WIN_TABLE + WTS_REG_TBL_INDEX, 32'h0000_1234, WTS_AXI_OKAY, "index kept");
+    expect_read(WTS_WIN_TABLE + WTS_REG_TBL_STATUS, 32'h3, WTS_AXI_OKAY, "overrun flagged");
+    owner_init[WTS_TBL_OWNER_FDB] = 1'b1;
+    do axil_read(WTS_WIN_TABLE + WTS_REG_TBL_STATUS, data, resp); while (data[0]);
+    check(owner_requests[WTS_TBL_OWNER_FDB] == 1, "fdb got exactly one request");
+    check(data[7:4] == WTS_TBL_OP_READ && data[1] == 1'b1, $sformatf("status 0x%08x", data));
+    for (int w = 0; w < 4; w++) begin
+      expect_read(WTS_WIN_TABLE + WTS_REG_TBL_DATA0 + w * 4, owner_answer(
+                  WTS_TBL_MAC, 16'h1234, data_words) >> (w * 32), WTS_AXI_OKAY,
+                  "TBL_DATA after read");
+    end
+    expect_read({8'h00, WTS_REG_IRQ_STATUS}, 32'h1, WTS_AXI_OKAY, "TABLE_DONE raised");
+    expect_write({8'h00, WTS_REG_IRQ_STATUS}, 32'h1, WTS_AXI_OKAY, "clear TABLE_DONE");
+
+    // Every table id reaches its owner
+    owner_init = '1;
+    foreach (ids[i]) begin
+      int owner = owner_of(ids[i]);
+      requests_before = owner_requests[owner];
+      data_words = {$urandom, $urandom, $urandom, $urandom};
+      for (int w = 0; w < 4; w++) begin
+        axil_write(WTS_WIN_TABLE + WTS_REG_TBL_DATA0 + w * 4, data_words[w*32+:32], resp);
+      end
+      axil_write(WTS_WIN_TABLE + WTS_REG_TBL_INDEX, 32'(i * 7), resp);
+      axil_write(WTS_WIN_TABLE + WTS_REG_TBL_CMD, {24'd0, 4'(WTS_TBL_OP_WRITE + i % 3), ids[i]},
+                 resp);
+      do axil_read(WTS_WIN_TABLE + WTS_REG_TBL_STATUS, data, resp); while (data[0]);
+      check(owner_requests[owner] == requests_before + 1, $sformatf("table %0d owner", ids[i]));
+      check(data == {24'd0, 4'(WTS_TBL_OP_WRITE + i % 3), 4'd0}, $sformatf(
+            "table %0d status 0x%08x", ids[i], data));
+      for (int w = 0; w < 4; w++) begin
+        expect_read(WTS_WIN_TABLE + WTS_REG_TBL_DATA0 + w * 4, owner_answer(
+                    ids[i], 16'(i * 7), data_words) >> (w * 32), WTS_AXI_OKAY, $sformatf(
+                    "table %0d data", ids[i]));
+      end
+      expect_read(WTS_WIN_TABLE + WTS_REG_TBL_CMD, {24'd0, 4'(WTS_TBL_OP_WRITE + i % 3), ids[i]},
+                  WTS_AXI_OKAY, "TBL_CMD readback");
+    end
+
+    // A table nobody owns fails at once
+    requests_before = owner_requests.sum();
+    axil_write(WTS_WIN_TABLE + WTS_REG_TBL_CMD, {24'd0, WTS_TBL_OP_READ, 4'd12}, resp);
+    expect_read(WTS_WIN_TABLE + WTS_REG_TBL_STATUS, {24'd0, WTS_TBL_BAD_TABLE, 4'd0}, WTS_AXI_OKAY,
+                "BAD_TABLE");
+    wait_cycles(30);
+    check(owner_requests.sum() == requests_before, "unowned table reached a unit");
+
+    // Unmapped offsets in the window
+    expect_read(WTS_WIN_TABLE + 20'h00C, 0, WTS_AXI_SLVERR, "table hole");
+    expect_read(WTS_WIN_TABLE + 20'h020, 0, WTS_AXI_SLVERR, "table end");
+  endtask
+
+  task automatic test_bus();
+    logic [19:0] bases[UNITS] = '{WTS_WIN_PTP, WTS_WIN_TX, WTS_WIN_TAS, WTS_WIN_PSFP, WTS_WIN_FRER};
+    $display("test: unit register windows");
+    for (int u = 0; u < UNITS; u++) begin
+      for (int k = 0; k < 4; k++) begin
+        logic [19:0] addr = bases[u] + 20'(($urandom % 1024) * 4);
+        logic [31:0] wdata = $urandom;
+        unit_delay[u] = $urandom % 12;
+        if (addr[11:0] == 12'hFFC) addr = addr - 4;
+        expect_write(addr, wdata, WTS_AXI_OKAY, $sformatf("unit %0d write", u));
+        check(unit_last_addr[u] == addr && unit_last_wdata[u] == wdata && unit_last_write[u],
+              $sformatf("unit %0d saw write 0x%05x 0x%08x", u, unit_last_addr[u], unit_last_wdata[u]
+              ));
+        expect_read(addr, unit_value(u, addr), WTS_AXI_OKAY, $sformatf("unit %0d read", u));
+        check(!unit_last_write[u], "unit saw a read");
+      end
+      expect_read(bases[u] + 20'hFFC, 0, WTS_AXI_SLVERR, $sformatf("unit %0d error", u));
+      expect_write(bases[u] + 20'hFFC, 0, WTS_AXI_SLVERR, $sformatf("unit %0d write error", u));
+    end
+
+    // Partial writes never reach a unit
+    begin
+      int requests_prior = unit_requests[WTS_REG_SEL_TAS];
+      axil_write_full(WTS_WIN_TAS + 20'h10, 32'h1, 4'h3, AXIL_TOGETHER, resp);
+      check(resp == WTS_AXI_SLVERR && unit_requests[WTS_REG_SEL_TAS] == requests_prior,
+            "partial write to a unit window");
+    end
+  endtask
+
+  task automatic test_irq();
+    $display("test: interrupts");
+    axil_write({8'h00, WTS_REG_IRQ_STATUS}, 32'h7FF, resp);
+    @(negedge clk);
+    ptp_irq_pps = 1'b1;
+    @(negedge clk);
+    ptp_irq_pps = 1'b0;
+    wait_cycles(3);
+    check(!irq, "irq raised while masked");
+    expect_read({8'h00, WTS_REG_IRQ_STATUS}, 32'h1 << WTS_IRQ_PTP_PPS, WTS_AXI_OKAY, "PPS status");
+    axil_write({8'h00, WTS_REG_IRQ_ENABLE}, 32'h1 << WTS_IRQ_PTP_PPS, resp);
+    wait_cycles(3);
+    check(irq, "irq not raised when enabled");
+    axil_write({8'h00, WTS_REG_IRQ_STATUS}, 32'h1 << WTS_IRQ_PTP_PPS, resp);
+    wait_cycles(3);
+    check(!irq, "irq still raised after clear");
+
+    // A set in the cycle of a clear wins
+    tas_irq_error = 1'b1;
+    axil_write({8'h00, WTS_REG_IRQ_STATUS}, 32'h1 << WTS_IRQ_TAS_ERROR, resp);
+    tas_irq_error = 1'b0;
+    expect_read({8'h00, WTS_REG_IRQ_STATUS}, 32'h1 << WTS_IRQ_TAS_ERROR, WTS_AXI_OKAY,
+                "set beats clear");
+
+    // Every source lands on its bit
+    axil_write({8'h00, WTS_REG_IRQ_STATUS}, 32'h7FF, resp);
+    @(negedge clk);
+    ptp_irq_capture  = 2'b11;
+    tas_irq_change   = 1'b1;
+    psfp_irq_blocked = 1'b1;
+    frer_irq_latent  = 1'b1;
+    tx_irq_two_step  = 1'b1;
+    @(negedge clk);
+    ptp_irq_capture  = 2'b00;
+    tas_irq_change   = 1'b0;
+    psfp_irq_blocked = 1'b0;
+    frer_irq_latent  = 1'b0;
+    tx_irq_two_step  = 1'b0;
+    expect_read({8'h00, WTS_REG_IRQ_STATUS},
+                (32'h1 << WTS_IRQ_PTP_CAPTURE0) |
+                (32'h1 << WTS_IRQ_PTP_CAPTURE1) | (32'h1 << WTS_IRQ_TAS_CHANGE) |
+                (32'h1 << WTS_IRQ_PSFP_BLOCKED) | (32'h1 << WTS_IRQ_FRER_LATENT) |
+                (32'h1 << WTS_IRQ_TWO_STEP),
+                WTS_AXI_OKAY, "irq sources");
+    axil_write({8'h00, WTS_REG_IRQ_STATUS}, 32'h7FF, resp);
+    axil_write({8'h00, WTS_REG_IRQ_ENABLE}, 32'h0, resp);
+  endtask
+
+  task automatic test_port_reset();
+    $display("test: per-port reset sequence");
+    axil_write({8'h00, WTS_REG_PORT_RESET}, 32'h1 << 5, resp);
+    wait_cycles(5);
+    check(csr_port_rst_req == 12'h1 << 5 && csr_port_rst == 0, "request without quiesce");
+    expect_read(WTS_WIN_PORT + 5 * WTS_PORT_STRIDE + WTS_REG_PORT_STATUS, 32'h0, WTS_AXI_OKAY,
+                "not in reset before quiesce");
+    tx_port_quiesced[5] = 1'b1;
+    wait_cycles(2);
+    check(csr_port_rst == 12'h1 << 5, "reset after quiesce");
+    expect_read({8'h00, WTS_REG_PORT_RESET_STATUS}, 32'h1 << 5, WTS_AXI_OKAY, "reset status");
+    expect_read(WTS_WIN_PORT + 5 * WTS_PORT_STRIDE + WTS_REG_PORT_STATUS, 32'h1, WTS_AXI_OKAY,
+                "PORT_STATUS in reset");
+    axil_write(WTS_WIN_PORT + 5 * WTS_PORT_STRIDE + WTS_REG_PORT_PCP_MAP, 32'h123456, resp);
+    expect_read(WTS_WIN_PORT + 5 * WTS_PORT_STRIDE + WTS_REG_PORT_PCP_MAP, 32'h123456, WTS_AXI_OKAY,
+                "register of a port in reset");
+    axil_write({8'h00, WTS_REG_PORT_RESET}, 32'h0, resp);
+    tx_port_quiesced[5] = 1'b0;
+    wait_cycles(5);
+    check(csr_port_rst == 12'h1 << 5, "left reset before flush");
+    check(dut.u_regs.irq_status[WTS_IRQ_PORT_RESET_DONE] == 1'b0, "done before flush");
+    bm_port_flushed[5] = 1'b1;
+    wait_cycles(2);
+    check(csr_port_rst == 0, "still in reset after flush");
+    bm_port_flushed[5] = 1'b0;
+    expect_read({8'h00, WTS_REG_IRQ_STATUS}, 32'h1 << WTS_IRQ_PORT_RESET_DONE, WTS_AXI_OKAY,
+                "PORT_RESET_DONE");
+    axil_write({8'h00, WTS_REG_IRQ_STATUS}, 32'h7FF, resp);
+    pre_active[7] = 1'b1;
+    mac_verify_status[7*2+:2] = WTS_VERIFY_SUCCEEDED;
+    expect_read(WTS_WIN_PORT + 7 * WTS_PORT_STRIDE + WTS_REG_PORT_STATUS, {
+                28'd0, WTS_VERIFY_SUCCEEDED, 2'b10}, WTS_AXI_OKAY, "PORT_STATUS fields");
+  endtask
+
+  task automatic test_counters_idle_reads();
+    $display("test: counters at full event rate, read afterwards");
+    traffic_rate = 100;
+    traffic_on   = 1'b1;
+    wait_cycles(3000);
+    traffic_on = 1'b0;
+    wait_cycles(40);
+    compare_counters("full rate");
+  endtask
+
+  task automatic test_counters_busy_reads(input int rate);
+    longint unsigned last_read[logic [19:0]];
+    int reads = 0;
+    int regressions = 0;
+    $display("test: counters at %0d%% event rate with reads under way", rate);
+    traffic_rate = rate;
+    traffic_on   = 1'b1;
+    repeat (150) begin
+      logic [19:0] addr;
+      int pick;
+      // A lane that gets an event every cycle has no free cycle for a read,
+      // so at full rate only lanes with spare cycles are read
+      pick = $urandom % ((rate < 100) ? 4 : 2);
+      case (pick)
+        0: addr = port_counter($urandom % NUM_PORTS, WTS_STAT_RX_OCTETS);
+        1:
+        addr = WTS_WIN_STAT_FILTER + ($urandom % TEST_FILTERS) * WTS_STAT_FILTER_STRIDE +
+            WTS_STAT_FILTER_PASSING;
+        2: addr = WTS_WIN_STAT_FILTER + ($urandom % TEST_FILTERS) * WTS_STAT_FILTER_STRIDE;
+        default: addr = WTS_WIN_STAT_FRER + ($urandom % TEST_FRER) * WTS_STAT_FRER_STRIDE + 8;
+      endcase
+      axil_read64(addr, value, resp);
+      reads++;
+      if (reads % 50 == 0) $display("  %0d reads done at cycle %0d", reads, $time / 2);
+      if (last_read.exists(addr) && value < last_read[addr]) regressions++;
+      if (model.exists(addr) && value > model[addr]) regressions++;
+      last_read[addr] = value;
+    end
+    traffic_on = 1'b0;
+    if (rate < 100) begin
+      check(read_steals > 0, "no read took a slot from a waiting event");
+      $display("  %0d reads took a slot from a waiting event", read_steals);
+    end
+    check(regressions == 0, $sformatf("%0d counter reads out of order", regressions));
+    wait_cycles(40);
+    compare_counters($sformatf("rate %0d", rate));
+  endtask
+
+  task automatic test_counter_carry();
+    longint unsigned preset[3] = '{
+        64'h0000_0000_FFFF_F800,
+        64'hFFFF_FFFF_FFFF_F000,
+        64'h0000_0001_FFFF_FFFF
+    };
+    $display("test: counter carry and wrap");
+    for (int p = 0; p < 3; p++) begin
+      dut.u_stat.u_rx_octets.u_counters.g_behavioural.mem[p] = preset[p];
+      model[port_counter(p, WTS_STAT_RX_OCTETS)] = preset[p];
+    end
+    traffic_rate = 100;
+    traffic_on   = 1'b1;
+    wait_cycles(600);
+    traffic_on = 1'b0;
+    wait_cycles(40);
+    compare_counters("carry");
+  endtask
+
+  task automatic test_counter_map();
+    $display("test: statistics address map");
+    expect_read(port_counter(NUM_PORTS, WTS_STAT_RX_FRAMES), 0, WTS_AXI_SLVERR, "port 12");
+    expect_read(port_counter(0, 10'h050), 0, WTS_AXI_SLVERR, "port hole");
+    expect_read(port_counter(0, WTS_STAT_DROP_BASE + WTS_NUM_REASONS * 8), 0, WTS_AXI_SLVERR,
+                "reason past the last");
+    expect_read(port_counter(0, WTS_STAT_QUEUE_DROP_BASE + 8 * 8), 0, WTS_AXI_SLVERR, "class 8");
+    expect_read(WTS_WIN_STAT_FILTER + 20'h28, 0, WTS_AXI_SLVERR, "filter slot 5");
+    expect_read(WTS_WIN_STAT_FRER + 9 * 8, 0, WTS_AXI_SLVERR, "frer kind 9");
+    expect_read(WTS_WIN_STAT_FRER, 0, WTS_AXI_SLVERR, "frer kind 0 in the recovery block");
+    expect_read(WTS_WIN_STAT_GEN + 20'h2000, 0, WTS_AXI_SLVERR, "generator 1024");
+    expect_read(20'h80000, 0, WTS_AXI_SLVERR, "above the map");
+    expect_write(port_counter(0, WTS_STAT_RX_FRAMES), 32'h1234, WTS_AXI_OKAY, "counter write");
+    expect_read(port_counter(0, WTS_STAT_RX_FRAMES) + 2, 0, WTS_AXI_SLVERR, "unaligned");
+  endtask
+
+  task automatic test_snapshot();
+    logic [63:0] first;
+    logic [31:0] high;
+    $display("test: high-word snapshot");
+    dut.u_stat.u_frer.u_counters.g_behavioural.mem[3*16+2] = 64'h1111_2222_3333_4444;
+    dut.u_stat.u_frer.u_counters.g_behavioural.mem[4*16+2] = 64'h5555_6666_7777_8888;
+    axil_read(WTS_WIN_STAT_FRER + 3 * WTS_STAT_FRER_STRIDE + 16, data, resp);
+    check(data == 32'h3333_4444, "low word");
+    axil_read(WTS_WIN_STAT_FRER + 4 * WTS_STAT_FRER_STRIDE + 16, data, resp);
+    axil_read(WTS_WIN_STAT_FRER + 3 * WTS_STAT_FRER_STRIDE + 20, high, resp);
+    check(high == 32'h5555_6666, "high word follows the last low read of the window");
+    axil_read(port_counter(1, WTS_STAT_TX_ERRORS), data, resp);
+    axil_read(WTS_WIN_STAT_FRER + 4 * WTS_STAT_FRER_STRIDE + 20, high, resp);
+    check(high == 32'h5555_6666, "other windows keep their own snapshot");
+    dut.u_stat.u_frer.u_counters.g_behavioural.mem[3*16+2] = 64'h0;
+    dut.u_stat.u_frer.u_counters.g_behavioural.mem[4*16+2] = 64'h0;
+  endtask
+
+  task automatic test_order();
+    $display("test: channel order and back-to-back access");
+    for (int order = 0; order < 3; order++) begin
+      axil_gap = 1 + order * 2;
+      axil_write_full({8'h00, WTS_REG_SCRATCH}, 32'hC0DE_0000 + order, 4'hF, order, resp);
+      check(resp == WTS_AXI_OKAY, "scratch write");
+      expect_read({8'h00, WTS_REG_SCRATCH}, 32'hC0DE_0000 + order, WTS_AXI_OKAY, "scratch order");
+    end
+
+    // Reads and writes in flight at once
+    fork
+      for (int k = 0; k < 20; k++) begin
+        logic [1:0] wresp;
+        axil_write(WTS_WIN_PORT + 20'(k % NUM_PORTS) * WTS_PORT_STRIDE + WTS_REG_PORT_TX_LATENCY,
+                   32'(k * 1000), wresp);
+        check(wresp == WTS_AXI_OKAY, "concurrent write");
+      end
+      for (int k = 0; k < 20; k++) begin
+        logic [31:0] rdata;
+        logic [ 1:0] rresp;
+        axil_read({8'h00, WTS_REG_ID}, rdata, rresp);
+        check(rresp == WTS_AXI_OKAY && rdata == WTS_ID_VALUE, "concurrent read");
+      end
+    join
+    for (int k = 8; k < 20; k++) begin
+      expect_read(WTS_WIN_PORT + 20'(k % NUM_PORTS) * WTS_PORT_STRIDE + WTS_REG_PORT_TX_LATENCY,
+                  32'(k * 1000), WTS_AXI_OKAY, "concurrent write landed");
+    end
+  endtask
+
+  // Count reads that took a slot from a waiting event
+  int read_steals;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_stat.u_frer.issue_read && !dut.u_stat.u_frer.fifo_empty) begin
+      read_steals <= read_steals + 1;
+    end
+  end
+
+  // Ready stays low in reset
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (s_axil_awready || s_axil_wready || s_axil_arready) begin
+        failed++;
+        $display("FAIL: AXI4-Lite ready while in reset");
+      end
+    end
+  end
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    event_count = 0;
+    read_steals = 0;
+    axil_init();
+    unit_delay = '{default: 2};
+    owner_init = '0;
+    ptp_irq_capture = '0;
+    ptp_irq_pps = 1'b0;
+    tas_irq_change = 1'b0;
+    tas_irq_error = 1'b0;
+    psfp_irq_blocked = 1'b0;
+    frer_irq_latent = 1'b0;
+    tx_irq_two_step = 1'b0;
+    bm_init_done = 1'b1;
+    qm_init_done = 1'b1;
+    tx_port_quiesced = '0;
+    bm_port_flushed = '0;
+    pre_active = '0;
+    mac_verify_status = '0;
+    $display("tb_wts_csr: reset");
+    wait_cycles(5);
+    rst_n = 1'b1;
+
+    test_init_wait();
+    test_order();
+    test_bus();
+    test_table();
+    test_irq();
+    test_port_reset();
+    test_counter_map();
+    test_snapshot();
+    test_counters_idle_reads();
+    test_counters_busy_reads(90);
+    test_counters_busy_reads(100);
+    test_counter_carry();
+    check(csr_init_done, "csr_init_done with every unit done");
+    $display("tb_wts_csr: %0d events injected", event_count);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("FAIL: timeout");
+    $display("stat read_start %0d read_wait %0d lane %0d init %0d", dut.u_stat.read_start,
+             dut.u_stat.read_wait, dut.u_stat.read_lane, dut.u_stat.init_done_q);
+    $display("axil busy %0d ar_full %0d rvalid %0d target %b", dut.u_axil.busy, dut.u_axil.ar_full,
+             dut.u_axil.rvalid_q, dut.target);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,602 @@
+// Statistics counters
+
+module wts_csr_stat (
+    clk,
+    rst_n,
+    access_valid,
+    access_write,
+    access_addr,
+    access_done,
+    access_rdata,
+    access_err,
+    rx_stat_valid,
+    rx_stat,
+    tx_stat_valid,
+    tx_stat,
+    bm_drop_valid,
+    bm_drop,
+    psfp_stat_valid,
+    psfp_stat,
+    frer_stat_valid,
+    frer_stat,
+    fdb_learn_fail,
+    stat_init_done
+);
+
+  parameter integer NUM_PORTS = 12;
+
+  `include "wts_defs.vh"
+  `include "wts_regs.vh"
+  `include "wts_csr.vh"
+
+  localparam integer PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam integer DROP_DEPTH = NUM_PORTS * WTS_STAT_PORT_SLOTS;
+  localparam integer DROP_ADDR_W = $clog2(DROP_DEPTH);
+  localparam integer FILTER_ADDR_W = $clog2(WTS_STAT_FILTERS);
+  localparam integer FRER_RECOVERY_DEPTH = WTS_STAT_FRER_INDICES * WTS_STAT_FRER_SLOTS;
+  localparam integer FRER_DEPTH = FRER_RECOVERY_DEPTH + WTS_NUM_HANDLES;
+  localparam integer FRER_ADDR_W = $clog2(FRER_DEPTH);
+  localparam integer SLOT_W = 7;
+  localparam integer OCTET_W = WTS_LEN_W + 1;
+  localparam [SLOT_W-1:0] DROP_SLOT = WTS_STAT_DROP_BASE[9:3];
+  localparam [SLOT_W-1:0] QUEUE_SLOT = WTS_STAT_QUEUE_DROP_BASE[9:3];
+  localparam [SLOT_W-1:0] NUM_REASON_SLOTS = WTS_NUM_REASONS[SLOT_W-1:0];
+  localparam [SLOT_W-1:0] NUM_TC_SLOTS = WTS_NUM_TC[SLOT_W-1:0];
+  localparam [6:0] PORT_LIMIT = NUM_PORTS[6:0];
+  localparam [3:0] FRER_KIND_LIMIT = WTS_STAT_FRER_KINDS[3:0];
+  localparam [2:0] FILTER_SLOT_LIMIT = 3'd5;
+  localparam [WTS_PORT_W-1:0] EVENT_PORT_LIMIT = NUM_PORTS[WTS_PORT_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire access_valid;
+  input wire access_write;
+  // The front end answers unaligned addresses itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [WTS_AXI_ADDR_W-1:0] access_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output reg access_done;
+  output reg [WTS_AXI_DATA_W-1:0] access_rdata;
+  output reg access_err;
+  input wire rx_stat_valid;
+  input wire [WTS_RXS_W-1:0] rx_stat;
+  input wire tx_stat_valid;
+  input wire [WTS_TXS_W-1:0] tx_stat;
+  input wire bm_drop_valid;
+  input wire [WTS_DROPS_W-1:0] bm_drop;
+  input wire psfp_stat_valid;
+  input wire [WTS_PSFPS_W-1:0] psfp_stat;
+  input wire frer_stat_valid;
+  input wire [WTS_FRERS_W-1:0] frer_stat;
+  input wire fdb_learn_fail;
+  output wire stat_init_done;
+
+  reg rx_valid_q;
+  reg [WTS_RXS_W-1:0] rx_q;
+  reg tx_valid_q;
+  reg [WTS_TXS_W-1:0] tx_q;
+  reg drop_valid_q;
+  reg [WTS_DROPS_W-1:0] drop_q;
+  reg psfp_valid_q;
+  reg [WTS_PSFPS_W-1:0] psfp_q;
+  reg frer_valid_q;
+  // Generator and recovery counters share the index space, so the
+  // recovery flag is not part of the counter address
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [WTS_FRERS_W-1:0] frer_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg learn_fail_q;
+
+  // Register the event inputs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_valid_q   <= 1'b0;
+      tx_valid_q   <= 1'b0;
+      drop_valid_q <= 1'b0;
+      psfp_valid_q <= 1'b0;
+      frer_valid_q <= 1'b0;
+      learn_fail_q <= 1'b0;
+    end else begin
+      rx_valid_q <= rx_stat_valid && (rx_stat[WTS_RXS_PORT_LSB+:WTS_PORT_W] < EVENT_PORT_LIMIT);
+      tx_valid_q <= tx_stat_valid && (tx_stat[WTS_TXS_PORT_LSB+:WTS_PORT_W] < EVENT_PORT_LIMIT);
+      drop_valid_q <= bm_drop_valid && (bm_drop[WTS_DROPS_QVALID_LSB]
+          ? (bm_drop[WTS_DROPS_QPORT_LSB+:WTS_PORT_W] < EVENT_PORT_LIMIT)
+          : (bm_drop[WTS_DROPS_PORT_LSB+:WTS_PORT_W] < EVENT_PORT_LIMIT));
+      psfp_valid_q <= psfp_stat_valid;
+      frer_valid_q <= frer_stat_valid;
+      learn_fail_q <= fdb_learn_fail;
+    end
+  end
+
+  always @(posedge clk) begin
+    rx_q   <= rx_stat;
+    tx_q   <= tx_stat;
+    drop_q <= bm_drop;
+    psfp_q <= psfp_stat;
+    frer_q <= frer_stat;
+  end
+
+  // Split events into lanes
+  wire [PORT_IDX_W-1:0] rx_port = rx_q[WTS_RXS_PORT_LSB+:PORT_IDX_W];
+  wire [OCTET_W-1:0] rx_octets = {1'b0, rx_q[WTS_RXS_LEN_LSB+:WTS_LEN_W]} + WTS_FCS_BYTES[OCTET_W-1:0];
+  wire [PORT_IDX_W-1:0] tx_port = tx_q[WTS_TXS_PORT_LSB+:PORT_IDX_W];
+  wire tx_good = !tx_q[WTS_TXS_ERR_LSB];
+  wire [OCTET_W-1:0] tx_octets = {1'b0, tx_q[WTS_TXS_LEN_LSB+:WTS_LEN_W]} + WTS_FCS_BYTES[OCTET_W-1:0];
+  wire drop_queue = drop_q[WTS_DROPS_QVALID_LSB];
+  wire [DROP_ADDR_W-1:0] drop_addr = drop_queue
+      ? {drop_q[WTS_DROPS_QPORT_LSB+:PORT_IDX_W], 1'b1, 2'b00, drop_q[WTS_DROPS_QTC_LSB+:WTS_TC_W]}
+      : {drop_q[WTS_DROPS_PORT_LSB+:PORT_IDX_W], 1'b0, drop_q[WTS_DROPS_REASON_LSB+:WTS_REASON_W]};
+  wire [FILTER_ADDR_W-1:0] filter_addr = psfp_q[WTS_PSFPS_FILTER_LSB+:FILTER_ADDR_W];
+  // Generated-frame counters sit above the recovery counters, one per handle
+  wire frer_gen = (frer_q[WTS_FRERS_KIND_LSB+:4] == WTS_FRER_GEN_FRAME);
+  wire [FRER_ADDR_W-1:0] frer_addr = frer_gen
+      ? FRER_RECOVERY_DEPTH[FRER_ADDR_W-1:0] + {{(FRER_ADDR_W - WTS_FRERS_INDEX_W) {1'b0}},
+        frer_q[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W]}
+      : {{(FRER_ADDR_W - 12) {1'b0}}, frer_q[WTS_FRERS_INDEX_LSB+:8], frer_q[WTS_FRERS_KIND_LSB+:4]};
+
+  reg lane_read_valid[0:WTS_CNT_LANES-1];
+  reg [WTS_CNT_ADDR_W-1:0] lane_read_addr;
+  wire [WTS_CNT_LANES-1:0] lane_read_ack;
+  wire [WTS_CNT_W-1:0] lane_read_data[0:WTS_CNT_LANES-1];
+  wire [WTS_CNT_LANES-1:0] lane_init_done;
+
+  // Receive lanes
+  wts_csr_counter #(
+      .DEPTH(NUM_PORTS),
+      .INC_W(1)
+  ) u_rx_frames (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(rx_valid_q && rx_q[WTS_RXS_GOOD_LSB]),
+      .event_addr(rx_port),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_RX_FRAMES]),
+      .read_addr(lane_read_addr[0+:PORT_IDX_W]),
+      .read_ack(lane_read_ack[WTS_LANE_RX_FRAMES]),
+      .read_data(lane_read_data[WTS_LANE_RX_FRAMES]),
+      .init_done(lane_init_done[WTS_LANE_RX_FRAMES])
+  );
+
+  wts_csr_counter #(
+      .DEPTH(NUM_PORTS),
+      .INC_W(OCTET_W)
+  ) u_rx_octets (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(rx_valid_q && rx_q[WTS_RXS_GOOD_LSB]),
+      .event_addr(rx_port),
+      .event_inc(rx_octets),
+      .read_valid(lane_read_valid[WTS_LANE_RX_OCTETS]),
+      .read_addr(lane_read_addr[0+:PORT_IDX_W]),
+      .read_ack(lane_read_ack[WTS_LANE_RX_OCTETS]),
+      .read_data(lane_read_data[WTS_LANE_RX_OCTETS]),
+      .init_done(lane_init_done[WTS_LANE_RX_OCTETS])
+  );
+
+  wts_csr_counter #(
+      .DEPTH(NUM_PORTS),
+      .INC_W(1)
+  ) u_rx_fcs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(rx_valid_q && rx_q[WTS_RXS_FCS_LSB]),
+      .event_addr(rx_port),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_RX_FCS]),
+      .read_addr(lane_read_addr[0+:PORT_IDX_W]),
+      .read_ack(lane_read_ack[WTS_LANE_RX_FCS]),
+      .read_data(lane_read_data[WTS_LANE_RX_FCS]),
+      .init_done(lane_init_done[WTS_LANE_RX_FCS])
+  );
+
+  wts_csr_counter #(
+      .DEPTH(NUM_PORTS),
+      .INC_W(1)
+  ) u_rx_runts (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(rx_valid_q && rx_q[WTS_RXS_RUNT_LSB]),
+      .event_addr(rx_port),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_RX_RUNTS]),
+      .read_addr(lane_read_addr[0+:PORT_IDX_W]),
+      .read_ack(lane_read_ack[WTS_LANE_RX_RUNTS]),
+      .read_data(lane_read_data[WTS_LANE_RX_RUNTS]),
+      .init_done(lane_init_done[WTS_LANE_RX_RUNTS])
+  );
+
+  wts_csr_counter #(
+      .DEPTH(NUM_PORTS),
+      .INC_W(1)
+  ) u_rx_oversize (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(rx_valid_q && rx_q[WTS_RXS_OVERSIZE_LSB]),
+      .event_addr(rx_port),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_RX_OVERSIZE]),
+      .read_addr(lane_read_addr[0+:PORT_IDX_W]),
+      .read_ack(lane_read_ack[WTS_LANE_RX_OVERSIZE]),
+      .read_data(lane_read_data[WTS_LANE_RX_OVERSIZE]),
+      .init_done(lane_init_done[WTS_LANE_RX_OVERSIZE])
+  );
+
+  wts_csr_counter #(
+      .DEPTH(NUM_PORTS),
+      .INC_W(1)
+  ) u_rx_macerr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(rx_valid_q && rx_q[WTS_RXS_MACERR_LSB]),
+      .event_addr(rx_port),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_RX_MACERR]),
+      .read_addr(lane_read_addr[0+:PORT_IDX_W]),
+      .read_ack(lane_read_ack[WTS_LANE_RX_MACERR]),
+      .read_data(lane_read_data[WTS_LANE_RX_MACERR]),
+      .init_done(lane_init_done[WTS_LANE_RX_MACERR])
+  );
+
+  wts_csr_counter #(
+      .DEPTH(NUM_PORTS),
+      .INC_W(1)
+  ) u_rx_overflow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(rx_valid_q && rx_q[WTS_RXS_OVERFLOW_LSB]),
+      .event_addr(rx_port),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_RX_OVERFLOW]),
+      .read_addr(lane_read_addr[0+:PORT_IDX_W]),
+      .read_ack(lane_read_ack[WTS_LANE_RX_OVERFLOW]),
+      .read_data(lane_read_data[WTS_LANE_RX_OVERFLOW]),
+      .init_done(lane_init_done[WTS_LANE_RX_OVERFLOW])
+  );
+
+  // Transmit lanes
+  wts_csr_counter #(
+      .DEPTH(NUM_PORTS),
+      .INC_W(1)
+  ) u_tx_frames (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(tx_valid_q && tx_good),
+      .event_addr(tx_port),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_TX_FRAMES]),
+      .read_addr(lane_read_addr[0+:PORT_IDX_W]),
+      .read_ack(lane_read_ack[WTS_LANE_TX_FRAMES]),
+      .read_data(lane_read_data[WTS_LANE_TX_FRAMES]),
+      .init_done(lane_init_done[WTS_LANE_TX_FRAMES])
+  );
+
+  wts_csr_counter #(
+      .DEPTH(NUM_PORTS),
+      .INC_W(OCTET_W)
+  ) u_tx_octets (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(tx_valid_q && tx_good),
+      .event_addr(tx_port),
+      .event_inc(tx_octets),
+      .read_valid(lane_read_valid[WTS_LANE_TX_OCTETS]),
+      .read_addr(lane_read_addr[0+:PORT_IDX_W]),
+      .read_ack(lane_read_ack[WTS_LANE_TX_OCTETS]),
+      .read_data(lane_read_data[WTS_LANE_TX_OCTETS]),
+      .init_done(lane_init_done[WTS_LANE_TX_OCTETS])
+  );
+
+  wts_csr_counter #(
+      .DEPTH(NUM_PORTS),
+      .INC_W(1)
+  ) u_tx_errors (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(tx_valid_q && !tx_good),
+      .event_addr(tx_port),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_TX_ERRORS]),
+      .read_addr(lane_read_addr[0+:PORT_IDX_W]),
+      .read_ack(lane_read_ack[WTS_LANE_TX_ERRORS]),
+      .read_data(lane_read_data[WTS_LANE_TX_ERRORS]),
+      .init_done(lane_init_done[WTS_LANE_TX_ERRORS])
+  );
+
+  // Frame and copy drops
+  wts_csr_counter #(
+      .DEPTH(DROP_DEPTH),
+      .INC_W(1)
+  ) u_drops (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(drop_valid_q),
+      .event_addr(drop_addr),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_DROP]),
+      .read_addr(lane_read_addr[0+:DROP_ADDR_W]),
+      .read_ack(lane_read_ack[WTS_LANE_DROP]),
+      .read_data(lane_read_data[WTS_LANE_DROP]),
+      .init_done(lane_init_done[WTS_LANE_DROP])
+  );
+
+  // Stream filter lanes
+  wts_csr_counter #(
+      .DEPTH(WTS_STAT_FILTERS),
+      .INC_W(1)
+  ) u_filter_matching (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(psfp_valid_q && psfp_q[WTS_PSFPS_MATCH_LSB]),
+      .event_addr(filter_addr),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_MATCHING]),
+      .read_addr(lane_read_addr[0+:FILTER_ADDR_W]),
+      .read_ack(lane_read_ack[WTS_LANE_MATCHING]),
+      .read_data(lane_read_data[WTS_LANE_MATCHING]),
+      .init_done(lane_init_done[WTS_LANE_MATCHING])
+  );
+
+  wts_csr_counter #(
+      .DEPTH(WTS_STAT_FILTERS),
+      .INC_W(1)
+  ) u_filter_passing (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(psfp_valid_q && psfp_q[WTS_PSFPS_PASS_LSB]),
+      .event_addr(filter_addr),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_PASSING]),
+      .read_addr(lane_read_addr[0+:FILTER_ADDR_W]),
+      .read_ack(lane_read_ack[WTS_LANE_PASSING]),
+      .read_data(lane_read_data[WTS_LANE_PASSING]),
+      .init_done(lane_init_done[WTS_LANE_PASSING])
+  );
+
+  wts_csr_counter #(
+      .DEPTH(WTS_STAT_FILTERS),
+      .INC_W(1)
+  ) u_filter_gate_drop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(psfp_valid_q && psfp_q[WTS_PSFPS_GATE_DROP_LSB]),
+      .event_addr(filter_addr),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_GATE_DROP]),
+      .read_addr(lane_read_addr[0+:FILTER_ADDR_W]),
+      .read_ack(lane_read_ack[WTS_LANE_GATE_DROP]),
+      .read_data(lane_read_data[WTS_LANE_GATE_DROP]),
+      .init_done(lane_init_done[WTS_LANE_GATE_DROP])
+  );
+
+  wts_csr_counter #(
+      .DEPTH(WTS_STAT_FILTERS),
+      .INC_W(1)
+  ) u_filter_sdu_drop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(psfp_valid_q && psfp_q[WTS_PSFPS_SDU_DROP_LSB]),
+      .event_addr(filter_addr),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_SDU_DROP]),
+      .read_addr(lane_read_addr[0+:FILTER_ADDR_W]),
+      .read_ack(lane_read_ack[WTS_LANE_SDU_DROP]),
+      .read_data(lane_read_data[WTS_LANE_SDU_DROP]),
+      .init_done(lane_init_done[WTS_LANE_SDU_DROP])
+  );
+
+  wts_csr_counter #(
+      .DEPTH(WTS_STAT_FILTERS),
+      .INC_W(1)
+  ) u_filter_meter_drop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(psfp_valid_q && psfp_q[WTS_PSFPS_METER_DROP_LSB]),
+      .event_addr(filter_addr),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_METER_DROP]),
+      .read_addr(lane_read_addr[0+:FILTER_ADDR_W]),
+      .read_ack(lane_read_ack[WTS_LANE_METER_DROP]),
+      .read_data(lane_read_data[WTS_LANE_METER_DROP]),
+      .init_done(lane_init_done[WTS_LANE_METER_DROP])
+  );
+
+  // Replication and elimination lane
+  wts_csr_counter #(
+      .DEPTH(FRER_DEPTH),
+      .INC_W(1)
+  ) u_frer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(frer_valid_q),
+      .event_addr(frer_addr),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_FRER]),
+      .read_addr(lane_read_addr[0+:FRER_ADDR_W]),
+      .read_ack(lane_read_ack[WTS_LANE_FRER]),
+      .read_data(lane_read_data[WTS_LANE_FRER]),
+      .init_done(lane_init_done[WTS_LANE_FRER])
+  );
+
+  // Learning failures
+  wts_csr_counter #(
+      .DEPTH(1),
+      .INC_W(1)
+  ) u_learn_fail (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(learn_fail_q),
+      .event_addr(1'b0),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_LEARN]),
+      .read_addr(1'b0),
+      .read_ack(lane_read_ack[WTS_LANE_LEARN]),
+      .read_data(lane_read_data[WTS_LANE_LEARN]),
+      .init_done(lane_init_done[WTS_LANE_LEARN])
+  );
+
+  reg init_done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= &lane_init_done;
+    end
+  end
+
+  assign stat_init_done = init_done_q;
+
+  // Decode the access address
+  wire in_port_window = (access_addr[19:17] == WTS_WIN_STAT_PORT[19:17]);
+  wire in_filter_window = (access_addr[19:16] == WTS_WIN_STAT_FILTER[19:16]);
+  wire in_frer_window = (access_addr[19:16] == WTS_WIN_STAT_FRER[19:16]);
+  wire in_learn = (access_addr[19:12] == WTS_WIN_GLOBAL[19:12]) &&
+      (access_addr[11:3] == WTS_REG_LEARN_FAIL_LO[11:3]);
+  wire [6:0] stat_port = access_addr[16:10];
+  wire [SLOT_W-1:0] port_slot = access_addr[9:3];
+  wire [SLOT_W-1:0] drop_reason = port_slot - DROP_SLOT;
+  wire [SLOT_W-1:0] queue_tc = port_slot - QUEUE_SLOT;
+  wire [2:0] filter_slot = access_addr[5:3];
+  wire [3:0] frer_kind = access_addr[6:3];
+
+  reg decode_mapped;
+  reg [WTS_LANE_ID_W-1:0] decode_lane;
+  reg [WTS_CNT_ADDR_W-1:0] decode_lane_addr;
+  reg [WTS_SNAP_ID_W-1:0] decode_window;
+
+  always @(*) begin
+    decode_mapped = 1'b0;
+    decode_lane = WTS_LANE_LEARN[WTS_LANE_ID_W-1:0];
+    decode_lane_addr = {WTS_CNT_ADDR_W{1'b0}};
+    decode_window = WTS_SNAP_GLOBAL[WTS_SNAP_ID_W-1:0];
+    if (in_learn) begin
+      decode_mapped = 1'b1;
+    end else if (in_port_window) begin
+      decode_window = WTS_SNAP_PORT[WTS_SNAP_ID_W-1:0];
+      decode_lane_addr = {{(WTS_CNT_ADDR_W - PORT_IDX_W) {1'b0}}, stat_port[0+:PORT_IDX_W]};
+      decode_mapped = (stat_port < PORT_LIMIT);
+      if (port_slot == WTS_STAT_RX_FRAMES[9:3]) begin
+        decode_lane = WTS_LANE_RX_FRAMES[WTS_LANE_ID_W-1:0];
+      end else if (port_slot == WTS_STAT_RX_OCTETS[9:3]) begin
+        decode_lane = WTS_LANE_RX_OCTETS[WTS_LANE_ID_W-1:0];
+      end else if (port_slot == WTS_STAT_RX_FCS_ERRORS[9:3]) begin
+        decode_lane = WTS_LANE_RX_FCS[WTS_LANE_ID_W-1:0];
+      end else if (port_slot == WTS_STAT_RX_RUNTS[9:3]) begin
+        decode_lane = WTS_LANE_RX_RUNTS[WTS_LANE_ID_W-1:0];
+      end else if (port_slot == WTS_STAT_RX_OVERSIZE[9:3]) begin
+        decode_lane = WTS_LANE_RX_OVERSIZE[WTS_LANE_ID_W-1:0];
+      end else if (port_slot == WTS_STAT_RX_MAC_ERRORS[9:3]) begin
+        decode_lane = WTS_LANE_RX_MACERR[WTS_LANE_ID_W-1:0];
+      end else if (port_slot == WTS_STAT_RX_OVERFLOW[9:3]) begin
+        decode_lane = WTS_LANE_RX_OVERFLOW[WTS_LANE_ID_W-1:0];
+      end else if (port_slot == WTS_STAT_TX_FRAMES[9:3]) begin
+        decode_lane = WTS_LANE_TX_FRAMES[WTS_LANE_ID_W-1:0];
+      end else if (port_slot == WTS_STAT_TX_OCTETS[9:3]) begin
+        decode_lane = WTS_LANE_TX_OCTETS[WTS_LANE_ID_W-1:0];
+      end else if (port_slot == WTS_STAT_TX_ERRORS[9:3]) begin
+        decode_lane = WTS_LANE_TX_ERRORS[WTS_LANE_ID_W-1:0];
+      end else if (drop_reason < NUM_REASON_SLOTS) begin
+        decode_lane = WTS_LANE_DROP[WTS_LANE_ID_W-1:0];
+        decode_lane_addr = {
+          {(WTS_CNT_ADDR_W - DROP_ADDR_W) {1'b0}},
+          stat_port[0+:PORT_IDX_W],
+          1'b0,
+          drop_reason[0+:WTS_REASON_W]
+        };
+      end else if (queue_tc < NUM_TC_SLOTS) begin
+        decode_lane = WTS_LANE_DROP[WTS_LANE_ID_W-1:0];
+        decode_lane_addr = {
+          {(WTS_CNT_ADDR_W - DROP_ADDR_W) {1'b0}},
+          stat_port[0+:PORT_IDX_W],
+          1'b1,
+          2'b00,
+          queue_tc[0+:WTS_TC_W]
+        };
+      end else begin
+        decode_mapped = 1'b0;
+      end
+    end else if (in_filter_window) begin
+      decode_window = WTS_SNAP_FILTER[WTS_SNAP_ID_W-1:0];
+      decode_lane = WTS_LANE_MATCHING[WTS_LANE_ID_W-1:0] + {2'b00, filter_slot};
+      decode_lane_addr = {{(WTS_CNT_ADDR_W - FILTER_ADDR_W) {1'b0}}, access_addr[6+:FILTER_ADDR_W]};
+      decode_mapped = (filter_slot < FILTER_SLOT_LIMIT);
+    end else if (in_frer_window) begin
+      decode_window = WTS_SNAP_FRER[WTS_SNAP_ID_W-1:0];
+      decode_lane = WTS_LANE_FRER[WTS_LANE_ID_W-1:0];
+      if (access_addr[15]) begin
+        decode_lane_addr = FRER_RECOVERY_DEPTH[WTS_CNT_ADDR_W-1:0]
+            + {{(WTS_CNT_ADDR_W - WTS_FRERS_INDEX_W) {1'b0}}, access_addr[3+:WTS_FRERS_INDEX_W]};
+        decode_mapped = (access_addr[14:13] == 2'b00);
+      end else begin
+        decode_lane_addr = {{(WTS_CNT_ADDR_W - 12) {1'b0}}, access_addr[14:7], frer_kind};
+        decode_mapped = (frer_kind != WTS_FRER_GEN_FRAME) && (frer_kind < FRER_KIND_LIMIT);
+      end
+    end
+  end
+
+  reg read_wait;
+  reg read_start;
+  reg [WTS_LANE_ID_W-1:0] read_lane;
+  reg [WTS_SNAP_ID_W-1:0] read_window;
+  reg [WTS_CNT_HALF_W-1:0] snapshot[0:WTS_SNAP_WINDOWS-1];
+  integer lane;
+  integer window;
+
+  // Answer writes, errors and high words at once, start low-word reads
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_done <= 1'b0;
+      access_rdata <= {WTS_AXI_DATA_W{1'b0}};
+      access_err <= 1'b0;
+      read_wait <= 1'b0;
+      read_start <= 1'b0;
+      read_lane <= {WTS_LANE_ID_W{1'b0}};
+      read_window <= {WTS_SNAP_ID_W{1'b0}};
+      lane_read_addr <= {WTS_CNT_ADDR_W{1'b0}};
+      for (lane = 0; lane < WTS_CNT_LANES; lane = lane + 1) begin
+        lane_read_valid[lane] <= 1'b0;
+      end
+      for (window = 0; window < WTS_SNAP_WINDOWS; window = window + 1) begin
+        snapshot[window] <= {WTS_CNT_HALF_W{1'b0}};
+      end
+    end else begin
+      access_done <= 1'b0;
+      for (lane = 0; lane < WTS_CNT_LANES; lane = lane + 1) begin
+        lane_read_valid[lane] <= 1'b0;
+      end
+
+      if (access_valid) begin
+        if (!decode_mapped || access_write) begin
+          access_done  <= 1'b1;
+          access_err   <= !decode_mapped;
+          access_rdata <= {WTS_AXI_DATA_W{1'b0}};
+        end else if (access_addr[2]) begin
+          access_done  <= 1'b1;
+          access_err   <= 1'b0;
+          access_rdata <= snapshot[decode_window];
+        end else begin
+          read_start <= 1'b1;
+          read_lane <= decode_lane;
+          read_window <= decode_window;
+          lane_read_addr <= decode_lane_addr;
+        end
+      end
+
+      // Hold counter reads until every counter is cleared
+      if (read_start && init_done_q) begin
+        read_start <= 1'b0;
+        read_wait <= 1'b1;
+        lane_read_valid[read_lane] <= 1'b1;
+      end
+
+      if (read_wait && lane_read_ack[read_lane]) begin
+        read_wait <= 1'b0;
+        access_done <= 1'b1;
+        access_err <= 1'b0;
+        access_rdata <= lane_read_data[read_lane][0+:WTS_CNT_HALF_W];
+        snapshot[read_window] <= lane_read_data[read_lane][WTS_CNT_HALF_W+:WTS_CNT_HALF_W];
+      end
+    end
+  end
+
+endmodule
