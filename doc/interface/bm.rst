@@ -1,0 +1,249 @@
+Buffer manager (wts_bm)
+-----------------------
+
+The buffer holds ``NUM_CELLS`` cells of 128 bytes, each of four 32-byte
+beats, in two-port RAM, so one beat is written and one is read every cycle.
+Beside the data sit the cell link RAM, a per-cell count of finished copies,
+the free-cell FIFO (filled from a never-used counter, so reset needs no sweep
+of the list) and three records indexed by the head cell of a frame: the frame
+info from the decision, the per-copy record (destinations, classes, edit
+bits) and the share record (number of copies and pool).
+
+Every frame is stored and forwarded. Cut-through selection and the express
+prefetch are not built yet: a frame that meets the cut-through rule is
+stored and forwarded like any other, and the descriptor's ``ct`` bit is
+always 0.
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+Cells are allocated as beats arrive, before the decision. Each ingress stream
+keeps a write context and a FIFO of four frames that wait for their decision
+and end record. A frame's cells are chained through the link RAM in arrival
+order. When the decision arrives, every destination copy is admitted or
+refused (see below). When the decision, the end record and the last beat of
+the oldest frame of a stream are all in, the frame retires: if the end record
+is good and at least one copy was admitted, one job per pool is pushed into
+the scheduled or the bulk replication FIFO (8 jobs each), and the replication
+stage sends one descriptor per cycle on ``bm_enq``, scheduled jobs first.
+Otherwise the frame's cells are returned to the free list.
+
+Every cell is in exactly one state, and the three counts always sum to
+``NUM_CELLS``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Output
+   * - free
+     - in the free FIFO or never used since reset
+     - ``bm_free_count``
+   * - in flight
+     - allocated to a frame that is not enqueued, or being returned
+     - ``bm_inflight_count``
+   * - used
+     - held by at least one enqueued copy
+     - ``bm_used_count``
+
+A cell's reference count is the number of admitted copies minus the copies
+that have finished with it. The count RAM holds the finished copies (cleared
+by the sweep after reset, and cleared again when the cell is freed), and the
+number of copies is kept once per frame at the head cell, so the count of
+every cell of the frame is set by the decision in one write. A copy finishes
+a cell when it has read the cell's last beat, or when the release walker
+passes the cell. The cell returns to the free list in the cycle its reference
+count reaches zero.
+
+Read side
+~~~~~~~~~
+
+Each egress stream has one read context. ``bm_rd_ctx_free[s]`` is high while
+stream ``s`` has no copy being read and no dropped copy being released. A
+dequeue (``qm_deq_valid`` with ``qm_deq_drop`` low) loads the context, and
+its first beat can be read two cycles later. One beat is read per cycle over
+all streams. A context is eligible when it has a credit and is not waiting
+for the next cell's link. Eligible contexts whose output FIFO level
+(``WTS_TX_CREDITS`` minus credits held) is at most the port's speed code are
+urgent. Urgent contexts are served round-robin before the others. A context
+that crosses into a new cell skips one cycle while the link is read.
+
+The beat appears on ``bm_rd`` in the cycle after it is chosen, with its
+egress stream, first and last flags and valid byte count (32 on every beat
+but the last). Edit bits and the stored length come with every beat, and the
+frame info is valid on the first beat. The error marker is always 0.
+
+A dequeue with ``qm_deq_drop`` high hands the copy to the release walker,
+which follows the links and finishes each cell without reading data, at one
+cell per cycle when the read side finishes none. The context stays busy
+until the walker is done, so there is at most one such copy per stream.
+
+Admission
+~~~~~~~~~
+
+Admission runs once per decision, in the two cycles after ``frer_dec``. It
+uses the occupancy counters as they stand in the cycle after the decision,
+and it commits its charges at the end of the following cycle, so a decision
+always sees every charge of the one before it. Let ``P`` be the ingress port
+(``stream >> 1``) and:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - Value
+   * - ``need``
+     - ``ceil(PORT_MAX_LEN[P] / 128)`` cells, reserved per copy at the decision
+   * - ``cells``
+     - ``ceil(len / 128)`` for the stored length ``len``
+   * - ``H``
+     - headroom, ``3 * 2 * NUM_PORTS`` cells (72 in the full build)
+   * - ``D``
+     - descriptors, equal to ``NUM_CELLS``
+   * - ``Rc``, ``Rd``
+     - ``SCHED_CELL_RESERVE`` and ``SCHED_DESC_RESERVE``
+   * - ``q``
+     - the copy's queue, egress port ``p`` and class ``tc = PORT_PCP_MAP[p][prio]``
+   * - ``sched``
+     - ``PORT_SCHED_TC[p][tc]``
+
+The counters are: ``Qc[q]`` and ``Qd[q]`` (cells and descriptors of queue
+``q``), ``Pc[p]`` and ``Pd[p]`` (the same per port), ``Sc`` and ``Bc`` (cells
+of scheduled and of bulk frames) and ``Sd`` and ``Bd`` (descriptors of
+scheduled and of bulk copies). A limit of 0 means no limit.
+
+A frame dropped by the decision, or one whose first beat found no free cell,
+has no copies. For the other frames each destination copy goes through these
+steps, and the first that fails gives its drop reason:
+
+1. The egress port is in reset (``csr_port_rst[p]``): ``PORT_FLUSH``.
+2. ``CLASS_CELL_LIMIT[q] != 0 and Qc[q] + need > CLASS_CELL_LIMIT[q]``, or
+   ``PORT_CELL_LIMIT[p] != 0 and Pc[p] + need > PORT_CELL_LIMIT[p]``:
+   ``ADMIT_CELLS``.
+3. ``CLASS_DESC_LIMIT[q] != 0 and Qd[q] + 1 > CLASS_DESC_LIMIT[q]``, or
+   ``PORT_DESC_LIMIT[p] != 0 and Pd[p] + 1 > PORT_DESC_LIMIT[p]``:
+   ``ADMIT_DESC``.
+
+Let ``nb`` and ``ns`` be the bulk and scheduled copies left after step 3. The
+descriptor pools are then checked for all copies of the frame at once:
+
+4. Bulk copies pass if ``Bd + nb <= D - Rd`` (with ``D - Rd`` taken as 0 when
+   negative). Scheduled copies pass if ``Sd + Bd + nb' + ns <= D``, where
+   ``nb'`` is ``nb`` if the bulk copies passed and 0 otherwise. Copies that
+   fail: ``ADMIT_DESC``.
+5. The frame is scheduled if any copy left is scheduled. A scheduled frame
+   passes if ``Sc + Bc + need <= NUM_CELLS - H``, a bulk frame if
+   ``Bc + need <= NUM_CELLS - H - Rc`` (0 when negative). If it fails, every
+   copy left is refused with ``ADMIT_CELLS``.
+
+Bulk traffic can therefore never take the last ``Rc`` cells or ``Rd``
+descriptors, while scheduled traffic can use the whole pool. The headroom
+``H`` is never charged to any frame and covers the cells written before the
+decision. Note that the bulk copies of a scheduled frame ride on the
+scheduled pool.
+
+Each admitted copy adds ``need`` to ``Qc[q]`` and ``Pc[p]`` and 1 to
+``Qd[q]``, ``Pd[p]`` and ``Sd`` or ``Bd``. The frame adds ``need`` once to
+``Sc`` or ``Bc``. When the frame retires:
+
+- enqueued: every admitted copy and the frame's pool give back
+  ``need - cells``;
+- not enqueued (bad end record, cut, or a full replication FIFO): every
+  admitted copy gives back ``need`` and its descriptor, and the pool gives
+  back ``need``.
+
+When a copy is dequeued (sent or dropped), ``Qc[q]`` and ``Pc[p]`` lose
+``cells`` and ``Qd[q]``, ``Pd[p]`` and ``Sd`` or ``Bd`` (by the descriptor's
+``sched`` bit) lose 1. ``Sc`` or ``Bc`` lose 1 for every cell freed by its
+last copy. All counters are 14 bits wide and reset to 0.
+
+The limits are read as 14-bit cell or descriptor counts. The unit assumes
+that the registers reset to 0, which leaves every limit and reserve off.
+
+Drops
+~~~~~
+
+Every drop gives one ``bm_drop`` event. A frame drop carries the ingress port
+and reason with ``qvalid`` low. A copy drop carries the ingress port, the
+reason, the egress port and the class with ``qvalid`` high. Events are queued
+per source and sent one per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - When
+     - Reason
+   * - frame
+     - decision with ``drop`` set
+     - the decision's reason
+   * - frame
+     - decision of a frame whose first beat found no free cell
+     - ``BUFFER_FULL``
+   * - copy
+     - refused at admission
+     - ``PORT_FLUSH``, ``ADMIT_CELLS`` or ``ADMIT_DESC``
+   * - frame
+     - retirement of a frame with admitted copies that was cut after its
+       decision
+     - ``BUFFER_FULL``
+   * - frame
+     - retirement with a bad end record and admitted copies
+     - the end record's reason
+   * - frame
+     - retirement while the replication FIFO of one of its pools is full
+     - ``REPL_FULL``
+   * - copy
+     - dequeue with ``qm_deq_drop``
+     - ``PORT_FLUSH`` if the egress port is in reset, else ``QUEUE_MAX_SDU``
+
+A frame whose copies are all refused at admission gives only its copy
+events. Its remaining beats are not written and its cells are returned when
+it retires. A frame that finds no free cell in mid-frame is cut: its later
+beats are dropped and its cells are returned at retirement.
+
+Port reset
+~~~~~~~~~~
+
+While ``csr_port_rst[p]`` is high, new copies to port ``p`` are refused
+with ``PORT_FLUSH``. Copies that qm drains as drop dequeues are released by
+the walker. ``bm_port_flushed[p]`` is high when no admitted copy to ``p`` is
+waiting, queued or being read, which is ``Pd[p] = 0`` and both read contexts
+of the port idle. It is also high outside reset when the port holds nothing.
+
+Latencies
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Cycles
+   * - ``frer_dec`` to the admission charge
+     - 2
+   * - ``frer_end`` of a frame whose decision and last beat are in, to its
+       first ``bm_enq``
+     - 4 when its stream wins retirement at once and its replication FIFO is
+       empty
+   * - k-th copy of that frame
+     - 4 + (k - 1)
+   * - ``qm_deq`` to the first ``bm_rd`` beat of the copy
+     - 3 with a credit and no other stream eligible
+   * - ``rst_n`` rising to ``bm_init_done``
+     - ``NUM_CELLS`` + 1 (count RAM sweep)
+
+Retirement serves one stream per cycle, round-robin among streams whose
+oldest frame is complete. Scheduled jobs are served before bulk ones, and a
+multicast job emits its copies in ascending port order.
+
+Assumptions on the other units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Decisions come at most every second cycle and never in the cycle of an end
+  record. A frame's first beat arrives before its decision, and a stream has
+  at most four frames waiting for retirement.
+- qm dequeues stream ``s`` only while ``bm_rd_ctx_free[s]`` is high,
+  including drop dequeues of a port flush.
+- tx returns one ``tx_credit`` pulse per beat and never more than
+  ``WTS_TX_CREDITS`` per stream.

@@ -1,0 +1,186 @@
+// Buffer manager checker
+
+module wts_bm_chk #(
+    parameter int NUM_PORTS = 12,
+    parameter int NUM_CELLS = 8192,
+    localparam int NUM_STREAMS = 2 * NUM_PORTS,
+    localparam int CELL_W = (NUM_CELLS > 1) ? $clog2(NUM_CELLS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic bm_init_done,
+    input logic [13:0] bm_free_count,
+    input logic [13:0] bm_used_count,
+    input logic [13:0] bm_inflight_count,
+    input logic frer_dec_valid,
+    input logic frer_end_valid,
+    input logic qm_deq_valid,
+    input logic [4:0] qm_deq_stream,
+    input logic [NUM_STREAMS-1:0] bm_rd_ctx_free,
+    input logic bm_rd_valid,
+    input logic [4:0] bm_rd_stream,
+    input logic [NUM_STREAMS-1:0] tx_credit,
+    input logic alloc_take,
+    input logic [CELL_W-1:0] alloc_cell,
+    input logic free_valid,
+    input logic [CELL_W-1:0] free_cell,
+    input logic free_direct,
+    input logic count_request,
+    input logic count_request_direct,
+    input logic [CELL_W-1:0] count_request_cell,
+    input logic [3:0] free_copies,
+    input logic frame_overflow,
+    input logic drop_overflow
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Cell conservation
+  a_conservation :
+  assert property (bm_free_count + bm_used_count + bm_inflight_count == 14'(NUM_CELLS))
+  else
+    $error(
+        "wts_bm: free %0d + used %0d + in flight %0d is not %0d",
+        bm_free_count,
+        bm_used_count,
+        bm_inflight_count,
+        NUM_CELLS
+    );
+
+  a_free_bound :
+  assert property (bm_free_count <= 14'(NUM_CELLS))
+  else $error("wts_bm: free count %0d above %0d", bm_free_count, NUM_CELLS);
+
+  // Header slot phases
+  a_dec_end_apart :
+  assert property (!(frer_dec_valid && frer_end_valid))
+  else $error("wts_bm: decision and end record in one cycle");
+
+  a_dec_spacing :
+  assert property (frer_dec_valid |=> !frer_dec_valid)
+  else $error("wts_bm: decisions in consecutive cycles");
+
+  // Dequeue only into a free read context
+  a_deq_ctx_free :
+  assert property (qm_deq_valid |-> bm_rd_ctx_free[qm_deq_stream])
+  else $error("wts_bm: dequeue for busy stream %0d", qm_deq_stream);
+
+  a_ctx_busy_after_deq :
+  assert property (qm_deq_valid |=> !bm_rd_ctx_free[$past(qm_deq_stream)])
+  else $error("wts_bm: stream %0d free right after its dequeue", $past(qm_deq_stream));
+
+  // Internal queues never overflow
+  a_frame_fifo :
+  assert property (!frame_overflow)
+  else $error("wts_bm: frame FIFO of a stream overflowed");
+
+  a_drop_events :
+  assert property (!drop_overflow)
+  else $error("wts_bm: drop event queue overflowed");
+
+  // Credits per egress stream
+  int credits[NUM_STREAMS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (credits[s]) credits[s] <= 8;
+    end else begin
+      foreach (credits[s]) begin
+        credits[s] <= credits[s] + int'(tx_credit[s]) - int'(bm_rd_valid && bm_rd_stream == 5'(s));
+      end
+    end
+  end
+
+  a_credit :
+  assert property (bm_rd_valid |-> credits[bm_rd_stream] > 0)
+  else $error("wts_bm: read beat on stream %0d without credit", bm_rd_stream);
+
+  // Shadow cell states: allocated, and decrements since allocation
+  bit held[NUM_CELLS];
+  int decrements[NUM_CELLS];
+  bit alloc_ok;
+  bit free_ok;
+  bit count_ok;
+  bit decrement_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (held[c]) held[c] <= 1'b0;
+      foreach (decrements[c]) decrements[c] <= 0;
+    end else begin
+      if (count_request && !count_request_direct) begin
+        decrements[count_request_cell] <= decrements[count_request_cell] + 1;
+      end
+      if (free_valid) begin
+        held[free_cell] <= 1'b0;
+        decrements[free_cell] <= 0;
+      end
+      if (alloc_take) begin
+        held[alloc_cell] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    alloc_ok = !alloc_take || !held[alloc_cell];
+    free_ok = !free_valid || held[free_cell];
+    count_ok = !free_valid || free_direct || (decrements[free_cell] == int'(free_copies));
+    decrement_ok = !count_request || count_request_direct || held[count_request_cell];
+  end
+
+  a_no_double_alloc :
+  assert property (alloc_ok)
+  else $error("wts_bm: cell %0d allocated while held", alloc_cell);
+
+  a_no_double_free :
+  assert property (free_ok)
+  else $error("wts_bm: cell %0d freed while free", free_cell);
+
+  a_free_at_zero :
+  assert property (count_ok)
+  else
+    $error(
+        "wts_bm: cell %0d freed after %0d of %0d copies",
+        free_cell,
+        decrements[free_cell],
+        free_copies
+    );
+
+  a_decrement_held :
+  assert property (decrement_ok)
+  else $error("wts_bm: count of free cell %0d decremented", count_request_cell);
+
+endmodule
+
+bind wts_bm wts_bm_chk #(
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_CELLS(NUM_CELLS)
+) u_wts_bm_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .bm_init_done(bm_init_done),
+    .bm_free_count(bm_free_count),
+    .bm_used_count(bm_used_count),
+    .bm_inflight_count(bm_inflight_count),
+    .frer_dec_valid(frer_dec_valid),
+    .frer_end_valid(frer_end_valid),
+    .qm_deq_valid(qm_deq_valid),
+    .qm_deq_stream(qm_deq_stream),
+    .bm_rd_ctx_free(bm_rd_ctx_free),
+    .bm_rd_valid(bm_rd_valid),
+    .bm_rd_stream(bm_rd[WTS_RD_STREAM_LSB+:WTS_STREAM_W]),
+    .tx_credit(tx_credit),
+    .alloc_take(alloc_take),
+    .alloc_cell(alloc_cell),
+    .free_valid(free_valid),
+    .free_cell(free_cell),
+    .free_direct(free_direct),
+    .count_request(u_release.c0_valid),
+    .count_request_direct(u_release.c0_direct),
+    .count_request_cell(u_release.c0_cell),
+    .free_copies(u_release.c1_copies),
+    .frame_overflow(frame_overflow),
+    .drop_overflow(drop_overflow)
+);

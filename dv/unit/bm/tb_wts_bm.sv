@@ -1,0 +1,897 @@
+// Buffer manager unit testbench
+
+module tb_wts_bm;
+
+  parameter integer NUM_PORTS = 4;
+  parameter integer NUM_CELLS = 256;
+
+  `include "wts_defs.vh"
+  `include "wts_regs.vh"
+
+  localparam int NS = 2 * NUM_PORTS;
+  localparam int NQ = NUM_PORTS * WTS_NUM_TC;
+  localparam int HEADROOM = 3 * NS;
+  localparam int MAX_LEN = 1518;
+  localparam int NEED = (MAX_LEN + 127) / 128;
+
+  // Frame under test
+  class Frame;
+    int id;
+    int stream;
+    int len;
+    int tag;
+    bit [NUM_PORTS-1:0] dest;
+    bit drop;
+    int reason;
+    int prio;
+    bit good;
+    int end_reason;
+    bit [NUM_PORTS-1:0] untag;
+    bit [NUM_PORTS-1:0] strip;
+    bit [NUM_PORTS-1:0] insert;
+    bit [WTS_FI_W-1:0] fi;
+    byte data[];
+    int beats_sent;
+    int decide_at;
+    bit decided;
+    bit ended;
+    bit [NUM_PORTS-1:0] flushed;
+    bit [NUM_PORTS-1:0] delivered;
+  endclass
+
+  logic clk;
+  logic rst_n = 1'b0;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // DUT ports
+  logic rx_beat_valid;
+  logic [WTS_BEAT_W-1:0] rx_beat;
+  logic frer_dec_valid;
+  logic [WTS_DEC_W-1:0] frer_dec;
+  logic frer_end_valid;
+  logic [WTS_END_W-1:0] frer_end;
+  logic qm_deq_valid;
+  logic [WTS_STREAM_W-1:0] qm_deq_stream;
+  logic qm_deq_drop;
+  logic [WTS_DESC_W-1:0] qm_deq_desc;
+  logic [NS-1:0] tx_credit;
+  logic [NUM_PORTS-1:0] csr_port_ct_mode;
+  logic [NUM_PORTS*WTS_SPEED_W-1:0] csr_port_speed;
+  logic [NUM_PORTS*WTS_LEN_W-1:0] csr_port_max_len;
+  logic [NUM_PORTS*24-1:0] csr_port_pcp_map;
+  logic [NUM_PORTS*WTS_NUM_TC-1:0] csr_port_sched_tc;
+  logic [NUM_PORTS*14-1:0] csr_port_cell_limit;
+  logic [NUM_PORTS*14-1:0] csr_port_desc_limit;
+  logic [NQ*14-1:0] csr_class_cell_limit;
+  logic [NQ*14-1:0] csr_class_desc_limit;
+  logic [NQ*WTS_LEN_W-1:0] csr_class_max_sdu;
+  logic [13:0] csr_sched_cell_reserve;
+  logic [13:0] csr_sched_desc_reserve;
+  logic [NUM_PORTS-1:0] csr_port_rst;
+  logic bm_enq_valid;
+  logic [WTS_DESC_W-1:0] bm_enq_desc;
+  logic bm_rd_valid;
+  logic [WTS_RD_W-1:0] bm_rd;
+  logic [NS-1:0] bm_rd_ctx_free;
+  logic bm_drop_valid;
+  logic [WTS_DROPS_W-1:0] bm_drop;
+  logic bm_init_done;
+  logic [NUM_PORTS-1:0] bm_port_flushed;
+  logic [13:0] bm_free_count;
+  logic [13:0] bm_used_count;
+  logic [13:0] bm_inflight_count;
+
+  wts_bm #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_CELLS(NUM_CELLS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_beat_valid(rx_beat_valid),
+      .rx_beat(rx_beat),
+      .frer_dec_valid(frer_dec_valid),
+      .frer_dec(frer_dec),
+      .frer_end_valid(frer_end_valid),
+      .frer_end(frer_end),
+      .qm_deq_valid(qm_deq_valid),
+      .qm_deq_stream(qm_deq_stream),
+      .qm_deq_drop(qm_deq_drop),
+      .qm_deq_desc(qm_deq_desc),
+      .tx_credit(tx_credit),
+      .csr_port_ct_mode(csr_port_ct_mode),
+      .csr_port_speed(csr_port_speed),
+      .csr_port_max_len(csr_port_max_len),
+      .csr_port_pcp_map(csr_port_pcp_map),
+      .csr_port_sched_tc(csr_port_sched_tc),
+      .csr_port_cell_limit(csr_port_cell_limit),
+      .csr_port_desc_limit(csr_port_desc_limit),
+      .csr_class_cell_limit(csr_class_cell_limit),
+      .csr_class_desc_limit(csr_class_desc_limit),
+      .csr_class_max_sdu(csr_class_max_sdu),
+      .csr_sched_cell_reserve(csr_sched_cell_reserve),
+      .csr_sched_desc_reserve(csr_sched_desc_reserve),
+      .csr_port_rst(csr_port_rst),
+      .bm_enq_valid(bm_enq_valid),
+      .bm_enq_desc(bm_enq_desc),
+      .bm_rd_valid(bm_rd_valid),
+      .bm_rd(bm_rd),
+      .bm_rd_ctx_free(bm_rd_ctx_free),
+      .bm_drop_valid(bm_drop_valid),
+      .bm_drop(bm_drop),
+      .bm_init_done(bm_init_done),
+      .bm_port_flushed(bm_port_flushed),
+      .bm_free_count(bm_free_count),
+      .bm_used_count(bm_used_count),
+      .bm_inflight_count(bm_inflight_count)
+  );
+
+  // Counters start at zero and are then kept by one process each
+  /* verilator lint_off PROCASSINIT */
+  // Results
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+  string test_name;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("[%0d] FAIL %s", cycle, what);
+    end
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Traffic knobs
+  int target_frames = 0;
+  int beat_percent = 70;
+  int start_percent = 30;
+  int min_len = 64;
+  int max_len = 600;
+  int drop_percent = 0;
+  int bad_percent = 0;
+  int deq_drop_percent = 0;
+  int multicast_percent = 50;
+  bit deq_enable = 1'b1;
+  int credit_delay_max = 4;
+  int stall_percent = 0;
+  int fixed_dest = -1;
+  int fixed_prio = -1;
+  int fixed_stream = -1;
+
+  Frame frames[$];
+  Frame by_id[int];
+  Frame stream_frames[NS][$];
+  Frame current[NS];
+  // Filled by the beat driver and emptied by the decision driver
+  /* verilator lint_off MULTIDRIVENPROC */
+  Frame decide_queue[$];
+  /* verilator lint_on MULTIDRIVENPROC */
+  Frame end_queue[$];
+  int next_id = 0;
+  int stream_tag[NS];
+
+  // Create a frame on a stream
+  function automatic Frame new_frame(int stream);
+    Frame f = new();
+    int   ingress = stream / 2;
+    f.id = next_id++;
+    f.stream = stream;
+    f.len = min_len + $urandom_range(0, max_len - min_len);
+    f.tag = stream_tag[stream];
+    stream_tag[stream] = (stream_tag[stream] + 1) % 16;
+    if (fixed_dest >= 0) begin
+      f.dest = fixed_dest[NUM_PORTS-1:0];
+    end else if ($urandom_range(0, 99) < multicast_percent) begin
+      f.dest = $urandom();
+    end else begin
+      f.dest = '0;
+      f.dest[$urandom_range(0, NUM_PORTS-1)] = 1'b1;
+    end
+    f.dest[ingress] = 1'b0;
+    f.drop = (f.dest == '0) || ($urandom_range(0, 99) < drop_percent);
+    f.reason = (f.dest == '0) ? WTS_DROP_NO_DEST : WTS_DROP_PSFP_GATE;
+    f.prio = (fixed_prio >= 0) ? fixed_prio : $urandom_range(0, 7);
+    f.good = !($urandom_range(0, 99) < bad_percent);
+    f.end_reason = f.good ?
+        0 : (($urandom_range(0, 1) == 0) ? WTS_DROP_RX_ERROR : WTS_DROP_PSFP_METER);
+    f.untag = $urandom();
+    f.strip = $urandom();
+    f.insert = $urandom();
+    for (int w = 0; w < WTS_FI_W; w += 32) f.fi[w+:32] = $urandom();
+    f.data = new[f.len];
+    foreach (f.data[i]) f.data[i] = byte'($urandom());
+    f.data[0] = byte'(f.id);
+    f.data[1] = byte'(f.id >> 8);
+    f.data[2] = byte'(f.id >> 16);
+    f.data[3] = byte'(stream);
+    frames.push_back(f);
+    by_id[f.id] = f;
+    stream_frames[stream].push_back(f);
+    return f;
+  endfunction
+
+  // Frames of a stream not yet ended
+  function automatic int open_frames(int stream);
+    int n = 0;
+    foreach (stream_frames[stream][i]) if (!stream_frames[stream][i].ended) n++;
+    return n;
+  endfunction
+
+  // Ingress beats
+  bit traffic_on = 1'b0;
+
+  always @(negedge clk) begin
+    rx_beat_valid <= 1'b0;
+    if (traffic_on) begin
+      // Start frames
+      for (int s = 0; s < NS; s++) begin
+        if (current[s] == null && frames.size() < target_frames && open_frames(
+                s
+            ) < 3 && (fixed_stream < 0 || fixed_stream == s) && $urandom_range(
+                0, 99
+            ) < start_percent) begin
+          current[s] = new_frame(s);
+        end
+      end
+    end
+
+    // Send one beat
+    if ($urandom_range(0, 99) < beat_percent) begin
+      automatic int first_stream = $urandom_range(0, NS - 1);
+      for (int k = 0; k < NS; k++) begin
+        automatic int s = (first_stream + k) % NS;
+        if (current[s] != null) begin
+          automatic Frame f = current[s];
+          automatic int beats = (f.len + 31) / 32;
+          automatic int b = f.beats_sent;
+          automatic logic [WTS_BEAT_W-1:0] beat = '0;
+          automatic int bytes = (b == beats - 1) ? f.len - 32 * b : 32;
+          for (int i = 0; i < bytes; i++) beat[8*i+:8] = f.data[32*b+i];
+          beat[WTS_BEAT_STREAM_LSB+:WTS_STREAM_W] = s[WTS_STREAM_W-1:0];
+          beat[WTS_BEAT_FIRST_LSB] = (b == 0);
+          beat[WTS_BEAT_LAST_LSB] = (b == beats - 1);
+          beat[WTS_BEAT_BYTES_LSB+:WTS_BEAT_BYTES_W] = bytes[WTS_BEAT_BYTES_W-1:0];
+          beat[WTS_BEAT_ERR_LSB] = (b == beats - 1) && !f.good;
+          rx_beat_valid <= 1'b1;
+          rx_beat <= beat;
+          f.beats_sent++;
+          if (b == 0) begin
+            f.decide_at = cycle + $urandom_range(1, 24);
+            decide_queue.push_back(f);
+          end
+          if (b == beats - 1) current[s] = null;
+          break;
+        end
+      end
+    end
+  end
+
+  // Decisions in the first cycle of a slot, end records in the second
+  always @(negedge clk) begin
+    frer_dec_valid <= 1'b0;
+    frer_end_valid <= 1'b0;
+    if (cycle % 2 == 0) begin
+      if (decide_queue.size() > 0 && decide_queue[0].decide_at <= cycle) begin
+        automatic Frame f = decide_queue.pop_front();
+        automatic logic [WTS_DEC_W-1:0] d = '0;
+        d[WTS_DEC_STREAM_LSB+:WTS_STREAM_W] = f.stream[WTS_STREAM_W-1:0];
+        d[WTS_DEC_TAG_LSB+:WTS_FRAME_TAG_W] = f.tag[WTS_FRAME_TAG_W-1:0];
+        d[WTS_DEC_DROP_LSB] = f.drop;
+        d[WTS_DEC_REASON_LSB+:WTS_REASON_W] = f.drop ? f.reason[WTS_REASON_W-1:0] : '0;
+        d[WTS_DEC_DEST_LSB+:NUM_PORTS] = f.drop ? '0 : f.dest;
+        d[WTS_DEC_PRIO_LSB+:WTS_PCP_W] = f.prio[WTS_PCP_W-1:0];
+        d[WTS_DEC_UNTAG_LSB+:NUM_PORTS] = f.untag;
+        d[WTS_DEC_RTAG_STRIP_LSB+:NUM_PORTS] = f.strip;
+        d[WTS_DEC_RTAG_INSERT_LSB+:NUM_PORTS] = f.insert;
+        d[WTS_DEC_FI_LSB+:WTS_FI_W] = f.fi;
+        f.flushed = csr_port_rst & f.dest;
+        f.decided = 1'b1;
+        frer_dec_valid <= 1'b1;
+        frer_dec <= d;
+      end
+    end else begin
+      foreach (frames[i]) begin
+        automatic Frame f = frames[i];
+        if (f.decided && !f.ended && f.beats_sent == (f.len + 31) / 32 && !end_queue_has(f)) begin
+          end_queue.push_back(f);
+        end
+      end
+      if (end_queue.size() > 0) begin
+        automatic Frame f = end_queue.pop_front();
+        automatic logic [WTS_END_W-1:0] e = '0;
+        e[WTS_END_STREAM_LSB+:WTS_STREAM_W] = f.stream[WTS_STREAM_W-1:0];
+        e[WTS_END_TAG_LSB+:WTS_FRAME_TAG_W] = f.tag[WTS_FRAME_TAG_W-1:0];
+        e[WTS_END_LEN_LSB+:WTS_LEN_W] = f.len[WTS_LEN_W-1:0];
+        e[WTS_END_GOOD_LSB] = f.good;
+        e[WTS_END_REASON_LSB+:WTS_REASON_W] = f.end_reason[WTS_REASON_W-1:0];
+        f.ended = 1'b1;
+        frer_end_valid <= 1'b1;
+        frer_end <= e;
+      end
+    end
+  end
+
+  function automatic bit end_queue_has(Frame f);
+    foreach (end_queue[i]) if (end_queue[i] == f) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Queue manager model
+  logic [WTS_DESC_W-1:0] queues[NQ][$];
+  int enqueued = 0;
+  int deq_dropped[NUM_PORTS];
+  int deq_drop_events_expected[NQ];
+  int blocked_until[NS];
+  logic [WTS_DESC_W-1:0] deq_pipe_desc[3];
+  logic [WTS_STREAM_W-1:0] deq_pipe_stream[3];
+  logic deq_pipe_drop[3];
+  logic deq_pipe_valid[3];
+  int deq_rr = 0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (bm_enq_valid) begin
+      automatic int p = bm_enq_desc[WTS_DESC_PORT_LSB+:WTS_PORT_W];
+      automatic int tc = bm_enq_desc[WTS_DESC_TC_LSB+:WTS_TC_W];
+      queues[p*WTS_NUM_TC+tc].push_back(bm_enq_desc);
+      enqueued++;
+    end
+  end
+
+  // Egress stream of a class
+  function automatic int class_stream(int p, int tc);
+    return 2 * p + ((tc >= 4) ? 0 : 1);
+  endfunction
+
+  always @(negedge clk) begin
+    qm_deq_valid  <= deq_pipe_valid[2];
+    qm_deq_stream <= deq_pipe_stream[2];
+    qm_deq_drop   <= deq_pipe_drop[2];
+    qm_deq_desc   <= deq_pipe_desc[2];
+    for (int i = 2; i > 0; i--) begin
+      deq_pipe_valid[i]  = deq_pipe_valid[i-1];
+      deq_pipe_stream[i] = deq_pipe_stream[i-1];
+      deq_pipe_drop[i]   = deq_pipe_drop[i-1];
+      deq_pipe_desc[i]   = deq_pipe_desc[i-1];
+    end
+    deq_pipe_valid[0] = 1'b0;
+    if (rst_n && (deq_enable || csr_port_rst != '0)) begin
+      for (int k = 0; k < NS; k++) begin
+        automatic int s = (deq_rr + k) % NS;
+        automatic int p = s / 2;
+        automatic int found = -1;
+        if (!bm_rd_ctx_free[s] || blocked_until[s] > cycle) continue;
+        if (!deq_enable && !csr_port_rst[p]) continue;
+        for (int tc = WTS_NUM_TC - 1; tc >= 0; tc--) begin
+          if (found < 0 && queues[p*WTS_NUM_TC+tc].size() > 0 && (csr_port_rst[p] || class_stream(
+                  p, tc
+              ) == s)) begin
+            found = tc;
+          end
+        end
+        if (found >= 0) begin
+          automatic logic [WTS_DESC_W-1:0] desc = queues[p*WTS_NUM_TC+found].pop_front();
+          automatic bit drop = csr_port_rst[p] || ($urandom_range(0, 99) < deq_drop_percent);
+          deq_pipe_valid[0]  = 1'b1;
+          deq_pipe_stream[0] = s[WTS_STREAM_W-1:0];
+          deq_pipe_drop[0]   = drop;
+          deq_pipe_desc[0]   = desc;
+          blocked_until[s]   = cycle + 6;
+          if (drop) begin
+            deq_dropped[p]++;
+            deq_drop_events_expected[p*WTS_NUM_TC+found]++;
+          end
+          deq_rr = s + 1;
+          break;
+        end
+      end
+    end
+  end
+
+  // Transmit model with credits
+  int credit_due[NS][$];
+  int stall_until[NS];
+  int outstanding[NS];
+  Frame rx_frame[NS];
+  int rx_beat_index[NS];
+  int delivered[NUM_PORTS];
+  /* verilator lint_off PROCASSINIT */
+  int beats_out = 0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(negedge clk) begin
+    tx_credit <= '0;
+    for (int s = 0; s < NS; s++) begin
+      if (stall_percent > 0 && stall_until[s] < cycle && $urandom_range(
+              0, 9999
+          ) < stall_percent) begin
+        stall_until[s] = cycle + $urandom_range(50, 300);
+      end
+      if (credit_due[s].size() > 0 && credit_due[s][0] <= cycle && stall_until[s] <= cycle) begin
+        void'(credit_due[s].pop_front());
+        tx_credit[s] <= 1'b1;
+        outstanding[s]--;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bm_rd_valid) begin
+      automatic int s = bm_rd[WTS_RD_STREAM_LSB+:WTS_STREAM_W];
+      automatic int p = s / 2;
+      automatic bit first = bm_rd[WTS_RD_FIRST_LSB];
+      automatic bit last = bm_rd[WTS_RD_LAST_LSB];
+      automatic int bytes = bm_rd[WTS_RD_BYTES_LSB+:WTS_BEAT_BYTES_W];
+      beats_out++;
+      outstanding[s]++;
+      if (outstanding[s] > WTS_TX_CREDITS) check(0, $sformatf("stream %0d over its credits", s));
+      credit_due[s].push_back(cycle + $urandom_range(1, credit_delay_max));
+      if (first) begin
+        automatic int id = {bm_rd[23:16], bm_rd[15:8], bm_rd[7:0]};
+        rx_beat_index[s] = 0;
+        rx_frame[s] = by_id.exists(id) ? by_id[id] : null;
+        if (rx_frame[s] == null) begin
+          check(0, $sformatf("stream %0d: unknown frame id %0d", s, id));
+        end else begin
+          automatic Frame f = rx_frame[s];
+          check(f.dest[p] && !f.drop && f.good && !f.flushed[p] && !f.delivered[p], $sformatf(
+                "frame %0d is not due on port %0d", f.id, p));
+          check(bm_rd[WTS_RD_LEN_LSB+:WTS_LEN_W] == f.len, $sformatf("frame %0d length", f.id));
+          check(bm_rd[WTS_RD_FI_LSB+:WTS_FI_W] == f.fi, $sformatf("frame %0d frame info", f.id));
+          check(bm_rd[WTS_RD_EDIT_LSB+:WTS_EDIT_W] == {f.insert[p], f.strip[p], f.untag[p]},
+                $sformatf("frame %0d edit bits", f.id));
+        end
+      end
+      if (rx_frame[s] != null) begin
+        automatic Frame f = rx_frame[s];
+        automatic int   b = rx_beat_index[s];
+        automatic int   beats = (f.len + 31) / 32;
+        automatic int   want = (b == beats - 1) ? f.len - 32 * b : 32;
+        automatic bit   same = (bytes == want) && (last == (b == beats - 1));
+        for (int i = 0; i < want && i < 32; i++) if (bm_rd[8*i+:8] != f.data[32*b+i]) same = 0;
+        if (b < beats)
+          check(same && !bm_rd[WTS_RD_ERR_LSB], $sformatf(
+                "frame %0d beat %0d on stream %0d", f.id, b, s));
+        else check(0, $sformatf("frame %0d: beat past its end", f.id));
+        rx_beat_index[s]++;
+        if (last) begin
+          f.delivered[p] = 1'b1;
+          delivered[p]++;
+        end
+      end
+    end
+  end
+
+  // Drop events
+  int frame_drops[WTS_NUM_REASONS];
+  int copy_drops[WTS_NUM_REASONS];
+  int copy_drop_queue[WTS_NUM_REASONS][NQ];
+
+  always @(posedge clk) begin
+    if (bm_drop_valid) begin
+      automatic int reason = bm_drop[WTS_DROPS_REASON_LSB+:WTS_REASON_W];
+      if (bm_drop[WTS_DROPS_QVALID_LSB]) begin
+        automatic
+        int
+        q = bm_drop[WTS_DROPS_QPORT_LSB+:WTS_PORT_W] * WTS_NUM_TC + bm_drop[WTS_DROPS_QTC_LSB+:WTS_TC_W];
+        copy_drops[reason]++;
+        copy_drop_queue[reason][q]++;
+      end else begin
+        frame_drops[reason]++;
+      end
+    end
+  end
+
+  // Register defaults
+  task automatic set_defaults();
+    csr_port_ct_mode = '0;
+    csr_port_speed = '0;
+    csr_port_max_len = '0;
+    csr_port_pcp_map = '0;
+    csr_port_sched_tc = '0;
+    csr_port_cell_limit = '0;
+    csr_port_desc_limit = '0;
+    csr_class_cell_limit = '0;
+    csr_class_desc_limit = '0;
+    csr_class_max_sdu = '0;
+    csr_sched_cell_reserve = '0;
+    csr_sched_desc_reserve = '0;
+    csr_port_rst = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      csr_port_max_len[p*WTS_LEN_W+:WTS_LEN_W]   = MAX_LEN;
+      csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W] = p % 4;
+      for (int i = 0; i < 8; i++) csr_port_pcp_map[p*24+3*i+:3] = i[2:0];
+      csr_port_sched_tc[p*WTS_NUM_TC+7] = 1'b1;
+    end
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Wait until every frame is ended and the buffer is idle
+  task automatic drain(int limit);
+    int waited = 0;
+    while (waited < limit) begin
+      bit idle = 1'b1;
+      foreach (current[s]) if (current[s] != null) idle = 0;
+      foreach (frames[i]) if (!frames[i].ended) idle = 0;
+      if (idle && bm_free_count == NUM_CELLS && bm_rd_ctx_free == '1) break;
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  // Check the ledger once everything has left
+  task automatic check_ledger();
+    int expect_port[NUM_PORTS];
+    int expect_frame_drops[WTS_NUM_REASONS];
+    int expect_flush = 0;
+    foreach (frames[i]) begin
+      Frame f = frames[i];
+      if (f.drop) begin
+        expect_frame_drops[f.reason]++;
+      end else begin
+        expect_flush += $countones(f.flushed);
+        if (f.dest & ~f.flushed) begin
+          if (!f.good) expect_frame_drops[f.end_reason]++;
+          else for (int p = 0; p < NUM_PORTS; p++) if (f.dest[p] && !f.flushed[p]) expect_port[p]++;
+        end
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check(delivered[p] + deq_dropped[p] == expect_port[p], $sformatf(
+            "port %0d: %0d delivered + %0d dropped, %0d expected",
+            p,
+            delivered[p],
+            deq_dropped[p],
+            expect_port[p]
+            ));
+    end
+    for (int r = 0; r < WTS_NUM_REASONS; r++) begin
+      if (r == WTS_DROP_PORT_FLUSH || r == WTS_DROP_QUEUE_MAX_SDU) continue;
+      check(frame_drops[r] == expect_frame_drops[r], $sformatf(
+            "reason %0d: %0d frame drops, %0d expected", r, frame_drops[r], expect_frame_drops[r]));
+      if (r != WTS_DROP_PORT_FLUSH)
+        check(copy_drops[r] == 0, $sformatf("reason %0d: %0d copy drops", r, copy_drops[r]));
+    end
+    for (int q = 0; q < NQ; q++) begin
+      check(
+          copy_drop_queue[WTS_DROP_QUEUE_MAX_SDU][q] + copy_drop_queue[WTS_DROP_PORT_FLUSH][q] ==
+            deq_drop_events_expected[q] + admit_flush_expected(
+          q), $sformatf("queue %0d: copy drop events", q));
+    end
+    check(
+        copy_drops[WTS_DROP_PORT_FLUSH] + copy_drops[WTS_DROP_QUEUE_MAX_SDU] ==
+          expect_flush + deq_dropped.sum(),
+        "copy drop total");
+    check_idle();
+  endtask
+
+  function automatic int admit_flush_expected(int q);
+    int n = 0;
+    foreach (frames[i]) begin
+      Frame f = frames[i];
+      if (!f.drop && f.flushed[q/WTS_NUM_TC] && f.prio == q % WTS_NUM_TC) n++;
+    end
+    return n;
+  endfunction
+
+  task automatic check_idle();
+    check(bm_free_count == NUM_CELLS, $sformatf("free count %0d after drain", bm_free_count));
+    check(bm_used_count == 0 && bm_inflight_count == 0, $sformatf(
+          "used %0d in flight %0d after drain", bm_used_count, bm_inflight_count));
+    check(bm_rd_ctx_free == '1, "read contexts idle");
+    check(bm_port_flushed == '1, "no port holds a copy");
+  endtask
+
+  // Reset and wait for the count sweep
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    rx_beat_valid = 1'b0;
+    frer_dec_valid = 1'b0;
+    frer_end_valid = 1'b0;
+    qm_deq_valid = 1'b0;
+    tx_credit = '0;
+    foreach (deq_pipe_valid[i]) deq_pipe_valid[i] = 1'b0;
+    set_defaults();
+    wait_cycles(4);
+    rst_n = 1'b1;
+    while (!bm_init_done) @(posedge clk);
+    check(bm_free_count == NUM_CELLS, "all cells free after reset");
+    $display("[%0d] reset done, %0d cells", cycle, NUM_CELLS);
+  endtask
+
+  // Run random traffic until every frame is ended and drained
+  task automatic run_traffic(int frames_wanted, int limit);
+    target_frames = frames.size() + frames_wanted;
+    traffic_on = 1'b1;
+    while (frames.size() < target_frames && cycle < limit) begin
+      wait_cycles(500);
+      $display("[%0d] %0d frames started, %0d copies enqueued, %0d beats out, free %0d", cycle,
+               frames.size(), enqueued, beats_out, bm_free_count);
+    end
+    drain(20000);
+    traffic_on = 1'b0;
+  endtask
+
+  // Exact admission model
+  int m_qcells[NQ];
+  int m_qdescs[NQ];
+  int m_pcells[NUM_PORTS];
+  int m_pdescs[NUM_PORTS];
+  int m_sched_cells;
+  int m_bulk_cells;
+  int m_sched_descs;
+  int m_bulk_descs;
+
+  function automatic int limit_of(logic [NQ*14-1:0] v, int i);
+    return v[i*14+:14];
+  endfunction
+
+  // Predict the admitted copies of a frame; returns the admitted mask
+  function automatic bit [NUM_PORTS-1:0] predict(Frame f, output int cell_refusals,
+                                                 output int desc_refusals);
+    bit [NUM_PORTS-1:0] cand = '0;
+    bit [NUM_PORTS-1:0] sched = '0;
+    bit [NUM_PORTS-1:0] desc_ok;
+    int n_sched = 0;
+    int n_bulk = 0;
+    int cells = (f.len + 127) / 128;
+    bit bulk_ok;
+    bit sched_ok;
+    bit frame_sched;
+    bit cell_ok;
+    cell_refusals = 0;
+    desc_refusals = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int q = p * WTS_NUM_TC + f.prio;
+      int cl = limit_of(csr_class_cell_limit, q);
+      int dl = limit_of(csr_class_desc_limit, q);
+      int pl = csr_port_cell_limit[p*14+:14];
+      int pdl = csr_port_desc_limit[p*14+:14];
+      if (!f.dest[p] || f.flushed[p]) continue;
+      sched[p] = csr_port_sched_tc[p*WTS_NUM_TC+f.prio];
+      if (!((cl == 0 || m_qcells[q] + NEED <= cl) && (pl == 0 || m_pcells[p] + NEED <= pl)))
+        cell_refusals++;
+      else if (!((dl == 0 || m_qdescs[q] + 1 <= dl) && (pdl == 0 || m_pdescs[p] + 1 <= pdl)))
+        desc_refusals++;
+      else cand[p] = 1'b1;
+    end
+    n_sched  = $countones(cand & sched);
+    n_bulk   = $countones(cand & ~sched);
+    bulk_ok  = m_bulk_descs + n_bulk <= NUM_CELLS - csr_sched_desc_reserve;
+    sched_ok = m_sched_descs + m_bulk_descs + (bulk_ok ? n_bulk : 0) + n_sched <= NUM_CELLS;
+    desc_ok  = (bulk_ok ? cand & ~sched : '0) | (sched_ok ? cand & sched : '0);
+    desc_refusals += $countones(cand & ~desc_ok);
+    frame_sched = |(desc_ok & sched);
+    cell_ok = frame_sched ? (m_sched_cells + m_bulk_cells + NEED <= NUM_CELLS - HEADROOM) :
+        (m_bulk_cells + NEED <= NUM_CELLS - HEADROOM - csr_sched_cell_reserve);
+    if (!cell_ok) begin
+      cell_refusals += $countones(desc_ok);
+      return '0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (desc_ok[p]) begin
+        int q = p * WTS_NUM_TC + f.prio;
+        m_qcells[q] += f.good ? cells : 0;
+        m_pcells[p] += f.good ? cells : 0;
+        m_qdescs[q] += f.good ? 1 : 0;
+        m_pdescs[p] += f.good ? 1 : 0;
+        if (f.good) begin
+          if (sched[p]) m_sched_descs++;
+          else m_bulk_descs++;
+        end
+      end
+    end
+    if (desc_ok != '0 && f.good) begin
+      if (frame_sched) m_sched_cells += cells;
+      else m_bulk_cells += cells;
+    end
+    return desc_ok;
+  endfunction
+
+  // Send one frame and compare the admission outcome with the model
+  task automatic admit_one(int stream, int len, bit [NUM_PORTS-1:0] dest, int prio, string what);
+    int before_enq = enqueued;
+    int before_cells = copy_drops[WTS_DROP_ADMIT_CELLS];
+    int before_descs = copy_drops[WTS_DROP_ADMIT_DESC];
+    int cell_refusals;
+    int desc_refusals;
+    bit [NUM_PORTS-1:0] admitted;
+    Frame f;
+    fixed_dest = dest;
+    fixed_prio = prio;
+    fixed_stream = stream;
+    min_len = len;
+    max_len = len;
+    start_percent = 100;
+    beat_percent = 100;
+    target_frames = frames.size() + 1;
+    traffic_on = 1'b1;
+    while (frames.size() < target_frames) @(posedge clk);
+    traffic_on = 1'b0;
+    f = frames[frames.size()-1];
+    wait (f.ended);
+    wait_cycles(30);
+    admitted = predict(f, cell_refusals, desc_refusals);
+    check(enqueued - before_enq == (f.good ? $countones(admitted) : 0), $sformatf(
+          "%s: %0d copies enqueued, %0d predicted",
+          what,
+          enqueued - before_enq,
+          f.good ? $countones(
+              admitted
+          ) : 0
+          ));
+    check(copy_drops[WTS_DROP_ADMIT_CELLS] - before_cells == cell_refusals, $sformatf(
+          "%s: %0d cell refusals, %0d predicted",
+          what,
+          copy_drops[WTS_DROP_ADMIT_CELLS] - before_cells,
+          cell_refusals
+          ));
+    check(copy_drops[WTS_DROP_ADMIT_DESC] - before_descs == desc_refusals, $sformatf(
+          "%s: %0d descriptor refusals, %0d predicted",
+          what,
+          copy_drops[WTS_DROP_ADMIT_DESC] - before_descs,
+          desc_refusals
+          ));
+    check(bm_free_count + bm_used_count + bm_inflight_count == NUM_CELLS, $sformatf(
+          "%s: conservation", what));
+  endtask
+
+  task automatic clear_model();
+    foreach (m_qcells[i]) m_qcells[i] = 0;
+    foreach (m_qdescs[i]) m_qdescs[i] = 0;
+    foreach (m_pcells[i]) m_pcells[i] = 0;
+    foreach (m_pdescs[i]) m_pdescs[i] = 0;
+    m_sched_cells = 0;
+    m_bulk_cells  = 0;
+    m_sched_descs = 0;
+    m_bulk_descs  = 0;
+  endtask
+
+  // Release everything held in the queue model
+  task automatic release_all();
+    deq_enable = 1'b1;
+    drain(20000);
+    deq_enable = 1'b0;
+    clear_model();
+    check(bm_free_count == NUM_CELLS, $sformatf("released, free %0d", bm_free_count));
+  endtask
+
+  task automatic test_admission();
+    deq_enable = 1'b0;
+    multicast_percent = 0;
+    clear_model();
+
+    $display("[%0d] class cell limit and settle", cycle);
+    csr_class_cell_limit[(1*WTS_NUM_TC+2)*14+:14] = 30;
+    for (int i = 0; i < 12; i++)
+      admit_one(0, 200, 4'b0010, 2, $sformatf("class cell limit %0d", i));
+    release_all();
+
+    $display("[%0d] port descriptor limit and multicast", cycle);
+    csr_class_cell_limit = '0;
+    csr_port_desc_limit[2*14+:14] = 3;
+    for (int i = 0; i < 5; i++)
+      admit_one(0, 100, 4'b0110, 1, $sformatf("port descriptor limit %0d", i));
+    release_all();
+
+    $display("[%0d] scheduled cell reserve", cycle);
+    csr_port_desc_limit = '0;
+    csr_sched_cell_reserve = 100;
+    for (int i = 0; i < 13; i++)
+      admit_one(2 * (i % 3), 1500, 4'b1000, 0, $sformatf("bulk fill %0d", i));
+    for (int i = 0; i < 10; i++)
+      admit_one(2 * (i % 3), 1500, 4'b1000, 7, $sformatf("scheduled fill %0d", i));
+    release_all();
+
+    $display("[%0d] scheduled descriptor reserve", cycle);
+    csr_sched_cell_reserve = 0;
+    csr_sched_desc_reserve = NUM_CELLS - 6;
+    for (int i = 0; i < 5; i++) admit_one(0, 64, 4'b1110, 0, $sformatf("bulk descriptors %0d", i));
+    for (int i = 0; i < 3; i++)
+      admit_one(0, 64, 4'b1110, 7, $sformatf("scheduled descriptors %0d", i));
+    release_all();
+    csr_sched_desc_reserve = 0;
+
+    $display("[%0d] bad frames release their reservation", cycle);
+    csr_class_cell_limit[(3*WTS_NUM_TC+5)*14+:14] = 2 * NEED;
+    bad_percent = 100;
+    for (int i = 0; i < 4; i++) admit_one(0, 300, 4'b1000, 5, $sformatf("bad frame %0d", i));
+    bad_percent = 0;
+    for (int i = 0; i < 2; i++) admit_one(0, 300, 4'b1000, 5, $sformatf("good after bad %0d", i));
+    release_all();
+    fixed_dest   = -1;
+    fixed_prio   = -1;
+    fixed_stream = -1;
+    check_idle();
+  endtask
+
+  initial begin
+    automatic int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($urandom(seed));
+    $display("bm unit test %s, seed %0d, %0d ports, %0d cells", test_name, seed, NUM_PORTS,
+             NUM_CELLS);
+    reset_dut();
+
+    case (test_name)
+      "lifecycle": begin
+        multicast_percent = 0;
+        min_len = 64;
+        max_len = 1518;
+        start_percent = 5;
+        run_traffic(60, 200000);
+        check_ledger();
+      end
+      "admission": begin
+        test_admission();
+      end
+      "random": begin
+        drop_percent = 10;
+        bad_percent = 10;
+        deq_drop_percent = 10;
+        credit_delay_max = 12;
+        stall_percent = 20;
+        run_traffic(600, 400000);
+        check_ledger();
+      end
+      "multicast": begin
+        multicast_percent = 100;
+        credit_delay_max = 30;
+        stall_percent = 40;
+        run_traffic(300, 400000);
+        check_ledger();
+      end
+      "flush": begin
+        deq_drop_percent = 5;
+        credit_delay_max = 40;
+        target_frames = 200;
+        traffic_on = 1'b1;
+        wait_cycles(1500);
+        $display("[%0d] port 1 enters reset", cycle);
+        csr_port_rst[1] = 1'b1;
+        wait_cycles(1500);
+        while (!bm_port_flushed[1]) @(posedge clk);
+        check(1'b1, "port 1 flushed");
+        $display("[%0d] port 1 flushed, leaves reset", cycle);
+        csr_port_rst[1] = 1'b0;
+        while (frames.size() < target_frames) wait_cycles(100);
+        drain(20000);
+        traffic_on = 1'b0;
+        check_ledger();
+      end
+      default: begin
+        check(0, {"unknown test ", test_name});
+      end
+    endcase
+
+    $display("%0d frames, %0d copies enqueued, %0d delivered", frames.size(), enqueued,
+             delivered.sum());
+    for (int r = 0; r < WTS_NUM_REASONS; r++) begin
+      if (frame_drops[r] + copy_drops[r] > 0) begin
+        $display("reason %0d: %0d frame drops, %0d copy drops", r, frame_drops[r], copy_drops[r]);
+      end
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #4000000;
+    $display("[%0d] FAIL watchdog", cycle);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule

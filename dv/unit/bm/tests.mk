@@ -1,0 +1,45 @@
+BM_RTL := rtl/common/wts_ram_1r1w.v rtl/common/wts_fifo.v rtl/common/wts_fifo_ram.v \
+  rtl/common/wts_rr_arb.v rtl/bm/wts_bm_free.v rtl/bm/wts_bm_write.v rtl/bm/wts_bm_admit.v \
+  rtl/bm/wts_bm_repl.v rtl/bm/wts_bm_read.v rtl/bm/wts_bm_release.v rtl/bm/wts_bm_drop.v \
+  rtl/bm/wts_bm.v
+BM_CHECKERS := dv/checkers/wts_fifo_chk.sv dv/checkers/wts_fifo_ram_chk.sv \
+  dv/checkers/wts_ram_1r1w_chk.sv dv/checkers/wts_rr_arb_chk.sv dv/checkers/wts_bm_chk.sv
+BM_SRCS := $(BM_RTL) $(BM_CHECKERS) dv/unit/bm/tb_wts_bm.sv
+
+# The shared include files declare every field of the design and each module
+# reads only the ones it needs, so unused include parameters are not reported
+BM_LAYOUT_FLAGS := -Wno-UNUSEDPARAM -GNUM_PORTS=4 -GNUM_CELLS=1024
+
+WTS_TESTS += bm_lifecycle
+bm_lifecycle_TOP := tb_wts_bm
+bm_lifecycle_SRCS := $(BM_SRCS)
+bm_lifecycle_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_lifecycle_BUILD := bm_layout
+bm_lifecycle_ARGS := +seed=1 +test=lifecycle
+
+WTS_TESTS += bm_random
+bm_random_TOP := tb_wts_bm
+bm_random_SRCS := $(BM_SRCS)
+bm_random_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_random_BUILD := bm_layout
+bm_random_ARGS := +seed=2 +test=random
+
+WTS_TESTS += bm_multicast
+bm_multicast_TOP := tb_wts_bm
+bm_multicast_SRCS := $(BM_SRCS)
+bm_multicast_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_multicast_BUILD := bm_layout
+bm_multicast_ARGS := +seed=3 +test=multicast
+
+WTS_TESTS += bm_flush
+bm_flush_TOP := tb_wts_bm
+bm_flush_SRCS := $(BM_SRCS)
+bm_flush_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_flush_BUILD := bm_layout
+bm_flush_ARGS := +seed=4 +test=flush
+
+WTS_TESTS += bm_admission
+bm_admission_TOP := tb_wts_bm
+bm_admission_SRCS := $(BM_SRCS)
+bm_admission_FLAGS := -Wno-UNUSEDPARAM -GNUM_PORTS=4 -GNUM_CELLS=256
+bm_admission_ARGS := +seed=5 +test=admission
