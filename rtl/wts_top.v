@@ -676,6 +676,7 @@ module wts_top (
       .ptp_resid_lead(ptp_resid_lead),
       .ptp_addend(ptp_addend),
       .csr_port_stag(csr_port_stag),
+      .csr_rtag_etype(csr_rtag_etype),
       .csr_port_one_step(csr_port_one_step),
       .csr_port_tx_latency(csr_port_tx_latency),
       .csr_port_rst_req(csr_port_rst_req),

@@ -124,7 +124,8 @@ localparam integer WTS_END_GOOD_LSB = 24;
 localparam integer WTS_END_REASON_LSB = 25;
 localparam integer WTS_END_W = 30;
 
-// Parsed header record (prs to fdb, psfp and frer)
+// Parsed header record (prs to fdb, psfp and frer). MAC addresses keep
+// their first byte on the wire in bits [47:40].
 localparam integer WTS_PH_STREAM_LSB = 0;
 localparam integer WTS_PH_TAG_LSB = 5;
 localparam integer WTS_PH_TS_LSB = 9;
@@ -269,9 +270,10 @@ localparam integer WTS_PSFPS_METER_DROP_LSB = 14;
 localparam integer WTS_PSFPS_W = 15;
 
 localparam integer WTS_FRERS_INDEX_LSB = 0;
-localparam integer WTS_FRERS_RECOVERY_LSB = 8;
-localparam integer WTS_FRERS_KIND_LSB = 9;
-localparam integer WTS_FRERS_W = 13;
+localparam integer WTS_FRERS_INDEX_W = 10;
+localparam integer WTS_FRERS_RECOVERY_LSB = 10;
+localparam integer WTS_FRERS_KIND_LSB = 11;
+localparam integer WTS_FRERS_W = 15;
 localparam [3:0] WTS_FRER_GEN_FRAME = 4'd0;
 localparam [3:0] WTS_FRER_PASSED = 4'd1;
 localparam [3:0] WTS_FRER_DISCARDED = 4'd2;

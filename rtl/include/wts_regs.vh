@@ -19,6 +19,7 @@ localparam [19:0] WTS_WIN_FRER = 20'h30000;
 localparam [19:0] WTS_WIN_STAT_PORT = 20'h40000;
 localparam [19:0] WTS_WIN_STAT_FILTER = 20'h60000;
 localparam [19:0] WTS_WIN_STAT_FRER = 20'h70000;
+localparam [19:0] WTS_WIN_STAT_GEN = 20'h78000;
 localparam integer WTS_WIN_SMALL_SIZE = 32'h01000;
 localparam integer WTS_WIN_UNIT_SIZE = 32'h10000;
 localparam integer WTS_PORT_STRIDE = 32'h100;
@@ -27,6 +28,7 @@ localparam integer WTS_TAS_PORT_STRIDE = 32'h1000;
 localparam integer WTS_STAT_PORT_STRIDE = 32'h400;
 localparam integer WTS_STAT_FILTER_STRIDE = 32'h40;
 localparam integer WTS_STAT_FRER_STRIDE = 32'h80;
+localparam integer WTS_STAT_GEN_STRIDE = 32'h8;
 
 // Register-bus unit selects
 localparam integer WTS_REG_UNITS = 5;
