@@ -1,0 +1,94 @@
+Queue manager (wts_qm)
+~~~~~~~~~~~~~~~~~~~~~~
+
+The queue manager keeps one queue of copy descriptors per egress port and
+traffic class. Queue ``q = port * 8 + tc`` exists for every port below
+``NUM_PORTS``, so the full build has 96 queues. Each queue is a linked list of
+descriptors. The build holds ``NUM_CELLS`` descriptors in a descriptor RAM,
+with a link RAM beside it and a free list of its own. A descriptor that was
+never used since reset is taken from a counter, so reset needs no sweep and
+``qm_init_done`` is high from the first cycle after ``rst_n`` rises.
+
+A head cache per queue holds the head's valid flag, stored length and
+cut-through flag and drives ``qm_head_valid``, ``qm_head_len`` and
+``qm_head_ct``, so the selection logic sees every head without a RAM read.
+
+Enqueue
+^^^^^^^
+
+The queue manager accepts one descriptor on ``bm_enq`` in every cycle and
+never refuses one. The descriptor goes to the tail of queue
+``port * 8 + tc`` of its own fields. You must only send a descriptor when a
+free one exists, which the buffer manager's admission guarantees, and its
+port must be below ``NUM_PORTS``.
+
+A descriptor is released one cycle after the grant that dequeues it and can
+be given to an enqueue that arrives in the cycle after that grant or later.
+Every descriptor whose ``qm_deq_valid`` the buffer manager has seen is
+therefore free again.
+
+Dequeue
+^^^^^^^
+
+The selection logic requests a dequeue for egress stream ``s`` with
+``tas_deq_req[s]``, the class ``tas_deq_tc`` and the drop flag
+``tas_deq_drop``. A request is only considered while the head of its queue is
+valid. One request is granted per cycle, round-robin over the streams, and
+``qm_deq_grant[s]`` is high in the same cycle as the granted request. The
+granted head leaves its queue, and ``qm_deq_valid`` with ``qm_deq_stream``,
+``qm_deq_drop`` and the whole descriptor ``qm_deq_desc`` follows a fixed
+number of cycles after the grant.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event in cycle ``t``
+     - Result
+   * - Grant of queue ``q``
+     - ``qm_deq_valid`` with the descriptor in cycle ``t + 3``
+   * - Grant of queue ``q``
+     - ``qm_head_valid[q]`` low from cycle ``t + 1``
+   * - Grant of queue ``q`` holding another descriptor
+     - ``qm_head_valid[q]`` high again from cycle ``t + 3``
+   * - Enqueue into an empty queue ``q``
+     - ``qm_head_valid[q]`` high from cycle ``t + 2``
+
+In general the head of a queue is valid in cycle ``c`` when the queue holds a
+descriptor that was enqueued in cycle ``c - 2`` or earlier and the queue's
+last grant was in cycle ``c - 3`` or earlier. ``qm_head_len`` and
+``qm_head_ct`` are those of that descriptor whenever the head is valid.
+Because the head is invalid between a grant and the next head, the same head
+is never requested twice. A single queue can be dequeued at most once every
+three cycles.
+
+An enqueue and a grant of the same queue in the same cycle never conflict.
+The grant is taken first: it removes the head that was valid in that cycle,
+and the enqueued descriptor joins the tail after it. A queue that held one
+descriptor then holds only the new one, whose head is valid from cycle
+``t + 3``. A grant needs a valid head, so an empty queue is never granted.
+An enqueue into a queue that a grant emptied one or two cycles earlier is an
+enqueue into an empty queue, and its head is valid two cycles after it.
+
+Per-port reset
+^^^^^^^^^^^^^^
+
+While ``csr_port_rst[p]`` is high, the queues of port ``p`` are drained as
+drop dequeues through the dequeue port. In every cycle in which the
+selection logic requests neither stream of port ``p``, the express stream's
+place in the round-robin carries a flush request for the highest class of
+the port that has a valid head. A granted flush request leaves like any
+other dequeue, three cycles after its grant, with ``qm_deq_stream = 2 * p``
+and ``qm_deq_drop = 1``, and ``qm_deq_grant`` stays low for it. A request of
+the selection logic that is granted for a port in reset also leaves with
+``qm_deq_drop = 1``. New copies may still be enqueued to the port, and they
+are drained in the same way while the reset lasts.
+
+Descriptor conservation
+^^^^^^^^^^^^^^^^^^^^^^^
+
+In every cycle the descriptors held in queues, the descriptors between a
+grant and their release, and the free descriptors (free list plus never
+used) add up to ``NUM_CELLS``. The bound checker of the unit asserts this
+together with one grant per cycle, no grant of a queue without a valid head,
+no enqueue without a free descriptor, and a head cache that matches the head
+of each list.

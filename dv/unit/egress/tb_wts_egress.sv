@@ -1,0 +1,1003 @@
+// Queue and selection testbench
+
+module tb_wts_egress;
+
+  parameter int NUM_PORTS = 4;
+  parameter int NUM_CELLS = 64;
+
+  `include "wts_defs.vh"
+  `include "wts_regs.vh"
+  `include "wts_tas.vh"
+
+  localparam int NUM_STREAMS = 2 * NUM_PORTS;
+  localparam int NUM_QUEUES = NUM_PORTS * WTS_NUM_TC;
+  localparam int BEAT = WTS_BEAT_BYTES;
+
+  // Queue timing from the specification
+  localparam int ENQ_TO_HEAD = 2;
+  localparam int GRANT_TO_HEAD = 3;
+  localparam int GRANT_TO_DEQ = 3;
+
+  typedef struct {
+    int id;
+    int len;
+    bit ct;
+    int enq_cycle;
+    logic [WTS_DESC_W-1:0] desc;
+  } entry_t;
+
+  typedef struct {
+    int cycle;
+    int stream;
+    bit drop;
+    logic [WTS_DESC_W-1:0] desc;
+  } expect_t;
+
+  // Clock, reset and counters
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   passed;
+  int   failed;
+  int   seed;
+
+  always #1 clk = !clk;
+
+  // Stimulus
+  logic bm_enq_valid;
+  logic [WTS_DESC_W-1:0] bm_enq_desc;
+  logic [NUM_STREAMS-1:0] bm_rd_ctx_free;
+  logic [NUM_STREAMS-1:0] tx_stream_busy;
+  logic [NUM_PORTS-1:0] csr_port_rst;
+  logic [NUM_PORTS-1:0] csr_port_tx_en;
+  logic [NUM_PORTS-1:0] csr_port_preempt_en;
+  logic [NUM_PORTS*WTS_NUM_TC-1:0] csr_port_preempt_class;
+  logic [NUM_PORTS*WTS_VERIFY_W-1:0] mac_verify_status;
+  logic [NUM_PORTS-1:0] pre_gate_hold;
+  logic [NUM_PORTS*WTS_NUM_TC*WTS_LEN_W-1:0] csr_class_max_sdu;
+  logic [NUM_PORTS*WTS_NUM_TC*32-1:0] csr_class_idle_slope;
+  logic [NUM_PORTS*WTS_SPEED_W-1:0] csr_port_speed;
+  logic csr_reg_valid;
+  logic csr_reg_write;
+  logic [WTS_AXI_ADDR_W-1:0] csr_reg_addr;
+  logic [WTS_AXI_DATA_W-1:0] csr_reg_wdata;
+  logic csr_tbl_valid;
+  logic [WTS_TBL_ID_W-1:0] csr_tbl_id;
+  logic [WTS_TBL_OP_W-1:0] csr_tbl_op;
+
+  // Unit outputs
+  wire qm_deq_valid;
+  wire [WTS_STREAM_W-1:0] qm_deq_stream;
+  wire qm_deq_drop;
+  wire [WTS_DESC_W-1:0] qm_deq_desc;
+  wire [NUM_STREAMS-1:0] qm_deq_grant;
+  wire [NUM_QUEUES-1:0] qm_head_valid;
+  wire [NUM_QUEUES*WTS_LEN_W-1:0] qm_head_len;
+  wire [NUM_QUEUES-1:0] qm_head_ct;
+  wire qm_init_done;
+  wire [NUM_STREAMS-1:0] tas_deq_req;
+  wire [NUM_STREAMS*WTS_TC_W-1:0] tas_deq_tc;
+  wire [NUM_STREAMS-1:0] tas_deq_drop;
+  wire [NUM_QUEUES-1:0] tas_gate_state;
+  wire [NUM_PORTS-1:0] tas_gate_hold;
+  wire tas_init_done;
+  wire tas_irq_change;
+  wire tas_irq_error;
+  wire tas_reg_ack;
+  wire [WTS_AXI_DATA_W-1:0] tas_reg_rdata;
+  wire tas_reg_err;
+  wire tas_tbl_ack;
+  wire [WTS_TBL_DATA_W-1:0] tas_tbl_rdata;
+  wire [WTS_TBL_STATUS_W-1:0] tas_tbl_status;
+  wire [NUM_QUEUES-1:0] pre_tc_pmac;
+  wire [NUM_PORTS-1:0] pre_active;
+  wire [NUM_PORTS-1:0] mac_hold_req;
+
+  wts_qm #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_CELLS(NUM_CELLS)
+  ) u_qm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bm_enq_valid(bm_enq_valid),
+      .bm_enq_desc(bm_enq_desc),
+      .tas_deq_req(tas_deq_req),
+      .tas_deq_tc(tas_deq_tc),
+      .tas_deq_drop(tas_deq_drop),
+      .csr_port_rst(csr_port_rst),
+      .qm_deq_valid(qm_deq_valid),
+      .qm_deq_stream(qm_deq_stream),
+      .qm_deq_drop(qm_deq_drop),
+      .qm_deq_desc(qm_deq_desc),
+      .qm_deq_grant(qm_deq_grant),
+      .qm_head_valid(qm_head_valid),
+      .qm_head_len(qm_head_len),
+      .qm_head_ct(qm_head_ct),
+      .qm_init_done(qm_init_done)
+  );
+
+  wts_tas #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_tas (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_reg_valid(csr_reg_valid),
+      .csr_reg_write(csr_reg_write),
+      .csr_reg_addr(csr_reg_addr),
+      .csr_reg_wdata(csr_reg_wdata),
+      .csr_reg_sel(1'b1),
+      .csr_tbl_valid(csr_tbl_valid),
+      .csr_tbl_id(csr_tbl_id),
+      .csr_tbl_op(csr_tbl_op),
+      .csr_tbl_index('0),
+      .csr_tbl_wdata('0),
+      .ptp_time('0),
+      .ptp_lead_time('0),
+      .ptp_step(1'b0),
+      .qm_head_valid(qm_head_valid),
+      .qm_head_len(qm_head_len),
+      .qm_head_ct(qm_head_ct),
+      .qm_deq_grant(qm_deq_grant),
+      .bm_rd_ctx_free(bm_rd_ctx_free),
+      .tx_stream_busy(tx_stream_busy),
+      .pre_tc_pmac(pre_tc_pmac),
+      .csr_class_max_sdu(csr_class_max_sdu),
+      .csr_class_idle_slope(csr_class_idle_slope),
+      .csr_port_speed(csr_port_speed),
+      .csr_port_hold_advance('0),
+      .csr_port_release_advance('0),
+      .csr_port_tx_en(csr_port_tx_en),
+      .csr_port_rst(csr_port_rst),
+      .tas_reg_ack(tas_reg_ack),
+      .tas_reg_rdata(tas_reg_rdata),
+      .tas_reg_err(tas_reg_err),
+      .tas_tbl_ack(tas_tbl_ack),
+      .tas_tbl_rdata(tas_tbl_rdata),
+      .tas_tbl_status(tas_tbl_status),
+      .tas_deq_req(tas_deq_req),
+      .tas_deq_tc(tas_deq_tc),
+      .tas_deq_drop(tas_deq_drop),
+      .tas_gate_state(tas_gate_state),
+      .tas_gate_hold(tas_gate_hold),
+      .tas_init_done(tas_init_done),
+      .tas_irq_change(tas_irq_change),
+      .tas_irq_error(tas_irq_error)
+  );
+
+  wts_pre #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_pre (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_port_preempt_en(csr_port_preempt_en),
+      .csr_port_preempt_class(csr_port_preempt_class),
+      .mac_verify_status(mac_verify_status),
+      .tas_gate_hold(pre_gate_hold),
+      .tx_stream_busy(tx_stream_busy),
+      .csr_port_rst(csr_port_rst),
+      .pre_tc_pmac(pre_tc_pmac),
+      .pre_active(pre_active),
+      .mac_hold_req(mac_hold_req)
+  );
+
+  // Reference model
+
+  entry_t model_queue[NUM_QUEUES][$];
+  int last_grant[NUM_QUEUES];
+  expect_t expected[$];
+  int outstanding;
+  int next_id;
+
+  // Model view of the previous cycle
+  logic [NUM_QUEUES-1:0] visible_prev;
+  logic [NUM_QUEUES-1:0] pmac_model;
+  logic [NUM_QUEUES-1:0] pmac_prev;
+  logic [NUM_STREAMS-1:0] req_prev;
+  logic [NUM_STREAMS-1:0] ctx_free_prev;
+  logic [NUM_PORTS-1:0] rst_prev;
+  logic [NUM_PORTS-1:0] active_model;
+  logic [NUM_PORTS-1:0] hold_model;
+  int flush_quiet[NUM_PORTS];
+
+  // Shaper model
+  bit shaper_check;
+  longint credit[NUM_QUEUES];
+  longint credit_prev[NUM_QUEUES];
+  int charge_pending_cycle[NUM_QUEUES];
+  int charge_pending_bytes[NUM_QUEUES];
+  longint shaped_bytes[NUM_QUEUES];
+
+  // Behavioural read contexts and transmit streams
+  int read_left[NUM_STREAMS];
+  int ctx_delay[NUM_STREAMS];
+  int ctx_delay_max;
+  int tx_left[NUM_STREAMS];
+  bit inflight[NUM_STREAMS];
+  bit awaiting[NUM_STREAMS];
+  bit hold_ctx[NUM_STREAMS];
+  int inflight_tc[NUM_STREAMS];
+  logic [WTS_NUM_TC-1:0] inflight_map[NUM_STREAMS];
+  int tx_hold_max;
+  int tx_fixed;
+  int credit_compares;
+  localparam int SHAPER_CYCLES = 60000;
+  // Idle slopes of classes 4 to 6 in 2^-20 bytes per cycle (0.03, 0.05, 0.1 bytes)
+  localparam longint shaper_slope[3] = '{31457, 52429, 104858};
+
+  // Stimulus knobs
+  int enq_percent;
+  bit directed_enq;
+  int same_queue_percent;
+  int ct_percent;
+  int port_mask;
+  int class_mask;
+  int len_min;
+  int len_max;
+
+  // Counters for the summary
+  int count_grants;
+  int count_drops;
+  int count_flush;
+  int count_same;
+  int count_same_one;
+  int count_same_many;
+  int count_pmac;
+  int count_requests;
+  int count_refill;
+  logic [NUM_PORTS-1:0] tx_en_prev;
+  int count_reset_grants;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic int queue_of(int port, int tc);
+    return port * WTS_NUM_TC + tc;
+  endfunction
+
+  function automatic int max_sdu_of(int q);
+    return int'(csr_class_max_sdu[q*WTS_LEN_W+:WTS_LEN_W]);
+  endfunction
+
+  function automatic bit oversize(entry_t e, int q);
+    return !e.ct && max_sdu_of(q) != 0 && e.len > max_sdu_of(q);
+  endfunction
+
+  function automatic longint slope_of(int q);
+    return longint'(csr_class_idle_slope[q*32+:32]);
+  endfunction
+
+  // Bytes on the wire charged to the shaper
+  function automatic int wire_bytes(entry_t e, int q);
+    automatic int len;
+    len = e.len;
+    if (e.ct) len = (max_sdu_of(q) != 0) ? max_sdu_of(q) : 1518;
+    return ((len + 4 < 64) ? 64 : len + 4) + 20;
+  endfunction
+
+  // A head is visible two cycles after its enqueue and three after the last grant
+  function automatic bit visible(int q, int c);
+    if (model_queue[q].size() == 0) return 0;
+    return model_queue[q][0].enq_cycle <= c - ENQ_TO_HEAD && last_grant[q] <= c - GRANT_TO_HEAD;
+  endfunction
+
+  function automatic bit port_active(int p);
+    return csr_port_preempt_en[p] &&
+        (mac_verify_status[p*2+:2] == WTS_VERIFY_DISABLED ||
+         mac_verify_status[p*2+:2] == WTS_VERIFY_SUCCEEDED);
+  endfunction
+
+  task automatic reset_model();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      model_queue[q].delete();
+      last_grant[q] = -100;
+      credit[q] = 0;
+      credit_prev[q] = 0;
+      charge_pending_cycle[q] = -1;
+      shaped_bytes[q] = 0;
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      read_left[s] = 0;
+      ctx_delay[s] = 0;
+      tx_left[s]   = 0;
+      inflight[s]  = 0;
+      awaiting[s]  = 0;
+      hold_ctx[s]  = 0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) flush_quiet[p] = 0;
+    expected.delete();
+    outstanding = 0;
+    visible_prev = '0;
+    pmac_model = '0;
+    pmac_prev = '0;
+    req_prev = '0;
+    rst_prev = '0;
+    active_model = '0;
+    hold_model = '0;
+  endtask
+
+  // Check requests, grants, outputs and heads against the model each cycle
+  always @(posedge clk) begin
+    automatic logic [NUM_QUEUES-1:0] visible_now;
+    cycle++;
+    if (rst_n) begin
+      // Head cache
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        visible_now[q] = visible(q, cycle);
+        if (flush_quiet[q/WTS_NUM_TC] == 0) begin
+          check(qm_head_valid[q] == visible_now[q], $sformatf(
+                "queue %0d head valid %0b, model %0b", q, qm_head_valid[q], visible_now[q]));
+          if (visible_now[q] && qm_head_valid[q]) begin
+            check(
+                int'(qm_head_len[q*WTS_LEN_W+:WTS_LEN_W]) == model_queue[q][0].len &&
+                      qm_head_ct[q] == model_queue[q][0].ct,
+                $sformatf(
+                "queue %0d head length %0d, model %0d",
+                q,
+                qm_head_len[q*WTS_LEN_W+:WTS_LEN_W],
+                model_queue[q][0].len
+                ));
+          end
+        end
+      end
+
+      // Class map and preemption outputs
+      check(pre_tc_pmac == pmac_model, $sformatf("class map %h, model %h", pre_tc_pmac, pmac_model
+            ));
+      check(pre_active == active_model, "preemption active");
+      check(mac_hold_req == hold_model, "hold request");
+
+      // New requests follow strict priority among the visible heads of the stream
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (tas_deq_req[s] && !req_prev[s]) begin
+          automatic int p = s / 2;
+          automatic int tc = int'(tas_deq_tc[s*WTS_TC_W+:WTS_TC_W]);
+          automatic int best = -1;
+          count_requests++;
+          for (int h = 0; h < WTS_NUM_TC; h++) begin
+            automatic int q = queue_of(p, h);
+            automatic bit shaper_ok = (slope_of(q) == 0) || credit_prev[q] >= 0;
+            automatic bit eligible = visible_prev[q] && pmac_prev[q] == s[0];
+            if (eligible && (shaper_ok || oversize(model_queue[q][0], q))) best = h;
+          end
+          check(tc == best, $sformatf("stream %0d requests class %0d, model %0d", s, tc, best));
+          check(ctx_free_prev[s] && !rst_prev[p] && tx_en_prev[p], $sformatf(
+                "stream %0d request while busy, in reset or disabled", s));
+          if (model_queue[queue_of(p, tc)].size() != 0) begin
+            check(tas_deq_drop[s] == oversize(model_queue[queue_of(p, tc)][0], queue_of(p, tc)),
+                  $sformatf("stream %0d drop flag %0b", s, tas_deq_drop[s]));
+          end
+          for (int o = 2 * p; o < 2 * p + 2; o++) begin
+            if (inflight[o]) begin
+              check(inflight_map[o] == pmac_prev[p*WTS_NUM_TC+:WTS_NUM_TC], $sformatf(
+                    "port %0d class map changed with a frame in flight", p));
+            end
+          end
+        end
+      end
+
+      // Outputs to bm come a fixed time after their grant, in grant order
+      if (qm_deq_valid) begin
+        automatic int s = int'(qm_deq_stream);
+        if (expected.size() != 0 && expected[0].cycle == cycle) begin
+          automatic expect_t e = expected.pop_front();
+          check(e.stream == s && e.drop == qm_deq_drop && e.desc == qm_deq_desc, $sformatf(
+                "dequeue stream %0d drop %0b head %0d, model stream %0d drop %0b head %0d",
+                s,
+                qm_deq_drop,
+                qm_deq_desc[WTS_DESC_HEAD_LSB+:13],
+                e.stream,
+                e.drop,
+                e.desc[WTS_DESC_HEAD_LSB+:13]
+                ));
+        end else begin
+          // A flush dequeue of a port in reset takes the head of one of its queues
+          automatic int p = s / 2;
+          automatic bit found = 0;
+          count_flush++;
+          check(qm_deq_drop && s[0] == 1'b0 && flush_quiet[p] != 0, $sformatf(
+                "unexpected dequeue on stream %0d", s));
+          for (int tc = 0; tc < WTS_NUM_TC; tc++) begin
+            automatic int q = queue_of(p, tc);
+            if (!found && model_queue[q].size() != 0 && model_queue[q][0].desc == qm_deq_desc) begin
+              void'(model_queue[q].pop_front());
+              last_grant[q] = cycle - GRANT_TO_DEQ;
+              found = 1;
+            end
+          end
+          check(found, $sformatf(
+                "flush dequeue of head %0d is no queue head of port %0d",
+                qm_deq_desc[WTS_DESC_HEAD_LSB+:13],
+                p
+                ));
+        end
+        outstanding--;
+        awaiting[s] = 0;
+        if (!qm_deq_drop) begin
+          check(read_left[s] == 0, $sformatf("stream %0d dequeued while its read context is busy", s
+                ));
+          // Start some reads late, which the selector must wait for
+          ctx_delay[s] = $urandom_range(ctx_delay_max);
+          if (qm_deq_desc[WTS_DESC_CT_LSB]) read_left[s] = $urandom_range(50, 2);
+          else
+            read_left[s] = (int'(qm_deq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W]) + BEAT - 1) / BEAT + 1;
+          tx_left[s] = (tx_fixed != 0) ? tx_fixed : 1 + $urandom_range(tx_hold_max);
+        end else begin
+          count_drops++;
+        end
+      end
+      if (expected.size() != 0) begin
+        check(expected[0].cycle > cycle, "dequeue output missing");
+        if (expected[0].cycle <= cycle) void'(expected.pop_front());
+      end
+
+      // Grants pop the model queue
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (qm_deq_grant[s]) begin
+          automatic int p = s / 2;
+          automatic int tc = int'(tas_deq_tc[s*WTS_TC_W+:WTS_TC_W]);
+          automatic int q = queue_of(p, tc);
+          check(model_queue[q].size() != 0, $sformatf("grant of empty queue %0d", q));
+          if (model_queue[q].size() != 0) begin
+            automatic entry_t e = model_queue[q].pop_front();
+            automatic expect_t x;
+            automatic bit drop = tas_deq_drop[s] || csr_port_rst[p];
+            x.cycle  = cycle + GRANT_TO_DEQ;
+            x.stream = s;
+            x.drop   = drop;
+            x.desc   = e.desc;
+            expected.push_back(x);
+            count_grants++;
+            if (bm_enq_valid && int'(bm_enq_desc[WTS_DESC_PORT_LSB+:4]) == p &&
+                int'(bm_enq_desc[WTS_DESC_TC_LSB+:3]) == tc) begin
+              count_same++;
+              if (model_queue[q].size() == 0) count_same_one++;
+              else count_same_many++;
+            end
+            if (!drop) begin
+              check(!(inflight[s^1] && inflight_tc[s^1] == tc), $sformatf(
+                    "class %0d of port %0d served by both streams", tc, p));
+              inflight[s] = 1;
+              awaiting[s] = 1;
+              inflight_tc[s] = tc;
+              inflight_map[s] = pmac_prev[p*WTS_NUM_TC+:WTS_NUM_TC];
+              if (s[0]) count_pmac++;
+              if (slope_of(q) != 0) begin
+                charge_pending_cycle[q] = cycle + 3;
+                charge_pending_bytes[q] = wire_bytes(e, q);
+                shaped_bytes[q] += wire_bytes(e, q);
+              end
+            end
+          end
+          last_grant[q] = cycle;
+        end
+      end
+
+      // Enqueues join the model queue
+      if (bm_enq_valid) begin
+        automatic entry_t e;
+        automatic
+        int
+        q = queue_of(
+            int'(bm_enq_desc[WTS_DESC_PORT_LSB+:4]), int'(bm_enq_desc[WTS_DESC_TC_LSB+:3])
+        );
+        e.id = int'(bm_enq_desc[WTS_DESC_HEAD_LSB+:13]);
+        e.len = int'(bm_enq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W]);
+        e.ct = bm_enq_desc[WTS_DESC_CT_LSB];
+        e.enq_cycle = cycle;
+        e.desc = bm_enq_desc;
+        if (model_queue[q].size() == 0 && last_grant[q] >= cycle - 2) count_refill++;
+        model_queue[q].push_back(e);
+      end
+
+      // Shaper credit as the specification defines it
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        automatic longint slope = slope_of(q);
+        automatic
+        bit
+        backlog = qm_head_valid[q] || (last_grant[q] >= cycle - GRANT_TO_HEAD &&
+                                          last_grant[q] < cycle);
+        credit_prev[q] = credit[q];
+        if (slope == 0 || csr_port_rst[q/WTS_NUM_TC]) begin
+          credit[q] = 0;
+        end else if (charge_pending_cycle[q] == cycle) begin
+          credit[q] = credit[q] + slope - (longint'(charge_pending_bytes[q]) << 20);
+        end else if (backlog) begin
+          credit[q] = credit[q] + slope;
+        end else if (credit[q] >= 0 || credit[q] + slope >= 0) begin
+          credit[q] = 0;
+        end else begin
+          credit[q] = credit[q] + slope;
+        end
+      end
+
+      // Shaper credits of port 0 against the model
+      if (shaper_check) begin
+        for (int tc = 0; tc < WTS_NUM_TC; tc++) begin
+          automatic longint dut = longint'($signed(u_tas.g_port[0].u_cbs.cbs_credit_q[tc]));
+          check(dut == credit_prev[tc], $sformatf(
+                "class %0d credit %0d, model %0d", tc, dut, credit_prev[tc]));
+          credit_compares++;
+        end
+      end
+
+      // Quiet time for head checks around a port reset
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (csr_port_rst[p]) flush_quiet[p] = GRANT_TO_DEQ + 2;
+        else if (flush_quiet[p] != 0) flush_quiet[p]--;
+      end
+
+      visible_prev = visible_now;
+      pmac_prev = pmac_model;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        active_model[p] = port_active(p);
+        pmac_model[p*WTS_NUM_TC+:WTS_NUM_TC] =
+            csr_port_preempt_class[p*WTS_NUM_TC+:WTS_NUM_TC] & {WTS_NUM_TC{port_active(p)}};
+      end
+      hold_model = active_model & pre_gate_hold & ~csr_port_rst;
+      req_prev = tas_deq_req;
+      ctx_free_prev = bm_rd_ctx_free;
+      rst_prev = csr_port_rst;
+      tx_en_prev = csr_port_tx_en;
+    end
+  end
+
+  // Behavioural bm and tx, and the enqueue driver
+
+  function automatic logic [WTS_DESC_W-1:0] make_desc(int port, int tc);
+    automatic logic [WTS_DESC_W-1:0] d = '0;
+    automatic int len = $urandom_range(len_max, len_min);
+    automatic bit ct = ($urandom_range(99) < ct_percent);
+    d[WTS_DESC_PORT_LSB+:4] = 4'(port);
+    d[WTS_DESC_TC_LSB+:3] = 3'(tc);
+    d[WTS_DESC_HEAD_LSB+:13] = 13'(next_id);
+    d[WTS_DESC_LEN_LSB+:WTS_LEN_W] = ct ? '0 : WTS_LEN_W'(len);
+    d[WTS_DESC_CT_LSB] = ct;
+    d[WTS_DESC_STREAM_LSB+:5] = 5'($urandom_range(2 * NUM_PORTS - 1));
+    d[WTS_DESC_UNTAG_LSB] = 1'($urandom_range(1));
+    next_id = (next_id + 1) % 8192;
+    return d;
+  endfunction
+
+  function automatic bit pick_queue(output int port, output int tc);
+    automatic int tries = 0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (qm_deq_grant[s] && port_mask[s/2] && $urandom_range(99) < same_queue_percent) begin
+        port = s / 2;
+        tc   = int'(tas_deq_tc[s*WTS_TC_W+:WTS_TC_W]);
+        return 1;
+      end
+    end
+    while (tries < 32) begin
+      port = $urandom_range(NUM_PORTS - 1);
+      tc   = $urandom_range(WTS_NUM_TC - 1);
+      if (port_mask[port] && class_mask[tc]) return 1;
+      tries++;
+    end
+    return 0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      automatic int port;
+      automatic int tc;
+
+      // Read contexts release after the frame's beats, tx after its drain time
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (ctx_delay[s] != 0) begin
+          ctx_delay[s]--;
+        end else if (read_left[s] != 0) begin
+          read_left[s]--;
+        end else if (tx_left[s] != 0) begin
+          tx_left[s]--;
+        end else if (!awaiting[s]) begin
+          inflight[s] = 0;
+        end
+        bm_rd_ctx_free[s] = (read_left[s] == 0 || ctx_delay[s] != 0) && !hold_ctx[s];
+        tx_stream_busy[s] = (read_left[s] != 0) || (tx_left[s] != 0);
+      end
+
+      // Enqueue within the descriptor budget
+      if (!directed_enq) bm_enq_valid = 1'b0;
+      if (!directed_enq && enq_percent != 0 && outstanding < NUM_CELLS - 1 && $urandom_range(
+              99
+          ) < enq_percent) begin
+        if (pick_queue(port, tc)) begin
+          bm_enq_valid = 1'b1;
+          bm_enq_desc  = make_desc(port, tc);
+          outstanding++;
+        end
+      end
+    end
+  end
+
+  // Phases
+
+  task automatic run(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic drain(string name);
+    automatic int waited = 0;
+    automatic int saved = enq_percent;
+    enq_percent = 0;
+    while ((outstanding != 0 || expected.size() != 0) && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    run(4);
+    check(outstanding == 0, $sformatf("%s: %0d descriptors not drained", name, outstanding));
+    if (outstanding != 0) begin
+      $display(
+          "egress: stalled with heads %b req %b free %b busy %b map %b sel0 req %b hold %b wait %b",
+          qm_head_valid, tas_deq_req, bm_rd_ctx_free, tx_stream_busy, pre_tc_pmac,
+          u_tas.g_port[0].u_sel.sel_req_q, u_tas.g_port[0].u_sel.sel_hold_q,
+          u_tas.g_port[0].u_sel.sel_wait_read_q);
+    end
+    check(int'(u_qm.free_fifo_count) + NUM_CELLS - int'(u_qm.qm_fresh_count) == NUM_CELLS,
+          $sformatf(
+          "%s: %0d free descriptors after drain",
+          name,
+          int'(u_qm.free_fifo_count) + NUM_CELLS - int'(u_qm.qm_fresh_count)
+          ));
+    enq_percent = saved;
+  endtask
+
+  task automatic enqueue_now(int port, int tc, int len);
+    directed_enq = 1;
+    @(negedge clk);
+    bm_enq_valid = 1'b1;
+    bm_enq_desc = make_desc(port, tc);
+    bm_enq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W] = WTS_LEN_W'(len);
+    bm_enq_desc[WTS_DESC_CT_LSB] = 1'b0;
+    outstanding++;
+    @(negedge clk);
+    bm_enq_valid = 1'b0;
+    directed_enq = 0;
+  endtask
+
+  // Hold stream 2*port busy, queue frames, then enqueue in the grant cycle
+  task automatic same_cycle_case(int port, int tc, int depth, string name);
+    automatic int stream = 2 * port;
+    automatic int before_one = count_same_one;
+    automatic int before_many = count_same_many;
+    automatic int waited = 0;
+    hold_ctx[stream] = 1;
+    for (int i = 0; i < depth; i++) enqueue_now(port, tc, 100 + i);
+    run(4);
+    hold_ctx[stream] = 0;
+    directed_enq = 1;
+    while (waited < 50) begin
+      @(negedge clk);
+      if (qm_deq_grant[stream]) begin
+        bm_enq_valid = 1'b1;
+        bm_enq_desc = make_desc(port, tc);
+        bm_enq_desc[WTS_DESC_CT_LSB] = 1'b0;
+        bm_enq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W] = WTS_LEN_W'(200);
+        outstanding++;
+        @(negedge clk);
+        bm_enq_valid = 1'b0;
+        break;
+      end
+      waited++;
+    end
+    directed_enq = 0;
+    drain(name);
+    if (depth == 1) check(count_same_one == before_one + 1, $sformatf("%s not exercised", name));
+    else check(count_same_many == before_many + 1, $sformatf("%s not exercised", name));
+  endtask
+
+  // Register bus access with its answer
+  task automatic reg_access(bit write, int port, int offset, int wdata, output int rdata,
+                            output bit err);
+    automatic int waited = 0;
+    @(negedge clk);
+    csr_reg_valid = 1'b1;
+    csr_reg_write = write;
+    csr_reg_addr  = WTS_AXI_ADDR_W'(WTS_WIN_TAS + port * WTS_TAS_PORT_STRIDE + offset);
+    csr_reg_wdata = wdata;
+    @(negedge clk);
+    csr_reg_valid = 1'b0;
+    while (!tas_reg_ack && waited < 10) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(tas_reg_ack, "register access answered");
+    rdata = int'(tas_reg_rdata);
+    err   = tas_reg_err;
+  endtask
+
+  task automatic register_checks();
+    automatic int rdata;
+    automatic bit err;
+    automatic int waited = 0;
+    reg_access(0, 1, int'(WTS_TAS_REG_ADMIN_GATE_STATES), 0, rdata, err);
+    check(!err && rdata == 32'hFF, $sformatf("admin gate states reset value %h", rdata));
+    reg_access(1, 1, int'(WTS_TAS_REG_ADMIN_CYCLE_TIME), 32'd250000, rdata, err);
+    check(!err, "cycle time write accepted");
+    reg_access(0, 1, int'(WTS_TAS_REG_ADMIN_CYCLE_TIME), 0, rdata, err);
+    check(!err && rdata == 250000, $sformatf("cycle time read back %0d", rdata));
+    reg_access(0, 0, int'(WTS_TAS_REG_ADMIN_CYCLE_TIME), 0, rdata, err);
+    check(!err && rdata == 0, "cycle time of another port unchanged");
+    reg_access(0, 2, int'(WTS_TAS_REG_OPER_GATE_STATES), 0, rdata, err);
+    check(!err && rdata == 32'hFF, $sformatf("operational gate states %h", rdata));
+    reg_access(0, 2, 12'h800, 0, rdata, err);
+    check(err, "unmapped offset answers SLVERR");
+    reg_access(1, NUM_PORTS, int'(WTS_TAS_REG_GATE_CTRL), 1, rdata, err);
+    check(err, "port beyond the build answers SLVERR");
+
+    // Gate list table refuses operations, other tables get no answer
+    @(negedge clk);
+    csr_tbl_valid = 1'b1;
+    csr_tbl_id = WTS_TBL_GATE_LIST;
+    csr_tbl_op = WTS_TBL_OP_READ;
+    @(negedge clk);
+    csr_tbl_valid = 1'b0;
+    check(tas_tbl_ack && tas_tbl_status == WTS_TBL_BAD_OP, "gate list answers BAD_OP");
+    csr_tbl_valid = 1'b1;
+    csr_tbl_id = WTS_TBL_METER;
+    @(negedge clk);
+    csr_tbl_valid = 1'b0;
+    repeat (4) begin
+      check(!tas_tbl_ack, "no answer for another unit's table");
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  task automatic apply_reset(bit mid_traffic);
+    automatic int saved = enq_percent;
+    enq_percent  = 0;
+    directed_enq = 1;
+    @(negedge clk);
+    rst_n = 1'b0;
+    bm_enq_valid = 1'b0;
+    run(3);
+    reset_model();
+    @(negedge clk);
+    rst_n = 1'b1;
+    if (mid_traffic) begin
+      // Enqueue in the first cycle after reset
+      bm_enq_valid = 1'b1;
+      bm_enq_desc  = make_desc(1, 3);
+      outstanding++;
+    end
+    @(negedge clk);
+    bm_enq_valid = 1'b0;
+    check(qm_init_done && tas_init_done, "init done right after reset");
+    directed_enq = 0;
+    enq_percent  = saved;
+  endtask
+
+  initial begin
+    // Start values
+    clk = 1'b0;
+    rst_n = 1'b0;
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    seed = 1;
+    bm_enq_valid = 1'b0;
+    bm_enq_desc = '0;
+    bm_rd_ctx_free = '1;
+    tx_stream_busy = '0;
+    csr_port_rst = '0;
+    csr_port_tx_en = '1;
+    csr_port_preempt_en = '0;
+    csr_port_preempt_class = '0;
+    mac_verify_status = '0;
+    pre_gate_hold = '0;
+    csr_class_max_sdu = '0;
+    csr_class_idle_slope = '0;
+    csr_port_speed = '0;
+    csr_reg_valid = 1'b0;
+    csr_reg_write = 1'b0;
+    csr_reg_addr = '0;
+    csr_reg_wdata = '0;
+    csr_tbl_valid = 1'b0;
+    csr_tbl_id = '0;
+    csr_tbl_op = '0;
+    outstanding = 0;
+    next_id = 0;
+    visible_prev = '0;
+    pmac_model = '0;
+    pmac_prev = '0;
+    req_prev = '0;
+    ctx_free_prev = '1;
+    rst_prev = '0;
+    active_model = '0;
+    hold_model = '0;
+    shaper_check = 0;
+    tx_hold_max = 12;
+    tx_fixed = 0;
+    credit_compares = 0;
+    ctx_delay_max = 0;
+    enq_percent = 0;
+    directed_enq = 0;
+    same_queue_percent = 30;
+    ct_percent = 10;
+    port_mask = '1;
+    class_mask = 8'hFF;
+    len_min = 64;
+    len_max = 1518;
+    count_grants = 0;
+    count_drops = 0;
+    count_flush = 0;
+    count_same = 0;
+    count_same_one = 0;
+    count_same_many = 0;
+    count_pmac = 0;
+    count_requests = 0;
+    count_refill = 0;
+    count_reset_grants = 0;
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed);
+    reset_model();
+    $display("egress: seed %0d, %0d ports, %0d descriptors", seed, NUM_PORTS, NUM_CELLS);
+    run(3);
+    rst_n = 1'b1;
+    run(2);
+
+    $display("egress: registers");
+    register_checks();
+
+    $display("egress: same-queue enqueue and dequeue in one cycle");
+    same_cycle_case(0, 5, 1, "one queued");
+    same_cycle_case(0, 5, 3, "three queued");
+    same_cycle_case(1, 2, 1, "one queued, second port");
+
+    $display("egress: random traffic, strict priority, no preemption");
+    enq_percent = 60;
+    run(4000);
+    drain("strict priority");
+
+    ctx_delay_max = 3;
+    $display("egress: queueMaxSDU drops");
+    begin
+      automatic int drops_before = count_drops;
+      enq_percent = 0;
+      csr_class_max_sdu[queue_of(1, 3)*WTS_LEN_W+:WTS_LEN_W] = WTS_LEN_W'(300);
+      enqueue_now(1, 3, 299);
+      enqueue_now(1, 3, 300);
+      enqueue_now(1, 3, 301);
+      enqueue_now(1, 3, 1518);
+      drain("queueMaxSDU boundary");
+      check(count_drops == drops_before + 2, $sformatf(
+            "%0d of 4 boundary frames dropped, expected 2", count_drops - drops_before));
+      enq_percent = 60;
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      csr_class_max_sdu[q*WTS_LEN_W+:WTS_LEN_W] = ($urandom_range(1) == 1) ?
+          WTS_LEN_W'($urandom_range(1400, 100)) : '0;
+    end
+    run(3000);
+    drain("queueMaxSDU");
+    csr_class_max_sdu = '0;
+
+    $display("egress: preemption on, classes split over two streams");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      csr_port_preempt_en[p] = 1'b1;
+      csr_port_preempt_class[p*WTS_NUM_TC+:WTS_NUM_TC] = 8'($urandom_range(255));
+      mac_verify_status[p*2+:2] = (p % 2 == 0) ? WTS_VERIFY_SUCCEEDED : WTS_VERIFY_DISABLED;
+    end
+    run(3000);
+
+    $display("egress: mode changes under traffic");
+    for (int i = 0; i < 40; i++) begin
+      automatic int p = $urandom_range(NUM_PORTS - 1);
+      automatic int change = $urandom_range(4);
+      case (change)
+        0: csr_port_preempt_en[p] = !csr_port_preempt_en[p];
+        1: mac_verify_status[p*2+:2] = 2'($urandom_range(3));
+        2: csr_port_preempt_class[p*WTS_NUM_TC+:WTS_NUM_TC] = 8'($urandom_range(255));
+        3: pre_gate_hold = NUM_PORTS'($urandom());
+        default: csr_port_tx_en[p] = !csr_port_tx_en[p];
+      endcase
+      run($urandom_range(200, 20));
+    end
+    csr_port_tx_en = '1;
+    drain("mode changes");
+    check(count_pmac != 0, "preemptable stream used");
+
+    $display("egress: port flush");
+    run(500);
+    for (int i = 0; i < 4; i++) begin
+      automatic int p = $urandom_range(NUM_PORTS - 1);
+      automatic int waited = 0;
+
+      // Enter reset in the cycle of a grant, which turns it into a drop
+      @(negedge clk);
+      while (!(|qm_deq_grant[2*p+:2]) && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (|qm_deq_grant[2*p+:2]) count_reset_grants++;
+      csr_port_rst[p] = 1'b1;
+      port_mask[p] = 1'b0;
+      run($urandom_range(300, 100));
+      @(negedge clk);
+      csr_port_rst[p] = 1'b0;
+      port_mask[p] = 1'b1;
+      run(200);
+    end
+    drain("port flush");
+    check(count_flush != 0, "flush dequeues seen");
+    check(count_reset_grants != 0, "reset met a grant");
+    csr_port_preempt_en = '0;
+
+    $display("egress: credit-based shapers on a 1 Gb/s port");
+    shaper_check = 1;
+    len_min = 60;
+    len_max = 300;
+    ct_percent = 10;
+    port_mask = 1;
+    class_mask = 8'h70;
+    csr_class_max_sdu[queue_of(0, 5)*WTS_LEN_W+:WTS_LEN_W] = WTS_LEN_W'(300);
+    tx_fixed = 688;
+    csr_port_preempt_en[0] = 1'b1;
+    mac_verify_status[1:0] = WTS_VERIFY_SUCCEEDED;
+    csr_port_preempt_class[7:0] = 8'h20;
+    for (int tc = 4; tc < 7; tc++) begin
+      csr_class_idle_slope[queue_of(0, tc)*32+:32] = 32'(shaper_slope[tc-4]);
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) shaped_bytes[q] = 0;
+    run(SHAPER_CYCLES);
+    for (int tc = 4; tc < 7; tc++) begin
+      automatic longint target = longint'(SHAPER_CYCLES) * shaper_slope[tc-4] / 1048576;
+      automatic longint sent = shaped_bytes[queue_of(0, tc)];
+      $display("egress: class %0d sent %0d bytes, idle slope allows %0d", tc, sent, target);
+      // The last charge may be a cut-through copy at its class maximum
+      check(sent <= target + 1542 + 324 && sent >= target - 2 * 1542, $sformatf(
+            "class %0d shaped to its idle slope", tc));
+    end
+    check(credit_compares != 0, "credits compared");
+
+    // Drain unshaped, then send single frames so credits return to zero
+    enq_percent = 0;
+    csr_class_idle_slope = '0;
+    drain("shaper backlog");
+    for (int tc = 4; tc < 7; tc++) begin
+      csr_class_idle_slope[queue_of(0, tc)*32+:32] = 32'(shaper_slope[tc-4]);
+    end
+    for (int i = 0; i < 15; i++) begin
+      enqueue_now(0, $urandom_range(6, 4), $urandom_range(300, 60));
+      run(4000);
+    end
+    drain("shaper, light load");
+    csr_class_idle_slope = '0;
+    csr_port_preempt_en = '0;
+    csr_class_max_sdu = '0;
+    drain("shaper");
+    shaper_check = 0;
+    tx_fixed = 0;
+    port_mask = '1;
+    class_mask = 8'hFF;
+    len_min = 64;
+    len_max = 1518;
+    ct_percent = 10;
+
+    $display("egress: reset in mid-traffic");
+    enq_percent = 60;
+    run(700);
+    apply_reset(1);
+    run(1000);
+    drain("after reset");
+
+    $display(
+        "egress: %0d requests checked, %0d enqueues into a queue emptied one or two cycles before",
+        count_requests, count_refill);
+    check(count_refill != 0, "enqueue right after a queue emptied");
+    $display(
+        "egress: %0d grants, %0d drops, %0d flush, %0d same-cycle (%0d one, %0d many), %0d preemptable",
+        count_grants, count_drops, count_flush, count_same, count_same_one, count_same_many,
+        count_pmac);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,23 @@
+EGRESS_SRCS := rtl/common/wts_rr_arb.v rtl/common/wts_fifo_ram.v rtl/common/wts_ram_1r1w.v \
+  rtl/qm/wts_qm.v rtl/tas/wts_tas.v rtl/tas/wts_tas_sel.v rtl/tas/wts_tas_cbs.v \
+  rtl/tas/wts_tas_regs.v rtl/pre/wts_pre.v \
+  dv/checkers/wts_rr_arb_chk.sv dv/checkers/wts_fifo_ram_chk.sv dv/checkers/wts_ram_1r1w_chk.sv \
+  dv/checkers/wts_qm_chk.sv dv/checkers/wts_tas_sel_chk.sv dv/checkers/wts_pre_chk.sv \
+  dv/unit/egress/tb_wts_egress.sv
+
+WTS_TESTS += egress_queues
+egress_queues_TOP := tb_wts_egress
+egress_queues_SRCS := $(EGRESS_SRCS)
+egress_queues_ARGS := +seed=1
+
+WTS_TESTS += egress_queues_seed2
+egress_queues_seed2_TOP := tb_wts_egress
+egress_queues_seed2_SRCS := $(EGRESS_SRCS)
+egress_queues_seed2_BUILD := egress_queues
+egress_queues_seed2_ARGS := +seed=2
+
+WTS_TESTS += egress_queues_full
+egress_queues_full_TOP := tb_wts_egress
+egress_queues_full_SRCS := $(EGRESS_SRCS)
+egress_queues_full_FLAGS := -GNUM_PORTS=12 -GNUM_CELLS=512
+egress_queues_full_ARGS := +seed=3

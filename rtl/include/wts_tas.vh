@@ -1,0 +1,63 @@
+// Transmission selection definitions
+
+// Hold-off after a grant, so the next decision of the stream falls in the
+// fourth cycle after it, when bm has seen the dequeue
+localparam integer WTS_TAS_HOLD_COUNT_W = 2;
+localparam [1:0] WTS_TAS_HOLD_COUNT_INIT = 2'd2;
+
+// Shaper credit in bytes with 20 fraction bits, two's complement
+localparam integer WTS_TAS_CREDIT_FRAC_W = 20;
+localparam integer WTS_TAS_CREDIT_W = 40;
+localparam integer WTS_TAS_SLOPE_W = 32;
+// Wire bytes beyond the stored length (FCS, then preamble, SFD and gap)
+localparam integer WTS_TAS_FCS_BYTES = 4;
+localparam integer WTS_TAS_WIRE_OVERHEAD = 20;
+localparam integer WTS_TAS_WIRE_W = 12;
+// Length charged for a cut-through copy when its class has no maximum SDU
+localparam [10:0] WTS_TAS_CT_CHARGE_LEN = 11'd1518;
+
+// Register window, per port at WTS_WIN_TAS + port * WTS_TAS_PORT_STRIDE
+localparam [11:0] WTS_TAS_REG_GATE_CTRL = 12'h000;
+localparam [11:0] WTS_TAS_REG_ADMIN_GATE_STATES = 12'h004;
+localparam [11:0] WTS_TAS_REG_ADMIN_LIST_LEN = 12'h008;
+localparam [11:0] WTS_TAS_REG_ADMIN_CYCLE_TIME = 12'h00C;
+localparam [11:0] WTS_TAS_REG_ADMIN_CYCLE_EXT = 12'h010;
+localparam [11:0] WTS_TAS_REG_ADMIN_BASE_NS = 12'h014;
+localparam [11:0] WTS_TAS_REG_ADMIN_BASE_SEC_LO = 12'h018;
+localparam [11:0] WTS_TAS_REG_ADMIN_BASE_SEC_HI = 12'h01C;
+localparam [11:0] WTS_TAS_REG_OPER_GATE_STATES = 12'h020;
+localparam [11:0] WTS_TAS_REG_OPER_LIST_LEN = 12'h024;
+localparam [11:0] WTS_TAS_REG_OPER_CYCLE_TIME = 12'h028;
+localparam [11:0] WTS_TAS_REG_OPER_CYCLE_EXT = 12'h02C;
+localparam [11:0] WTS_TAS_REG_OPER_BASE_NS = 12'h030;
+localparam [11:0] WTS_TAS_REG_OPER_BASE_SEC_LO = 12'h034;
+localparam [11:0] WTS_TAS_REG_OPER_BASE_SEC_HI = 12'h038;
+localparam [11:0] WTS_TAS_REG_CHANGE_TIME_NS = 12'h03C;
+localparam [11:0] WTS_TAS_REG_CHANGE_TIME_SEC_LO = 12'h040;
+localparam [11:0] WTS_TAS_REG_CHANGE_TIME_SEC_HI = 12'h044;
+localparam [11:0] WTS_TAS_REG_STATUS = 12'h048;
+localparam [11:0] WTS_TAS_REG_CHANGE_ERRORS = 12'h04C;
+
+// GATE_CTRL fields
+localparam integer WTS_TAS_GATE_CTRL_ENABLE = 0;
+localparam integer WTS_TAS_GATE_CTRL_CONFIG_CHANGE = 1;
+
+// STATUS fields
+localparam integer WTS_TAS_STATUS_CONFIG_PENDING = 0;
+localparam integer WTS_TAS_STATUS_OPER_VALID = 1;
+
+// Field widths and reset values
+localparam integer WTS_TAS_LIST_LEN_W = 9;
+localparam integer WTS_TAS_SEC_HI_W = 16;
+localparam [7:0] WTS_TAS_GATES_OPEN = 8'hFF;
+
+// Gate list table entry (table id WTS_TBL_GATE_LIST)
+localparam integer WTS_TAS_TBL_ENTRY_W = 8;
+localparam integer WTS_TAS_TBL_OPER_BIT = 8;
+localparam integer WTS_TAS_TBL_PORT_LSB = 9;
+localparam integer WTS_TAS_ENTRY_GATES_LSB = 0;
+localparam integer WTS_TAS_ENTRY_OP_LSB = 8;
+localparam integer WTS_TAS_ENTRY_INTERVAL_LSB = 32;
+localparam [1:0] WTS_TAS_OP_SET = 2'd0;
+localparam [1:0] WTS_TAS_OP_SET_HOLD = 2'd1;
+localparam [1:0] WTS_TAS_OP_SET_RELEASE = 2'd2;

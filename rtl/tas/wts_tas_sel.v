@@ -1,0 +1,205 @@
+// Transmission selection of one port
+
+module wts_tas_sel (
+    clk,
+    rst_n,
+    head_valid,
+    head_len,
+    head_ct,
+    gate_open,
+    class_pmac,
+    class_max_sdu,
+    shaper_ok,
+    deq_grant,
+    ctx_free,
+    stream_busy,
+    port_rst,
+    tx_en,
+    deq_req,
+    deq_tc,
+    deq_drop,
+    charge_valid,
+    charge_tc,
+    charge_len,
+    charge_ct,
+    backlog
+);
+
+  `include "wts_defs.vh"
+  `include "wts_tas.vh"
+
+  localparam integer NUM_SEL = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [WTS_NUM_TC-1:0] head_valid;
+  input wire [WTS_NUM_TC*WTS_LEN_W-1:0] head_len;
+  input wire [WTS_NUM_TC-1:0] head_ct;
+  input wire [WTS_NUM_TC-1:0] gate_open;
+  input wire [WTS_NUM_TC-1:0] class_pmac;
+  input wire [WTS_NUM_TC*WTS_LEN_W-1:0] class_max_sdu;
+  input wire [WTS_NUM_TC-1:0] shaper_ok;
+  input wire [NUM_SEL-1:0] deq_grant;
+  input wire [NUM_SEL-1:0] ctx_free;
+  input wire [NUM_SEL-1:0] stream_busy;
+  input wire port_rst;
+  input wire tx_en;
+  output wire [NUM_SEL-1:0] deq_req;
+  output wire [NUM_SEL*WTS_TC_W-1:0] deq_tc;
+  output wire [NUM_SEL-1:0] deq_drop;
+  output wire charge_valid;
+  output wire [WTS_TC_W-1:0] charge_tc;
+  output wire [WTS_LEN_W-1:0] charge_len;
+  output wire charge_ct;
+  output wire [WTS_NUM_TC-1:0] backlog;
+
+  // Class map in use, changed only while the port is idle
+  reg [WTS_NUM_TC-1:0] sel_map_q;
+
+  // Request and dequeue bookkeeping per stream
+  reg [NUM_SEL-1:0] sel_req_q;
+  reg [NUM_SEL*WTS_TC_W-1:0] sel_tc_q;
+  reg [NUM_SEL-1:0] sel_drop_q;
+  reg [NUM_SEL*WTS_LEN_W-1:0] sel_len_q;
+  reg [NUM_SEL-1:0] sel_ct_q;
+  reg [NUM_SEL-1:0] sel_hold_q;
+  reg [NUM_SEL*WTS_TAS_HOLD_COUNT_W-1:0] sel_hold_count_q;
+  reg [NUM_SEL-1:0] sel_wait_read_q;
+
+  // Shaper charge for the last granted frame
+  reg sel_charge_valid_q;
+  reg [WTS_TC_W-1:0] sel_charge_tc_q;
+  reg [WTS_LEN_W-1:0] sel_charge_len_q;
+  reg sel_charge_ct_q;
+
+  reg [WTS_NUM_TC-1:0] sel_oversize;
+  reg [NUM_SEL*WTS_NUM_TC-1:0] sel_candidate;
+  reg [NUM_SEL*WTS_TC_W-1:0] sel_winner_tc;
+  reg [NUM_SEL-1:0] sel_any;
+  reg [NUM_SEL-1:0] sel_start;
+  reg [NUM_SEL-1:0] sel_busy;
+  reg [WTS_NUM_TC-1:0] sel_backlog;
+  integer tc;
+  integer s;
+
+  // Flag stored heads above the class maximum SDU
+  always @(*) begin
+    for (tc = 0; tc < WTS_NUM_TC; tc = tc + 1) begin
+      sel_oversize[tc] = !head_ct[tc] &&
+          (class_max_sdu[tc*WTS_LEN_W+:WTS_LEN_W] != {WTS_LEN_W{1'b0}}) &&
+          (head_len[tc*WTS_LEN_W+:WTS_LEN_W] > class_max_sdu[tc*WTS_LEN_W+:WTS_LEN_W]);
+    end
+  end
+
+  wire sel_map_pending = (sel_map_q != class_pmac);
+  wire sel_port_idle = !(|sel_busy) && (&ctx_free) && !(|stream_busy);
+
+  // Pick the highest candidate class of each stream
+  always @(*) begin
+    for (s = 0; s < NUM_SEL; s = s + 1) begin
+      sel_busy[s] = sel_req_q[s] || sel_hold_q[s] || sel_wait_read_q[s];
+      sel_winner_tc[s*WTS_TC_W+:WTS_TC_W] = {WTS_TC_W{1'b0}};
+      for (tc = 0; tc < WTS_NUM_TC; tc = tc + 1) begin
+        sel_candidate[s*WTS_NUM_TC+tc] = head_valid[tc] && gate_open[tc] &&
+            (sel_map_q[tc] == s[0]) && (sel_oversize[tc] || shaper_ok[tc]);
+        if (sel_candidate[s*WTS_NUM_TC+tc]) begin
+          sel_winner_tc[s*WTS_TC_W+:WTS_TC_W] = tc[WTS_TC_W-1:0];
+        end
+      end
+      sel_any[s] = |sel_candidate[s*WTS_NUM_TC+:WTS_NUM_TC];
+      sel_start[s] = sel_any[s] && !sel_busy[s] && ctx_free[s] && !port_rst && tx_en &&
+          !sel_map_pending;
+    end
+  end
+
+  // Raise requests and follow each grant until bm has taken it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_map_q <= {WTS_NUM_TC{1'b0}};
+      sel_req_q <= {NUM_SEL{1'b0}};
+      sel_hold_q <= {NUM_SEL{1'b0}};
+      sel_wait_read_q <= {NUM_SEL{1'b0}};
+      sel_hold_count_q <= {NUM_SEL * WTS_TAS_HOLD_COUNT_W{1'b0}};
+      sel_charge_valid_q <= 1'b0;
+    end else begin
+      if (sel_port_idle) begin
+        sel_map_q <= class_pmac;
+      end
+
+      sel_charge_valid_q <= 1'b0;
+      for (s = 0; s < NUM_SEL; s = s + 1) begin
+        if (deq_grant[s]) begin
+          sel_req_q[s] <= 1'b0;
+          sel_hold_q[s] <= 1'b1;
+          sel_hold_count_q[s*WTS_TAS_HOLD_COUNT_W+:WTS_TAS_HOLD_COUNT_W] <= WTS_TAS_HOLD_COUNT_INIT;
+          sel_wait_read_q[s] <= !sel_drop_q[s] && !port_rst;
+          sel_charge_valid_q <= !sel_drop_q[s] && !port_rst;
+        end else begin
+          if (sel_start[s]) begin
+            sel_req_q[s] <= 1'b1;
+          end
+          if (sel_hold_q[s]) begin
+            if (sel_hold_count_q[s*WTS_TAS_HOLD_COUNT_W+:WTS_TAS_HOLD_COUNT_W] ==
+                {WTS_TAS_HOLD_COUNT_W{1'b0}}) begin
+              sel_hold_q[s] <= 1'b0;
+            end else begin
+              sel_hold_count_q[s*WTS_TAS_HOLD_COUNT_W+:WTS_TAS_HOLD_COUNT_W] <=
+                  sel_hold_count_q[s*WTS_TAS_HOLD_COUNT_W+:WTS_TAS_HOLD_COUNT_W] - 1'b1;
+            end
+          end
+          if (!ctx_free[s] || port_rst) begin
+            sel_wait_read_q[s] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Latch the chosen head with its request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_tc_q <= {NUM_SEL * WTS_TC_W{1'b0}};
+      sel_drop_q <= {NUM_SEL{1'b0}};
+      sel_len_q <= {NUM_SEL * WTS_LEN_W{1'b0}};
+      sel_ct_q <= {NUM_SEL{1'b0}};
+      sel_charge_tc_q <= {WTS_TC_W{1'b0}};
+      sel_charge_len_q <= {WTS_LEN_W{1'b0}};
+      sel_charge_ct_q <= 1'b0;
+    end else begin
+      for (s = 0; s < NUM_SEL; s = s + 1) begin
+        if (sel_start[s]) begin
+          sel_tc_q[s*WTS_TC_W+:WTS_TC_W] <= sel_winner_tc[s*WTS_TC_W+:WTS_TC_W];
+          sel_drop_q[s] <= sel_oversize[sel_winner_tc[s*WTS_TC_W+:WTS_TC_W]];
+          sel_len_q[s*WTS_LEN_W+:WTS_LEN_W] <=
+            head_len[sel_winner_tc[s*WTS_TC_W+:WTS_TC_W]*WTS_LEN_W+:WTS_LEN_W];
+          sel_ct_q[s] <= head_ct[sel_winner_tc[s*WTS_TC_W+:WTS_TC_W]];
+        end
+        if (deq_grant[s]) begin
+          sel_charge_tc_q  <= sel_tc_q[s*WTS_TC_W+:WTS_TC_W];
+          sel_charge_len_q <= sel_len_q[s*WTS_LEN_W+:WTS_LEN_W];
+          sel_charge_ct_q  <= sel_ct_q[s];
+        end
+      end
+    end
+  end
+
+  // Keep a granted class backlogged while its next head loads
+  always @(*) begin
+    sel_backlog = head_valid;
+    for (s = 0; s < NUM_SEL; s = s + 1) begin
+      if (sel_hold_q[s]) begin
+        sel_backlog[sel_tc_q[s*WTS_TC_W+:WTS_TC_W]] = 1'b1;
+      end
+    end
+  end
+
+  assign deq_req = sel_req_q;
+  assign deq_tc = sel_tc_q;
+  assign deq_drop = sel_drop_q;
+  assign charge_valid = sel_charge_valid_q;
+  assign charge_tc = sel_charge_tc_q;
+  assign charge_len = sel_charge_len_q;
+  assign charge_ct = sel_charge_ct_q;
+  assign backlog = sel_backlog;
+
+endmodule
