@@ -5,14 +5,13 @@ The buffer holds ``NUM_CELLS`` cells of 128 bytes, each of four 32-byte
 beats, in two-port RAM, so one beat is written and one is read every cycle.
 Beside the data sit the cell link RAM, a per-cell count of finished copies,
 the free-cell FIFO (filled from a never-used counter, so reset needs no sweep
-of the list) and three records indexed by the head cell of a frame: the frame
+of the list) and four records indexed by the head cell of a frame: the frame
 info from the decision, the per-copy record (destinations, classes, edit
-bits) and the share record (number of copies and pool).
+bits), the share record (number of copies and pool) and the end record
+(stored beats, bytes in the last beat and error).
 
-Every frame is stored and forwarded. Cut-through selection and the express
-prefetch are not built yet: a frame that meets the cut-through rule is
-stored and forwarded like any other, and the descriptor's ``ct`` bit is
-always 0.
+A frame is either stored and forwarded or cut through, and all its copies
+are handled the same way. The express prefetch is not built yet.
 
 Normal operation
 ~~~~~~~~~~~~~~~~
@@ -22,11 +21,12 @@ keeps a write context and a FIFO of four frames that wait for their decision
 and end record. A frame's cells are chained through the link RAM in arrival
 order. When the decision arrives, every destination copy is admitted or
 refused (see below). When the decision, the end record and the last beat of
-the oldest frame of a stream are all in, the frame retires: if the end record
-is good and at least one copy was admitted, one job per pool is pushed into
-the scheduled or the bulk replication FIFO (8 jobs each), and the replication
-stage sends one descriptor per cycle on ``bm_enq``, scheduled jobs first.
-Otherwise the frame's cells are returned to the free list.
+the oldest frame of a stream are all in, the frame retires. A stored frame
+whose end record is good and which has at least one admitted copy then
+pushes one job per pool into the scheduled or the bulk replication FIFO (8
+jobs each), and the replication stage sends one descriptor per cycle on
+``bm_enq``. The cells of any other stored frame are returned to the free
+list. Cut-through frames are described in their own section below.
 
 Every cell is in exactly one state, and the three counts always sum to
 ``NUM_CELLS``:
@@ -41,10 +41,11 @@ Every cell is in exactly one state, and the three counts always sum to
      - in the free FIFO or never used since reset
      - ``bm_free_count``
    * - in flight
-     - allocated to a frame that is not enqueued, or being returned
+     - allocated to a stored frame that is not enqueued, or being returned
      - ``bm_inflight_count``
    * - used
-     - held by at least one enqueued copy
+     - held by at least one enqueued copy, or allocated to a cut-through
+       frame after its commit
      - ``bm_used_count``
 
 A cell's reference count is the number of admitted copies minus the copies
@@ -63,21 +64,88 @@ Each egress stream has one read context. ``bm_rd_ctx_free[s]`` is high while
 stream ``s`` has no copy being read and no dropped copy being released. A
 dequeue (``qm_deq_valid`` with ``qm_deq_drop`` low) loads the context, and
 its first beat can be read two cycles later. One beat is read per cycle over
-all streams. A context is eligible when it has a credit and is not waiting
-for the next cell's link. Eligible contexts whose output FIFO level
+all streams. A context is eligible when it has a credit, is not waiting
+for the next cell's link and, for a cut-through copy, its next beat may be
+read (see below). Eligible contexts whose output FIFO level
 (``WTS_TX_CREDITS`` minus credits held) is at most the port's speed code are
 urgent. Urgent contexts are served round-robin before the others. A context
 that crosses into a new cell skips one cycle while the link is read.
 
 The beat appears on ``bm_rd`` in the cycle after it is chosen, with its
 egress stream, first and last flags and valid byte count (32 on every beat
-but the last). Edit bits and the stored length come with every beat, and the
-frame info is valid on the first beat. The error marker is always 0.
+but the last). Edit bits and the descriptor's length come with every beat
+(0 for a cut-through copy), and the frame info is valid on the first beat.
+The error marker is only ever set on the last beat of a cut-through copy.
 
 A dequeue with ``qm_deq_drop`` high hands the copy to the release walker,
 which follows the links and finishes each cell without reading data, at one
 cell per cycle when the read side finishes none. The context stays busy
 until the walker is done, so there is at most one such copy per stream.
+
+Cut-through
+~~~~~~~~~~~
+
+The rule of the interface section is checked in the cycle after
+``frer_dec``. The frame must have ``ct_ok`` set and an express ingress
+stream, and every port of the decision's destination mask must pass these
+checks, with ``tc = PORT_PCP_MAP[p][prio]``:
+
+- ``PORT_CTRL.CUT_THROUGH`` of ``p`` is set;
+- the speed code of ``p`` is at most that of the ingress port;
+- ``CLASS_MAX_SDU[p][tc]`` is 0 or at least ``PORT_MAX_LEN[P] - 4``.
+
+A frame that meets the rule is still stored and forwarded when no copy is
+admitted, when the cut-through job FIFO (4 frames) is full at the commit, or
+when an older frame of the same ingress stream is stored and not all its
+copies have been enqueued yet. The last case keeps a cut-through copy from
+overtaking an older copy of its own stream in a queue. A frame counts as
+such an older frame from its commit until its last descriptor has left on
+``bm_enq`` or its cells are returned.
+
+Admission and its charges are the same as for a stored frame. At the commit
+the frame's job goes into the cut-through FIFO, and its copies are sent on
+``bm_enq`` with ``ct = 1`` and length 0, one per cycle in ascending port
+order. The enqueue port serves the cut-through FIFO first, then the
+scheduled and then the bulk replication FIFO, so a cut-through copy never
+waits behind a stored one. Cut-through copies keep their commit order, and
+so does every queue.
+
+A cut-through read context follows the writer of its ingress stream. At the
+dequeue it takes the number of beats written so far, or, if the frame has
+already retired, the stored size from the end record at the head cell. From
+then on it counts every beat the writer stores. The context reads a beat
+only when the writer has stored the beat after it or has ended the frame, so
+the beat that turns out to be the last can still carry the error marker.
+The last beat also waits for the end record, unless the frame was cut. A
+copy therefore trails the writer by one beat, and its last beat leaves the
+buffer no earlier than the cycle after the end record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frame outcome
+     - Last beat of every cut-through copy
+     - Frame drop event at retirement
+   * - good end record
+     - ``err = 0``, valid bytes of the stored last beat
+     - none
+   * - bad end record (receive error or end-time drop reason)
+     - ``err = 1``
+     - the end record's reason
+   * - cut after its commit (no free cell)
+     - ``err = 1`` on the last stored beat, 32 bytes
+     - ``BUFFER_FULL``
+
+In every case the cells are released by the copies as they are read, never
+returned directly. A cut-through copy dequeued with ``qm_deq_drop`` is read
+to its end without output and without credits, because its frame may still
+be arriving. Its context stays busy meanwhile.
+
+A cut-through frame's cells count as used from its commit on, including the
+cells allocated later. The reservation is settled at retirement as for a
+stored frame that is enqueued. A cut-through copy gives back its queue,
+port and pool charges when its last beat has been read, with ``cells`` the
+number of cells it has read, instead of at the dequeue.
 
 Admission
 ~~~~~~~~~
@@ -147,15 +215,16 @@ Each admitted copy adds ``need`` to ``Qc[q]`` and ``Pc[p]`` and 1 to
 ``Qd[q]``, ``Pd[p]`` and ``Sd`` or ``Bd``. The frame adds ``need`` once to
 ``Sc`` or ``Bc``. When the frame retires:
 
-- enqueued: every admitted copy and the frame's pool give back
-  ``need - cells``;
-- not enqueued (bad end record, cut, or a full replication FIFO): every
-  admitted copy gives back ``need`` and its descriptor, and the pool gives
-  back ``need``.
+- enqueued or cut through: every admitted copy and the frame's pool give
+  back ``need - cells``;
+- stored and not enqueued (bad end record, cut, or a full replication FIFO):
+  every admitted copy gives back ``need`` and its descriptor, and the pool
+  gives back ``need``.
 
-When a copy is dequeued (sent or dropped), ``Qc[q]`` and ``Pc[p]`` lose
-``cells`` and ``Qd[q]``, ``Pd[p]`` and ``Sd`` or ``Bd`` (by the descriptor's
-``sched`` bit) lose 1. ``Sc`` or ``Bc`` lose 1 for every cell freed by its
+When a stored copy is dequeued (sent or dropped), ``Qc[q]`` and ``Pc[p]``
+lose ``cells`` and ``Qd[q]``, ``Pd[p]`` and ``Sd`` or ``Bd`` (by the
+descriptor's ``sched`` bit) lose 1. A cut-through copy does the same when its
+last beat has been read. ``Sc`` or ``Bc`` lose 1 for every cell freed by its
 last copy. All counters are 14 bits wide and reset to 0.
 
 The limits are read as 14-bit cell or descriptor counts. The unit assumes
@@ -189,8 +258,12 @@ per source and sent one per cycle.
        decision
      - ``BUFFER_FULL``
    * - frame
-     - retirement with a bad end record and admitted copies
+     - retirement with a bad end record and admitted copies, stored or cut
+       through
      - the end record's reason
+   * - frame
+     - retirement of a cut-through frame that was cut after its commit
+     - ``BUFFER_FULL``
    * - frame
      - retirement while the replication FIFO of one of its pools is full
      - ``REPL_FULL``
@@ -207,8 +280,9 @@ Port reset
 ~~~~~~~~~~
 
 While ``csr_port_rst[p]`` is high, new copies to port ``p`` are refused
-with ``PORT_FLUSH``. Copies that qm drains as drop dequeues are released by
-the walker. ``bm_port_flushed[p]`` is high when no admitted copy to ``p`` is
+with ``PORT_FLUSH``. Stored copies that qm drains as drop dequeues are
+released by the walker, and cut-through copies are read to their end without
+output. ``bm_port_flushed[p]`` is high when no admitted copy to ``p`` is
 waiting, queued or being read, which is ``Pd[p] = 0`` and both read contexts
 of the port idle. It is also high outside reset when the port holds nothing.
 
@@ -222,20 +296,27 @@ Latencies
      - Cycles
    * - ``frer_dec`` to the admission charge
      - 2
+   * - ``frer_dec`` of a cut-through frame to its first ``bm_enq``
+     - 4 when the cut-through FIFO is empty
+   * - k-th copy of that frame
+     - 4 + (k - 1), so the eleventh copy of a broadcast leaves 14 cycles
+       after ``frer_dec``
    * - ``frer_end`` of a frame whose decision and last beat are in, to its
        first ``bm_enq``
-     - 4 when its stream wins retirement at once and its replication FIFO is
-       empty
+     - 4 when its stream wins retirement at once and its replication FIFO and
+       the cut-through FIFO are empty
    * - k-th copy of that frame
      - 4 + (k - 1)
    * - ``qm_deq`` to the first ``bm_rd`` beat of the copy
-     - 3 with a credit and no other stream eligible
+     - 3 with a credit and no other stream eligible, and for a cut-through
+       copy once its second beat is written or its frame has ended
    * - ``rst_n`` rising to ``bm_init_done``
      - ``NUM_CELLS`` + 1 (count RAM sweep)
 
 Retirement serves one stream per cycle, round-robin among streams whose
-oldest frame is complete. Scheduled jobs are served before bulk ones, and a
-multicast job emits its copies in ascending port order.
+oldest frame is complete. The enqueue port serves cut-through, scheduled and
+bulk jobs in that order, and a multicast job emits its copies in ascending
+port order.
 
 Assumptions on the other units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -4,7 +4,8 @@ module wts_bm_chk #(
     parameter int NUM_PORTS = 12,
     parameter int NUM_CELLS = 8192,
     localparam int NUM_STREAMS = 2 * NUM_PORTS,
-    localparam int CELL_W = (NUM_CELLS > 1) ? $clog2(NUM_CELLS) : 1
+    localparam int CELL_W = (NUM_CELLS > 1) ? $clog2(NUM_CELLS) : 1,
+    localparam int SLOTS = 4 * NUM_CELLS
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,7 +31,16 @@ module wts_bm_chk #(
     input logic [CELL_W-1:0] count_request_cell,
     input logic [3:0] free_copies,
     input logic frame_overflow,
-    input logic drop_overflow
+    input logic drop_overflow,
+    input logic data_wr_en,
+    input logic [CELL_W+1:0] data_wr_addr,
+    input logic data_rd_en,
+    input logic [CELL_W+1:0] data_rd_addr,
+    input logic bm_enq_valid,
+    input logic bm_enq_ct,
+    input logic [10:0] bm_enq_len,
+    input logic bm_rd_err,
+    input logic bm_rd_last
 );
 
   default clocking @(posedge clk);
@@ -152,6 +162,41 @@ module wts_bm_chk #(
   assert property (decrement_ok)
   else $error("wts_bm: count of free cell %0d decremented", count_request_cell);
 
+  // Every beat read was written since its cell was allocated, in an earlier
+  // cycle. The RAM returns old data for a read and write of one address.
+  bit written [SLOTS];
+  bit read_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (written[i]) written[i] <= 1'b0;
+    end else begin
+      if (free_valid) begin
+        for (int i = 0; i < 4; i++) written[{free_cell, 2'(i)}] <= 1'b0;
+      end
+      if (alloc_take) begin
+        for (int i = 0; i < 4; i++) written[{alloc_cell, 2'(i)}] <= 1'b0;
+      end
+      if (data_wr_en) written[data_wr_addr] <= 1'b1;
+    end
+  end
+
+  always_comb read_ok = !data_rd_en || written[data_rd_addr];
+
+  a_read_after_write :
+  assert property (read_ok)
+  else $error("wts_bm: beat %0d read before it was written", data_rd_addr);
+
+  // Cut-through descriptors carry no length, stored ones always do
+  a_ct_len :
+  assert property (bm_enq_valid |-> (bm_enq_ct == (bm_enq_len == 11'd0)))
+  else $error("wts_bm: enqueue with ct %0d and length %0d", bm_enq_ct, bm_enq_len);
+
+  // The error marker sits on a last beat
+  a_err_last :
+  assert property (bm_rd_valid && bm_rd_err |-> bm_rd_last)
+  else $error("wts_bm: error marker on a beat that is not the last");
+
 endmodule
 
 bind wts_bm wts_bm_chk #(
@@ -182,5 +227,14 @@ bind wts_bm wts_bm_chk #(
     .count_request_cell(u_release.c0_cell),
     .free_copies(u_release.c1_copies),
     .frame_overflow(frame_overflow),
-    .drop_overflow(drop_overflow)
+    .drop_overflow(drop_overflow),
+    .data_wr_en(data_wr_en),
+    .data_wr_addr(data_wr_addr),
+    .data_rd_en(data_rd_en),
+    .data_rd_addr(data_rd_addr),
+    .bm_enq_valid(bm_enq_valid),
+    .bm_enq_ct(bm_enq_desc[WTS_DESC_CT_LSB]),
+    .bm_enq_len(bm_enq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W]),
+    .bm_rd_err(bm_rd[WTS_RD_ERR_LSB]),
+    .bm_rd_last(bm_rd[WTS_RD_LAST_LSB])
 );

@@ -95,10 +95,14 @@ module wts_bm (
   localparam integer FW = WTS_BM_FRAME_CELLS_W;
   localparam integer CW = WTS_BM_COUNT_W;
 
-  // Cut-through selection is not built yet, so every frame is stored and
-  // forwarded and these inputs have no effect.
+  localparam integer BW = WTS_BM_FRAME_BEATS_W;
+  localparam integer SIDX_W = $clog2(NUM_STREAMS);
+  localparam integer ENTRY_W = SIDX_W + WTS_BM_FRAME_PTR_W;
+  localparam integer END_W = 1 + BW + WTS_BEAT_BYTES_W;
+
+  // Fields of the records that bm does not use
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = ^{csr_port_ct_mode, csr_class_max_sdu, frer_dec, frer_end, qm_deq_desc};
+  wire unused_inputs = ^{frer_dec, frer_end, qm_deq_desc};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Write side
@@ -124,6 +128,31 @@ module wts_bm (
   wire retire_good;
   wire [WTS_REASON_W-1:0] retire_reason;
   wire [WTS_LEN_W-1:0] retire_len;
+  wire retire_ct;
+  wire [BW-1:0] retire_beats;
+  wire [WTS_BEAT_BYTES_W-1:0] retire_last_bytes;
+  wire [FW-1:0] ct_commit_cells;
+  wire ct_alloc;
+
+  // Writer progress seen by cut-through readers
+  wire [WTS_STREAM_W-1:0] probe_stream;
+  wire [CELL_W-1:0] probe_head;
+  wire probe_hit;
+  wire [ENTRY_W-1:0] probe_entry;
+  wire [BW-1:0] probe_beats;
+  wire probe_written;
+  wire probe_cut;
+  wire [WTS_BEAT_BYTES_W-1:0] probe_last_bytes;
+  wire probe_ended;
+  wire probe_good;
+  wire track_beat_valid;
+  wire [ENTRY_W-1:0] track_beat_entry;
+  wire track_beat_last;
+  wire track_beat_cut;
+  wire [WTS_BEAT_BYTES_W-1:0] track_beat_bytes;
+  wire track_end_valid;
+  wire [ENTRY_W-1:0] track_end_entry;
+  wire track_end_good;
   // Overflow flags are observed by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire frame_overflow;
@@ -139,6 +168,9 @@ module wts_bm (
   wire commit_valid;
   wire [WTS_STREAM_W-1:0] commit_stream;
   wire commit_keep;
+  wire commit_ct;
+  wire ct_full;
+  wire [NUM_STREAMS-1:0] stored_pending;
   wire [CELL_W-1:0] commit_head;
   wire [NUM_PORTS-1:0] commit_mask;
   wire [NUM_PORTS*WTS_TC_W-1:0] commit_tc;
@@ -208,6 +240,14 @@ module wts_bm (
   wire deq_release_sched;
   wire [FW-1:0] deq_release_cells;
   wire [NUM_STREAMS-1:0] ctx_busy;
+  wire end_rd_en;
+  wire [CELL_W-1:0] end_rd_addr;
+  wire [END_W-1:0] end_rd_data;
+  wire read_end_valid;
+  wire [WTS_PORT_W-1:0] read_end_port;
+  wire [WTS_TC_W-1:0] read_end_tc;
+  wire read_end_sched;
+  wire [FW-1:0] read_end_cells;
 
   // Release
   wire walk_share_rd_en;
@@ -258,6 +298,27 @@ module wts_bm (
       .commit_valid(commit_valid),
       .commit_stream(commit_stream),
       .commit_keep(commit_keep),
+      .commit_ct(commit_ct),
+      .ct_commit_cells(ct_commit_cells),
+      .ct_alloc(ct_alloc),
+      .probe_stream(probe_stream),
+      .probe_head(probe_head),
+      .probe_hit(probe_hit),
+      .probe_entry(probe_entry),
+      .probe_beats(probe_beats),
+      .probe_written(probe_written),
+      .probe_cut(probe_cut),
+      .probe_last_bytes(probe_last_bytes),
+      .probe_ended(probe_ended),
+      .probe_good(probe_good),
+      .track_beat_valid(track_beat_valid),
+      .track_beat_entry(track_beat_entry),
+      .track_beat_last(track_beat_last),
+      .track_beat_cut(track_beat_cut),
+      .track_beat_bytes(track_beat_bytes),
+      .track_end_valid(track_end_valid),
+      .track_end_entry(track_end_entry),
+      .track_end_good(track_end_good),
       .end_valid(frer_end_valid),
       .end_stream(frer_end[WTS_END_STREAM_LSB+:WTS_STREAM_W]),
       .end_good(frer_end[WTS_END_GOOD_LSB]),
@@ -273,6 +334,9 @@ module wts_bm (
       .retire_good(retire_good),
       .retire_reason(retire_reason),
       .retire_len(retire_len),
+      .retire_ct(retire_ct),
+      .retire_beats(retire_beats),
+      .retire_last_bytes(retire_last_bytes),
       .frame_overflow(frame_overflow)
   );
 
@@ -287,6 +351,8 @@ module wts_bm (
       .lookup_stream(lookup_stream),
       .lookup_head(lookup_head),
       .lookup_cut(lookup_cut),
+      .csr_port_ct_mode(csr_port_ct_mode),
+      .csr_port_speed(csr_port_speed),
       .csr_port_max_len(csr_port_max_len),
       .csr_port_pcp_map(csr_port_pcp_map),
       .csr_port_sched_tc(csr_port_sched_tc),
@@ -294,6 +360,7 @@ module wts_bm (
       .csr_port_desc_limit(csr_port_desc_limit),
       .csr_class_cell_limit(csr_class_cell_limit),
       .csr_class_desc_limit(csr_class_desc_limit),
+      .csr_class_max_sdu(csr_class_max_sdu),
       .csr_sched_cell_reserve(csr_sched_cell_reserve),
       .csr_sched_desc_reserve(csr_sched_desc_reserve),
       .csr_port_rst(csr_port_rst),
@@ -303,6 +370,7 @@ module wts_bm (
       .commit_valid(commit_valid),
       .commit_stream(commit_stream),
       .commit_keep(commit_keep),
+      .commit_ct(commit_ct),
       .commit_head(commit_head),
       .commit_mask(commit_mask),
       .commit_tc(commit_tc),
@@ -334,6 +402,13 @@ module wts_bm (
       .deq_tc(deq_release_tc),
       .deq_sched(deq_release_sched),
       .deq_cells(deq_release_cells),
+      .read_end_valid(read_end_valid),
+      .read_end_port(read_end_port),
+      .read_end_tc(read_end_tc),
+      .read_end_sched(read_end_sched),
+      .read_end_cells(read_end_cells),
+      .ct_full(ct_full),
+      .stored_pending(stored_pending),
       .release_valid(free_valid && !free_direct),
       .release_pool(free_pool),
       .port_empty(port_empty)
@@ -355,6 +430,10 @@ module wts_bm (
       .copy_wr_rtag_insert(commit_rtag_insert),
       .copy_wr_need(commit_need),
       .copy_wr_pool(commit_pool),
+      .copy_wr_ct(commit_ct),
+      .copy_wr_stream(commit_stream),
+      .ct_full(ct_full),
+      .stored_pending(stored_pending),
       .retire_valid(retire_valid),
       .retire_ready(retire_ready),
       .retire_stream(retire_stream),
@@ -365,6 +444,7 @@ module wts_bm (
       .retire_good(retire_good),
       .retire_reason(retire_reason),
       .retire_len(retire_len),
+      .retire_ct(retire_ct),
       .return_ready(return_ready),
       .return_valid(return_valid),
       .return_head(return_head),
@@ -410,6 +490,27 @@ module wts_bm (
       .link_rd_en(read_link_rd_en),
       .link_rd_addr(read_link_rd_addr),
       .link_rd_data(read_link_rd_data),
+      .end_rd_en(end_rd_en),
+      .end_rd_addr(end_rd_addr),
+      .end_rd_data(end_rd_data),
+      .probe_stream(probe_stream),
+      .probe_head(probe_head),
+      .probe_hit(probe_hit),
+      .probe_entry(probe_entry),
+      .probe_beats(probe_beats),
+      .probe_written(probe_written),
+      .probe_cut(probe_cut),
+      .probe_last_bytes(probe_last_bytes),
+      .probe_ended(probe_ended),
+      .probe_good(probe_good),
+      .track_beat_valid(track_beat_valid),
+      .track_beat_entry(track_beat_entry),
+      .track_beat_last(track_beat_last),
+      .track_beat_cut(track_beat_cut),
+      .track_beat_bytes(track_beat_bytes),
+      .track_end_valid(track_end_valid),
+      .track_end_entry(track_end_entry),
+      .track_end_good(track_end_good),
       .done_ready(done_ready),
       .done_valid(done_valid),
       .done_cell(done_cell),
@@ -426,6 +527,11 @@ module wts_bm (
       .deq_release_tc(deq_release_tc),
       .deq_release_sched(deq_release_sched),
       .deq_release_cells(deq_release_cells),
+      .read_end_valid(read_end_valid),
+      .read_end_port(read_end_port),
+      .read_end_tc(read_end_tc),
+      .read_end_sched(read_end_sched),
+      .read_end_cells(read_end_cells),
       .bm_rd_valid(bm_rd_valid),
       .bm_rd(bm_rd),
       .bm_rd_ctx_free(bm_rd_ctx_free),
@@ -592,20 +698,39 @@ module wts_bm (
       .wr_data({commit_pool, commit_copies})
   );
 
+  // Stored size and verdict at the head cell, for cut-through copies
+  // dequeued after their frame retired
+  wire retire_fire = retire_valid && retire_ready;
+
+  wts_ram_1r1w #(
+      .WIDTH(END_W),
+      .DEPTH(NUM_CELLS)
+  ) u_end_ram (
+      .clk(clk),
+      .rd_en(end_rd_en),
+      .rd_addr(end_rd_addr),
+      .rd_data(end_rd_data),
+      .wr_en(retire_fire),
+      .wr_addr(retire_head),
+      .wr_data({retire_cut || !retire_good, retire_beats, retire_last_bytes})
+  );
+
   // Cell states
-  reg  [CW-1:0] used_count;
-  reg  [CW-1:0] inflight_count;
+  reg [CW-1:0] used_count;
+  reg [CW-1:0] inflight_count;
   wire [CW-1:0] enqueued_wide = {{(CW - FW) {1'b0}}, enqueued_cells};
+  wire [CW-1:0] ct_commit_wide = {{(CW - FW) {1'b0}}, ct_commit_cells};
+  wire [CW-1:0] to_used = (enqueued_valid ? enqueued_wide : {CW{1'b0}}) + ct_commit_wide +
+      {{(CW - 1) {1'b0}}, ct_alloc};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       used_count <= {CW{1'b0}};
       inflight_count <= {CW{1'b0}};
     end else begin
-      used_count <= used_count + (enqueued_valid ? enqueued_wide : {CW{1'b0}}) -
-          {{(CW - 1) {1'b0}}, free_valid && !free_direct};
-      inflight_count <= inflight_count + {{(CW - 1) {1'b0}}, alloc_take} -
-          (enqueued_valid ? enqueued_wide : {CW{1'b0}}) - {{(CW - 1) {1'b0}}, free_valid && free_direct};
+      used_count <= used_count + to_used - {{(CW - 1) {1'b0}}, free_valid && !free_direct};
+      inflight_count <= inflight_count + {{(CW - 1) {1'b0}}, alloc_take} - to_used -
+          {{(CW - 1) {1'b0}}, free_valid && free_direct};
     end
   end
 

@@ -8,6 +8,8 @@ module wts_bm_admit (
     lookup_stream,
     lookup_head,
     lookup_cut,
+    csr_port_ct_mode,
+    csr_port_speed,
     csr_port_max_len,
     csr_port_pcp_map,
     csr_port_sched_tc,
@@ -15,6 +17,7 @@ module wts_bm_admit (
     csr_port_desc_limit,
     csr_class_cell_limit,
     csr_class_desc_limit,
+    csr_class_max_sdu,
     csr_sched_cell_reserve,
     csr_sched_desc_reserve,
     csr_port_rst,
@@ -24,6 +27,7 @@ module wts_bm_admit (
     commit_valid,
     commit_stream,
     commit_keep,
+    commit_ct,
     commit_head,
     commit_mask,
     commit_tc,
@@ -55,6 +59,13 @@ module wts_bm_admit (
     deq_tc,
     deq_sched,
     deq_cells,
+    read_end_valid,
+    read_end_port,
+    read_end_tc,
+    read_end_sched,
+    read_end_cells,
+    ct_full,
+    stored_pending,
     release_valid,
     release_pool,
     port_empty
@@ -77,6 +88,7 @@ module wts_bm_admit (
   localparam [CW-1:0] ALL_DESCS = NUM_CELLS[CW-1:0];
   localparam [CW-1:0] POOL_CELLS = ALL_CELLS - HEADROOM[CW-1:0];
   localparam [CW-1:0] ONE = {{(CW - 1) {1'b0}}, 1'b1};
+  localparam integer STREAM_IDX_W = $clog2(NUM_STREAMS);
 
   input wire clk;
   input wire rst_n;
@@ -85,6 +97,8 @@ module wts_bm_admit (
   output wire [WTS_STREAM_W-1:0] lookup_stream;
   input wire [CELL_W-1:0] lookup_head;
   input wire lookup_cut;
+  input wire [NUM_PORTS-1:0] csr_port_ct_mode;
+  input wire [NUM_PORTS * WTS_SPEED_W-1:0] csr_port_speed;
   input wire [NUM_PORTS * WTS_LEN_W-1:0] csr_port_max_len;
   input wire [NUM_PORTS * 24-1:0] csr_port_pcp_map;
   input wire [NUM_PORTS * WTS_NUM_TC-1:0] csr_port_sched_tc;
@@ -92,6 +106,7 @@ module wts_bm_admit (
   input wire [NUM_PORTS * CW-1:0] csr_port_desc_limit;
   input wire [NUM_QUEUES * CW-1:0] csr_class_cell_limit;
   input wire [NUM_QUEUES * CW-1:0] csr_class_desc_limit;
+  input wire [NUM_QUEUES * WTS_LEN_W-1:0] csr_class_max_sdu;
   input wire [CW-1:0] csr_sched_cell_reserve;
   input wire [CW-1:0] csr_sched_desc_reserve;
   input wire [NUM_PORTS-1:0] csr_port_rst;
@@ -101,6 +116,7 @@ module wts_bm_admit (
   output wire commit_valid;
   output wire [WTS_STREAM_W-1:0] commit_stream;
   output wire commit_keep;
+  output wire commit_ct;
   output wire [CELL_W-1:0] commit_head;
   output wire [NUM_PORTS-1:0] commit_mask;
   output wire [NUM_PORTS * WTS_TC_W-1:0] commit_tc;
@@ -132,6 +148,13 @@ module wts_bm_admit (
   input wire [WTS_TC_W-1:0] deq_tc;
   input wire deq_sched;
   input wire [FW-1:0] deq_cells;
+  input wire read_end_valid;
+  input wire [WTS_PORT_W-1:0] read_end_port;
+  input wire [WTS_TC_W-1:0] read_end_tc;
+  input wire read_end_sched;
+  input wire [FW-1:0] read_end_cells;
+  input wire ct_full;
+  input wire [NUM_STREAMS-1:0] stored_pending;
   input wire release_valid;
   input wire release_pool;
   output wire [NUM_PORTS-1:0] port_empty;
@@ -153,6 +176,7 @@ module wts_bm_admit (
   wire [WTS_PORT_W-1:0] dec_port = dec_stream[WTS_STREAM_W-1:1];
   wire [WTS_PCP_W-1:0] dec_prio = frer_dec[WTS_DEC_PRIO_LSB+:WTS_PCP_W];
   wire [WTS_LEN_W-1:0] dec_max_len = csr_port_max_len[dec_port*WTS_LEN_W+:WTS_LEN_W];
+  wire [WTS_LEN_W:0] dec_ct_sdu = {1'b0, dec_max_len} - WTS_FCS_BYTES[WTS_LEN_W:0];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WTS_LEN_W:0] dec_max_round = {1'b0, dec_max_len} + {{(WTS_LEN_W - WTS_BM_CELL_SHIFT + 1) {1'b0}}, {WTS_BM_CELL_SHIFT{1'b1}}};
 
@@ -186,6 +210,9 @@ module wts_bm_admit (
   reg [NUM_PORTS-1:0] s1_rtag_insert;
   reg [FW-1:0] s1_need;
   reg [WTS_FI_W-1:0] s1_fi;
+  reg s1_ct_ok;
+  reg [WTS_SPEED_W-1:0] s1_speed;
+  reg [WTS_LEN_W-1:0] s1_ct_sdu;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,6 +238,9 @@ module wts_bm_admit (
       s1_rtag_insert <= frer_dec[WTS_DEC_RTAG_INSERT_LSB+:NUM_PORTS];
       s1_need <= dec_max_round[WTS_LEN_W:WTS_BM_CELL_SHIFT];
       s1_fi <= frer_dec[WTS_DEC_FI_LSB+:WTS_FI_W];
+      s1_ct_ok <= frer_dec[WTS_DEC_CT_OK_LSB] && (dec_stream[0] == WTS_STREAM_EXPRESS[0]);
+      s1_speed <= csr_port_speed[dec_port*WTS_SPEED_W+:WTS_SPEED_W];
+      s1_ct_sdu <= dec_ct_sdu[WTS_LEN_W] ? {WTS_LEN_W{1'b0}} : dec_ct_sdu[WTS_LEN_W-1:0];
     end
   end
 
@@ -271,6 +301,24 @@ module wts_bm_admit (
     end
   end
 
+  // Check the cut-through rule on every destination
+  reg [NUM_PORTS-1:0] s1_ct_port;
+  reg [WTS_LEN_W-1:0] ct_class_sdu;
+  integer ct_queue;
+
+  always @(*) begin
+    s1_ct_port = {NUM_PORTS{1'b1}};
+    ct_class_sdu = {WTS_LEN_W{1'b0}};
+    ct_queue = 0;
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin
+      ct_queue = p * WTS_NUM_TC + {29'd0, s1_tc[p*WTS_TC_W+:WTS_TC_W]};
+      ct_class_sdu = csr_class_max_sdu[ct_queue*WTS_LEN_W+:WTS_LEN_W];
+      s1_ct_port[p] = !s1_dest[p] || (csr_port_ct_mode[p] &&
+          (csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W] <= s1_speed) &&
+          (ct_class_sdu == {WTS_LEN_W{1'b0}} || ct_class_sdu >= s1_ct_sdu));
+    end
+  end
+
   // Stage 2 registers
   reg s2_valid;
   reg [WTS_STREAM_W-1:0] s2_stream;
@@ -288,6 +336,7 @@ module wts_bm_admit (
   reg [FW-1:0] s2_need;
   reg [CW-1:0] s2_bulk_cell_room;
   reg [CW-1:0] s2_bulk_desc_room;
+  reg s2_ct;
 
   // Bulk pools end below the reserves
   wire [CW:0] bulk_cell_room = {1'b0, POOL_CELLS} - {1'b0, csr_sched_cell_reserve};
@@ -316,6 +365,7 @@ module wts_bm_admit (
       s2_rtag_strip <= s1_rtag_strip;
       s2_rtag_insert <= s1_rtag_insert;
       s2_need <= s1_need;
+      s2_ct <= s1_live && s1_ct_ok && (&s1_ct_port);
       s2_bulk_cell_room <= bulk_cell_room[CW] ? {CW{1'b0}} : bulk_cell_room[CW-1:0];
       s2_bulk_desc_room <= bulk_desc_room[CW] ? {CW{1'b0}} : bulk_desc_room[CW-1:0];
     end
@@ -379,6 +429,7 @@ module wts_bm_admit (
   assign commit_valid = s2_valid;
   assign commit_stream = s2_stream;
   assign commit_keep = s2_keep;
+  assign commit_ct = s2_ct && s2_keep && !ct_full && !stored_pending[s2_stream[STREAM_IDX_W-1:0]];
   assign commit_head = s2_head;
   assign commit_mask = s2_admit;
   assign commit_tc = s2_tc;
@@ -404,6 +455,7 @@ module wts_bm_admit (
   wire [CW-1:0] settle_cells_wide = {{(CW - FW) {1'b0}}, settle_cells};
   wire [CW-1:0] settle_pool_wide = {{(CW - FW) {1'b0}}, settle_pool_cells};
   wire [CW-1:0] deq_cells_wide = {{(CW - FW) {1'b0}}, deq_cells};
+  wire [CW-1:0] read_end_cells_wide = {{(CW - FW) {1'b0}}, read_end_cells};
   wire [CW-1:0] settle_sched_descs = {
     {(CW - WTS_BM_COPIES_W) {1'b0}}, count_ones(settle_mask & settle_sched)
   };
@@ -422,6 +474,7 @@ module wts_bm_admit (
       wire queue_settle = settle_valid && settle_mask[QP] &&
           (settle_tc[QP*WTS_TC_W+:WTS_TC_W] == QTC);
       wire queue_deq = deq_valid && (deq_port == QPORT) && (deq_tc == QTC);
+      wire queue_read_end = read_end_valid && (read_end_port == QPORT) && (read_end_tc == QTC);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -430,10 +483,11 @@ module wts_bm_admit (
         end else begin
           queue_cells[g] <= queue_cells[g] + (queue_admit ? s2_need_wide : {CW{1'b0}}) -
               (queue_settle ? settle_cells_wide : {CW{1'b0}}) -
-              (queue_deq ? deq_cells_wide : {CW{1'b0}});
+              (queue_deq ? deq_cells_wide : {CW{1'b0}}) -
+              (queue_read_end ? read_end_cells_wide : {CW{1'b0}});
           queue_descs[g] <= queue_descs[g] + (queue_admit ? ONE : {CW{1'b0}}) -
               ((queue_settle && settle_desc) ? ONE : {CW{1'b0}}) -
-              (queue_deq ? ONE : {CW{1'b0}});
+              (queue_deq ? ONE : {CW{1'b0}}) - (queue_read_end ? ONE : {CW{1'b0}});
         end
       end
     end
@@ -443,6 +497,7 @@ module wts_bm_admit (
       wire port_admit = s2_valid && s2_admit[g];
       wire port_settle = settle_valid && settle_mask[g];
       wire port_deq = deq_valid && (deq_port == PORT);
+      wire port_read_end = read_end_valid && (read_end_port == PORT);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -451,10 +506,11 @@ module wts_bm_admit (
         end else begin
           port_cells[g] <= port_cells[g] + (port_admit ? s2_need_wide : {CW{1'b0}}) -
               (port_settle ? settle_cells_wide : {CW{1'b0}}) -
-              (port_deq ? deq_cells_wide : {CW{1'b0}});
+              (port_deq ? deq_cells_wide : {CW{1'b0}}) -
+              (port_read_end ? read_end_cells_wide : {CW{1'b0}});
           port_descs[g] <= port_descs[g] + (port_admit ? ONE : {CW{1'b0}}) -
               ((port_settle && settle_desc) ? ONE : {CW{1'b0}}) -
-              (port_deq ? ONE : {CW{1'b0}});
+              (port_deq ? ONE : {CW{1'b0}}) - (port_read_end ? ONE : {CW{1'b0}});
         end
       end
 
@@ -480,10 +536,12 @@ module wts_bm_admit (
           ((release_valid && !release_pool) ? ONE : {CW{1'b0}});
       pool_sched_descs <= pool_sched_descs + (s2_valid ? s2_admit_sched : {CW{1'b0}}) -
           ((settle_valid && settle_desc) ? settle_sched_descs : {CW{1'b0}}) -
-          ((deq_valid && deq_sched) ? ONE : {CW{1'b0}});
+          ((deq_valid && deq_sched) ? ONE : {CW{1'b0}}) -
+          ((read_end_valid && read_end_sched) ? ONE : {CW{1'b0}});
       pool_bulk_descs <= pool_bulk_descs + (s2_valid ? s2_admit_bulk : {CW{1'b0}}) -
           ((settle_valid && settle_desc) ? settle_bulk_descs : {CW{1'b0}}) -
-          ((deq_valid && !deq_sched) ? ONE : {CW{1'b0}});
+          ((deq_valid && !deq_sched) ? ONE : {CW{1'b0}}) -
+          ((read_end_valid && !read_end_sched) ? ONE : {CW{1'b0}});
     end
   end
 

@@ -21,6 +21,27 @@ module wts_bm_read (
     link_rd_en,
     link_rd_addr,
     link_rd_data,
+    end_rd_en,
+    end_rd_addr,
+    end_rd_data,
+    probe_stream,
+    probe_head,
+    probe_hit,
+    probe_entry,
+    probe_beats,
+    probe_written,
+    probe_cut,
+    probe_last_bytes,
+    probe_ended,
+    probe_good,
+    track_beat_valid,
+    track_beat_entry,
+    track_beat_last,
+    track_beat_cut,
+    track_beat_bytes,
+    track_end_valid,
+    track_end_entry,
+    track_end_good,
     done_ready,
     done_valid,
     done_cell,
@@ -37,6 +58,11 @@ module wts_bm_read (
     deq_release_tc,
     deq_release_sched,
     deq_release_cells,
+    read_end_valid,
+    read_end_port,
+    read_end_tc,
+    read_end_sched,
+    read_end_cells,
     bm_rd_valid,
     bm_rd,
     bm_rd_ctx_free,
@@ -59,6 +85,11 @@ module wts_bm_read (
   localparam [CREDIT_W-1:0] CREDITS_RESET = WTS_TX_CREDITS[CREDIT_W-1:0];
   localparam [WTS_BM_BEAT_IDX_W-1:0] LAST_SLOT = {WTS_BM_BEAT_IDX_W{1'b1}};
   localparam [BW-1:0] ONE_BEAT = {{(BW - 1) {1'b0}}, 1'b1};
+  localparam integer FW = WTS_BM_FRAME_CELLS_W;
+  localparam [FW-1:0] ONE_CELL = {{(FW - 1) {1'b0}}, 1'b1};
+  localparam integer ENTRY_W = SIDX_W + WTS_BM_FRAME_PTR_W;
+  localparam integer END_W = 1 + BW + WTS_BEAT_BYTES_W;
+  localparam [WTS_BEAT_BYTES_W-1:0] FULL_BEAT = WTS_BEAT_BYTES[WTS_BEAT_BYTES_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -80,6 +111,27 @@ module wts_bm_read (
   output wire link_rd_en;
   output wire [CELL_W-1:0] link_rd_addr;
   input wire [CELL_W-1:0] link_rd_data;
+  output wire end_rd_en;
+  output wire [CELL_W-1:0] end_rd_addr;
+  input wire [END_W-1:0] end_rd_data;
+  output wire [WTS_STREAM_W-1:0] probe_stream;
+  output wire [CELL_W-1:0] probe_head;
+  input wire probe_hit;
+  input wire [ENTRY_W-1:0] probe_entry;
+  input wire [BW-1:0] probe_beats;
+  input wire probe_written;
+  input wire probe_cut;
+  input wire [WTS_BEAT_BYTES_W-1:0] probe_last_bytes;
+  input wire probe_ended;
+  input wire probe_good;
+  input wire track_beat_valid;
+  input wire [ENTRY_W-1:0] track_beat_entry;
+  input wire track_beat_last;
+  input wire track_beat_cut;
+  input wire [WTS_BEAT_BYTES_W-1:0] track_beat_bytes;
+  input wire track_end_valid;
+  input wire [ENTRY_W-1:0] track_end_entry;
+  input wire track_end_good;
   input wire done_ready;
   output wire done_valid;
   output wire [CELL_W-1:0] done_cell;
@@ -96,6 +148,11 @@ module wts_bm_read (
   output wire [WTS_TC_W-1:0] deq_release_tc;
   output wire deq_release_sched;
   output wire [WTS_BM_FRAME_CELLS_W-1:0] deq_release_cells;
+  output reg read_end_valid;
+  output wire [WTS_PORT_W-1:0] read_end_port;
+  output reg [WTS_TC_W-1:0] read_end_tc;
+  output reg read_end_sched;
+  output reg [FW-1:0] read_end_cells;
   output wire bm_rd_valid;
   output wire [WTS_RD_W-1:0] bm_rd;
   output wire [NUM_STREAMS-1:0] bm_rd_ctx_free;
@@ -110,7 +167,19 @@ module wts_bm_read (
   reg [NUM_STREAMS-1:0] ctx_pool;
   reg [CELL_W-1:0] ctx_cell[0:NUM_STREAMS-1];
   reg [WTS_BM_BEAT_IDX_W-1:0] ctx_slot[0:NUM_STREAMS-1];
-  reg [BW-1:0] ctx_beats_left[0:NUM_STREAMS-1];
+  reg [BW-1:0] ctx_lead[0:NUM_STREAMS-1];
+  reg [NUM_STREAMS-1:0] ctx_ct;
+  reg [NUM_STREAMS-1:0] ctx_silent;
+  reg [NUM_STREAMS-1:0] ctx_written;
+  reg [NUM_STREAMS-1:0] ctx_cut;
+  reg [NUM_STREAMS-1:0] ctx_ended;
+  reg [NUM_STREAMS-1:0] ctx_bad;
+  reg [NUM_STREAMS-1:0] ctx_from_ram;
+  reg [WTS_BEAT_BYTES_W-1:0] ctx_last_bytes[0:NUM_STREAMS-1];
+  reg [ENTRY_W-1:0] ctx_entry[0:NUM_STREAMS-1];
+  reg [FW-1:0] ctx_cells[0:NUM_STREAMS-1];
+  reg [WTS_TC_W-1:0] ctx_tc[0:NUM_STREAMS-1];
+  reg [NUM_STREAMS-1:0] ctx_sched;
   reg [WTS_LEN_W-1:0] ctx_len[0:NUM_STREAMS-1];
   reg [WTS_EDIT_W-1:0] ctx_edit[0:NUM_STREAMS-1];
   reg [WTS_BM_COPIES_W-1:0] ctx_copies[0:NUM_STREAMS-1];
@@ -125,7 +194,17 @@ module wts_bm_read (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [BW-1:0] deq_beats = deq_beat_round[WTS_LEN_W:WTS_BM_BEAT_SHIFT];
   wire [WTS_BM_FRAME_CELLS_W-1:0] deq_cells = deq_cell_round[WTS_LEN_W:WTS_BM_CELL_SHIFT];
+  wire deq_ct = qm_deq_desc[WTS_DESC_CT_LSB];
   wire deq_read = qm_deq_valid && !qm_deq_drop;
+
+  // A dropped cut-through copy may still be written, so it is read without
+  // output instead of walked
+  wire deq_silent = qm_deq_valid && qm_deq_drop && deq_ct;
+  wire deq_load = deq_read || deq_silent;
+  wire deq_walk = qm_deq_valid && qm_deq_drop && !deq_ct;
+  wire [WTS_BEAT_BYTES_W-1:0] deq_last_bytes =
+      (deq_len[WTS_BM_BEAT_SHIFT-1:0] == {WTS_BM_BEAT_SHIFT{1'b0}}) ? FULL_BEAT :
+      {{(WTS_BEAT_BYTES_W - WTS_BM_BEAT_SHIFT) {1'b0}}, deq_len[WTS_BM_BEAT_SHIFT-1:0]};
 
   // Streams are numbered below NUM_STREAMS, so the upper bits are zero
   wire [SIDX_W-1:0] deq_sidx = qm_deq_stream[SIDX_W-1:0];
@@ -134,23 +213,35 @@ module wts_bm_read (
   wire unused_stream_bits = ^{qm_deq_stream, drop_job_done_stream};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign share_rd_en = deq_read;
+  assign share_rd_en = deq_load;
   assign share_rd_addr = deq_head;
 
-  assign drop_job_valid = qm_deq_valid && qm_deq_drop;
+  // Look up the writer of a cut-through copy, or its end record if done
+  assign probe_stream = qm_deq_desc[WTS_DESC_STREAM_LSB+:WTS_STREAM_W];
+  assign probe_head = deq_head;
+  assign end_rd_en = deq_load && deq_ct;
+  assign end_rd_addr = deq_head;
+
+  assign drop_job_valid = deq_walk;
   assign drop_job_head = deq_head;
   assign drop_job_cells = deq_cells;
   assign drop_job_stream = qm_deq_stream;
 
-  assign deq_release_valid = qm_deq_valid;
+  // Cut-through copies settle their queue when the read ends
+  assign deq_release_valid = qm_deq_valid && !deq_ct;
   assign deq_release_port = qm_deq_desc[WTS_DESC_PORT_LSB+:WTS_PORT_W];
   assign deq_release_tc = qm_deq_desc[WTS_DESC_TC_LSB+:WTS_TC_W];
   assign deq_release_sched = qm_deq_desc[WTS_DESC_SCHED_LSB];
   assign deq_release_cells = deq_cells;
 
-  // Pick a context, urgent ones first
+  // Pick a context, urgent ones first. A cut-through context holds back the
+  // newest beat of its writer until the next one is stored or the frame
+  // ends, because the beat that turns out to be the last must carry the
+  // error marker. The last beat also waits for the end record unless the
+  // frame was cut.
   reg [NUM_STREAMS-1:0] rd_eligible;
   reg [NUM_STREAMS-1:0] rd_urgent;
+  reg [NUM_STREAMS-1:0] rd_beat_ready;
   reg [CREDIT_W-1:0] rd_level;
   reg [WTS_SPEED_W-1:0] rd_speed;
   integer s;
@@ -161,9 +252,12 @@ module wts_bm_read (
     for (s = 0; s < NUM_STREAMS; s = s + 1) begin
       rd_level = CREDITS_RESET - ctx_credits[s];
       rd_speed = csr_port_speed[(s/2)*WTS_SPEED_W+:WTS_SPEED_W];
-      rd_eligible[s] = ctx_active[s] && ctx_ready[s] && !ctx_link_wait[s] &&
-          (ctx_credits[s] != {CREDIT_W{1'b0}}) && done_ready;
-      rd_urgent[s] = rd_eligible[s] && (rd_level <= {{(CREDIT_W - WTS_SPEED_W) {1'b0}}, rd_speed});
+      rd_beat_ready[s] = (ctx_lead[s] > ONE_BEAT) || ((ctx_lead[s] == ONE_BEAT) &&
+          ctx_written[s] && (ctx_ended[s] || ctx_cut[s]));
+      rd_eligible[s] = ctx_active[s] && ctx_ready[s] && !ctx_link_wait[s] && rd_beat_ready[s] &&
+          (ctx_silent[s] || ctx_credits[s] != {CREDIT_W{1'b0}}) && done_ready;
+      rd_urgent[s] = rd_eligible[s] && !ctx_silent[s] &&
+          (rd_level <= {{(CREDIT_W - WTS_SPEED_W) {1'b0}}, rd_speed});
     end
   end
 
@@ -202,13 +296,14 @@ module wts_bm_read (
   // Issue the beat read
   wire [CELL_W-1:0] rd_cell = ctx_cell[rd_stream];
   wire [WTS_BM_BEAT_IDX_W-1:0] rd_slot = ctx_slot[rd_stream];
-  wire rd_last = (ctx_beats_left[rd_stream] == ONE_BEAT);
+  wire rd_last = (ctx_lead[rd_stream] == ONE_BEAT);
   wire rd_cross = (rd_slot == LAST_SLOT) && !rd_last;
   wire rd_first = ctx_first[rd_stream];
+  wire rd_silent = ctx_silent[rd_stream];
 
-  assign data_rd_en = rd_fire;
+  assign data_rd_en = rd_fire && !rd_silent;
   assign data_rd_addr = {rd_cell, rd_slot};
-  assign fi_rd_en = rd_fire && rd_first;
+  assign fi_rd_en = rd_fire && rd_first && !rd_silent;
   assign fi_rd_addr = rd_cell;
   assign link_rd_en = rd_fire && rd_cross;
   assign link_rd_addr = rd_cell;
@@ -227,14 +322,21 @@ module wts_bm_read (
   reg r1_cross;
   reg [WTS_LEN_W-1:0] r1_len;
   reg [WTS_EDIT_W-1:0] r1_edit;
+  reg r1_silent;
+  reg r1_err;
+  reg [WTS_BEAT_BYTES_W-1:0] r1_last_bytes;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r1_valid <= 1'b0;
       r1_cross <= 1'b0;
+      r1_silent <= 1'b0;
+      read_end_valid <= 1'b0;
     end else begin
       r1_valid <= rd_fire;
       r1_cross <= rd_fire && rd_cross;
+      r1_silent <= rd_fire && rd_silent;
+      read_end_valid <= rd_fire && rd_last && ctx_ct[rd_stream];
     end
   end
 
@@ -245,8 +347,14 @@ module wts_bm_read (
       r1_last <= rd_last;
       r1_len <= ctx_len[rd_stream];
       r1_edit <= ctx_edit[rd_stream];
+      r1_err <= ctx_cut[rd_stream] || ctx_bad[rd_stream];
+      r1_last_bytes <= ctx_last_bytes[rd_stream];
+      read_end_tc <= ctx_tc[rd_stream];
+      read_end_sched <= ctx_sched[rd_stream];
+      read_end_cells <= ctx_cells[rd_stream] + ONE_CELL;
     end
   end
+
 
   // Remember which context waits for its share record
   reg deq_r1_valid;
@@ -257,10 +365,28 @@ module wts_bm_read (
       deq_r1_valid  <= 1'b0;
       deq_r1_stream <= {SIDX_W{1'b0}};
     end else begin
-      deq_r1_valid  <= deq_read;
+      deq_r1_valid  <= deq_load;
       deq_r1_stream <= deq_sidx;
     end
   end
+
+  // Follow the writer until the frame's end and verdict are known
+  reg [NUM_STREAMS-1:0] ctx_tracking;
+  reg [NUM_STREAMS-1:0] beat_hit;
+  reg [NUM_STREAMS-1:0] end_hit;
+
+  always @(*) begin
+    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+      ctx_tracking[s] = ctx_active[s] && ctx_ct[s] && !(ctx_written[s] && (ctx_ended[s] || ctx_cut[s]));
+      beat_hit[s] = ctx_tracking[s] && track_beat_valid && (ctx_entry[s] == track_beat_entry);
+      end_hit[s] = ctx_tracking[s] && track_end_valid && (ctx_entry[s] == track_end_entry);
+    end
+  end
+
+  wire [END_W-1:0] end_record = end_rd_data;
+  wire end_err = end_record[END_W-1];
+  wire [BW-1:0] end_beats = end_record[WTS_BEAT_BYTES_W+:BW];
+  wire [WTS_BEAT_BYTES_W-1:0] end_last_bytes = end_record[WTS_BEAT_BYTES_W-1:0];
 
   // Update contexts
   always @(posedge clk or negedge rst_n) begin
@@ -270,13 +396,34 @@ module wts_bm_read (
       ctx_link_wait <= {NUM_STREAMS{1'b0}};
       ctx_first <= {NUM_STREAMS{1'b0}};
       ctx_dropping <= {NUM_STREAMS{1'b0}};
+      ctx_ct <= {NUM_STREAMS{1'b0}};
+      ctx_silent <= {NUM_STREAMS{1'b0}};
+      ctx_written <= {NUM_STREAMS{1'b0}};
+      ctx_cut <= {NUM_STREAMS{1'b0}};
+      ctx_ended <= {NUM_STREAMS{1'b0}};
+      ctx_bad <= {NUM_STREAMS{1'b0}};
+      ctx_from_ram <= {NUM_STREAMS{1'b0}};
       for (s = 0; s < NUM_STREAMS; s = s + 1) begin
         ctx_credits[s] <= CREDITS_RESET;
+        ctx_lead[s] <= {BW{1'b0}};
       end
     end else begin
       for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-        ctx_credits[s] <= ctx_credits[s] - {{(CREDIT_W - 1) {1'b0}}, rd_fire && rd_grant[s]} +
+        ctx_credits[s] <= ctx_credits[s] -
+            {{(CREDIT_W - 1) {1'b0}}, rd_fire && rd_grant[s] && !ctx_silent[s]} +
             {{(CREDIT_W - 1) {1'b0}}, tx_credit[s]};
+        ctx_lead[s] <= ctx_lead[s] + {{(BW - 1) {1'b0}}, beat_hit[s] && !track_beat_cut} -
+            {{(BW - 1) {1'b0}}, rd_fire && rd_grant[s]};
+        if (beat_hit[s] && (track_beat_last || track_beat_cut)) begin
+          ctx_written[s] <= 1'b1;
+        end
+        if (beat_hit[s] && track_beat_cut) begin
+          ctx_cut[s] <= 1'b1;
+        end
+        if (end_hit[s]) begin
+          ctx_ended[s] <= 1'b1;
+          ctx_bad[s]   <= !track_end_good;
+        end
       end
       if (rd_fire) begin
         ctx_first[rd_stream] <= 1'b0;
@@ -292,12 +439,39 @@ module wts_bm_read (
       end
       if (deq_r1_valid) begin
         ctx_ready[deq_r1_stream] <= 1'b1;
+        ctx_from_ram[deq_r1_stream] <= 1'b0;
+        if (ctx_from_ram[deq_r1_stream]) begin
+          ctx_lead[deq_r1_stream] <= end_beats;
+          ctx_bad[deq_r1_stream]  <= end_err;
+        end
       end
-      if (deq_read) begin
+      if (deq_load) begin
         ctx_active[deq_sidx] <= 1'b1;
         ctx_ready[deq_sidx] <= 1'b0;
         ctx_first[deq_sidx] <= 1'b1;
         ctx_link_wait[deq_sidx] <= 1'b0;
+        ctx_ct[deq_sidx] <= deq_ct;
+        ctx_silent[deq_sidx] <= deq_silent;
+        if (!deq_ct) begin
+          ctx_lead[deq_sidx] <= deq_beats;
+          ctx_written[deq_sidx] <= 1'b1;
+          ctx_cut[deq_sidx] <= 1'b0;
+          ctx_ended[deq_sidx] <= 1'b1;
+          ctx_bad[deq_sidx] <= 1'b0;
+          ctx_from_ram[deq_sidx] <= 1'b0;
+        end else if (probe_hit) begin
+          ctx_lead[deq_sidx] <= probe_beats;
+          ctx_written[deq_sidx] <= probe_written;
+          ctx_cut[deq_sidx] <= probe_cut;
+          ctx_ended[deq_sidx] <= probe_ended;
+          ctx_bad[deq_sidx] <= !probe_good;
+          ctx_from_ram[deq_sidx] <= 1'b0;
+        end else begin
+          ctx_written[deq_sidx] <= 1'b1;
+          ctx_cut[deq_sidx] <= 1'b0;
+          ctx_ended[deq_sidx] <= 1'b1;
+          ctx_from_ram[deq_sidx] <= 1'b1;
+        end
       end
       if (drop_job_done) begin
         ctx_dropping[done_sidx] <= 1'b0;
@@ -311,7 +485,17 @@ module wts_bm_read (
   always @(posedge clk) begin
     if (rd_fire) begin
       ctx_slot[rd_stream] <= rd_slot + 1'b1;
-      ctx_beats_left[rd_stream] <= ctx_beats_left[rd_stream] - ONE_BEAT;
+    end
+    if (done_valid) begin
+      ctx_cells[rd_stream] <= ctx_cells[rd_stream] + ONE_CELL;
+    end
+    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+      if (beat_hit[s] && track_beat_last && !track_beat_cut) begin
+        ctx_last_bytes[s] <= track_beat_bytes;
+      end
+    end
+    if (deq_r1_valid && ctx_from_ram[deq_r1_stream]) begin
+      ctx_last_bytes[deq_r1_stream] <= end_last_bytes;
     end
     if (r1_cross) begin
       ctx_cell[r1_stream] <= link_rd_data;
@@ -320,10 +504,14 @@ module wts_bm_read (
       ctx_copies[deq_r1_stream] <= share_rd_data[WTS_BM_COPIES_W-1:0];
       ctx_pool[deq_r1_stream]   <= share_rd_data[WTS_BM_COPIES_W];
     end
-    if (deq_read) begin
+    if (deq_load) begin
       ctx_cell[deq_sidx] <= deq_head;
       ctx_slot[deq_sidx] <= {WTS_BM_BEAT_IDX_W{1'b0}};
-      ctx_beats_left[deq_sidx] <= deq_beats;
+      ctx_cells[deq_sidx] <= {FW{1'b0}};
+      ctx_entry[deq_sidx] <= probe_entry;
+      ctx_tc[deq_sidx] <= qm_deq_desc[WTS_DESC_TC_LSB+:WTS_TC_W];
+      ctx_sched[deq_sidx] <= qm_deq_desc[WTS_DESC_SCHED_LSB];
+      ctx_last_bytes[deq_sidx] <= deq_ct ? probe_last_bytes : deq_last_bytes;
       ctx_len[deq_sidx] <= deq_len;
       ctx_edit[deq_sidx] <= {
         qm_deq_desc[WTS_DESC_RTAG_INSERT_LSB],
@@ -337,11 +525,8 @@ module wts_bm_read (
   assign ctx_busy = ctx_active | ctx_dropping;
 
   // Present the beat with the frame info on the first one
-  wire [WTS_BEAT_BYTES_W-1:0] r1_tail_bytes =
-      (r1_len[WTS_BM_BEAT_SHIFT-1:0] == {WTS_BM_BEAT_SHIFT{1'b0}}) ?
-      WTS_BEAT_BYTES[WTS_BEAT_BYTES_W-1:0] :
-      {{(WTS_BEAT_BYTES_W - WTS_BM_BEAT_SHIFT) {1'b0}}, r1_len[WTS_BM_BEAT_SHIFT-1:0]};
-  wire [WTS_BEAT_BYTES_W-1:0] r1_bytes = r1_last ? r1_tail_bytes : WTS_BEAT_BYTES[WTS_BEAT_BYTES_W-1:0];
+  wire [WTS_BEAT_BYTES_W-1:0] r1_bytes = r1_last ? r1_last_bytes : FULL_BEAT;
+  wire r1_err_mark = r1_last && r1_err;
 
   wire [WTS_STREAM_W-1:0] r1_stream_number;
 
@@ -353,9 +538,18 @@ module wts_bm_read (
     end
   endgenerate
 
-  assign bm_rd_valid = r1_valid;
+  assign read_end_port = r1_stream_number[WTS_STREAM_W-1:1];
+  assign bm_rd_valid = r1_valid && !r1_silent;
   assign bm_rd = {
-    fi_rd_data, r1_len, r1_edit, 1'b0, r1_bytes, r1_last, r1_first, r1_stream_number, data_rd_data
+    fi_rd_data,
+    r1_len,
+    r1_edit,
+    r1_err_mark,
+    r1_bytes,
+    r1_last,
+    r1_first,
+    r1_stream_number,
+    data_rd_data
   };
 
 endmodule

@@ -13,6 +13,10 @@ module wts_bm_repl (
     copy_wr_rtag_insert,
     copy_wr_need,
     copy_wr_pool,
+    copy_wr_ct,
+    copy_wr_stream,
+    ct_full,
+    stored_pending,
     retire_valid,
     retire_ready,
     retire_stream,
@@ -23,6 +27,7 @@ module wts_bm_repl (
     retire_good,
     retire_reason,
     retire_len,
+    retire_ct,
     return_ready,
     return_valid,
     return_head,
@@ -56,6 +61,11 @@ module wts_bm_repl (
   localparam integer COPY_W = 1 + FW + 5 * NUM_PORTS + TCS_W;
   localparam integer JOB_W = CELL_W + WTS_LEN_W + WTS_STREAM_W + 4 * NUM_PORTS + TCS_W;
   localparam integer REPL_COUNT_W = $clog2(WTS_BM_REPL_DEPTH + 1);
+  localparam integer CT_JOB_W = CELL_W + WTS_STREAM_W + 5 * NUM_PORTS + TCS_W;
+  localparam integer CT_COUNT_W = $clog2(WTS_BM_CT_DEPTH + 1);
+  localparam integer NUM_STREAMS = 2 * NUM_PORTS;
+  localparam integer SIDX_W = $clog2(NUM_STREAMS);
+  localparam integer PW = WTS_BM_PENDING_W;
 
   input wire clk;
   input wire rst_n;
@@ -69,6 +79,10 @@ module wts_bm_repl (
   input wire [NUM_PORTS-1:0] copy_wr_rtag_insert;
   input wire [FW-1:0] copy_wr_need;
   input wire copy_wr_pool;
+  input wire copy_wr_ct;
+  input wire [WTS_STREAM_W-1:0] copy_wr_stream;
+  output wire ct_full;
+  output wire [NUM_STREAMS-1:0] stored_pending;
   input wire retire_valid;
   output wire retire_ready;
   input wire [WTS_STREAM_W-1:0] retire_stream;
@@ -79,6 +93,7 @@ module wts_bm_repl (
   input wire retire_good;
   input wire [WTS_REASON_W-1:0] retire_reason;
   input wire [WTS_LEN_W-1:0] retire_len;
+  input wire retire_ct;
   input wire return_ready;
   output wire return_valid;
   output wire [CELL_W-1:0] return_head;
@@ -137,6 +152,7 @@ module wts_bm_repl (
   reg t1_good;
   reg [WTS_REASON_W-1:0] t1_reason;
   reg [WTS_LEN_W-1:0] t1_len;
+  reg t1_ct;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,6 +172,7 @@ module wts_bm_repl (
       t1_good <= retire_good;
       t1_reason <= retire_reason;
       t1_len <= retire_len;
+      t1_ct <= retire_ct;
     end
   end
 
@@ -185,9 +202,16 @@ module wts_bm_repl (
   wire [NUM_PORTS-1:0] t1_sched_mask = t1_mask & t1_sched;
   wire [NUM_PORTS-1:0] t1_bulk_mask = t1_mask & ~t1_sched;
   wire t1_room = !((|t1_sched_mask) && sched_full) && !((|t1_bulk_mask) && bulk_full);
-  wire t1_live = t1_valid && t1_keep && !t1_cut && t1_good;
+  wire t1_live = t1_valid && t1_keep && !t1_cut && t1_good && !t1_ct;
   wire t1_enqueue = t1_live && t1_room;
-  wire t1_refuse = t1_valid && t1_keep && !t1_enqueue;
+  wire t1_refuse = t1_valid && t1_keep && !t1_ct && !t1_enqueue;
+
+  // A cut-through frame was enqueued at its decision, so its copies own the
+  // cells whatever the end record says
+  wire t1_ct_frame = t1_valid && t1_keep && t1_ct;
+  wire t1_ct_bad = t1_ct_frame && (t1_cut || !t1_good);
+  wire t1_sched_push = t1_enqueue && (|t1_sched_mask);
+  wire t1_bulk_push = t1_enqueue && (|t1_bulk_mask);
 
   wire [JOB_W-1:0] t1_job_common = {
     t1_tc, t1_rtag_insert, t1_rtag_strip, t1_untag, {NUM_PORTS{1'b0}}, t1_stream, t1_len, t1_head
@@ -200,7 +224,7 @@ module wts_bm_repl (
   ) u_sched_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push(t1_enqueue && (|t1_sched_mask)),
+      .push(t1_sched_push),
       .push_data(t1_job_common | ({{(JOB_W - NUM_PORTS) {1'b0}}, t1_sched_mask} << JOB_MASK_LSB)),
       .full(sched_full),
       .pop(sched_pop),
@@ -215,7 +239,7 @@ module wts_bm_repl (
   ) u_bulk_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push(t1_enqueue && (|t1_bulk_mask)),
+      .push(t1_bulk_push),
       .push_data(t1_job_common | ({{(JOB_W - NUM_PORTS) {1'b0}}, t1_bulk_mask} << JOB_MASK_LSB)),
       .full(bulk_full),
       .pop(bulk_pop),
@@ -225,7 +249,7 @@ module wts_bm_repl (
   );
 
   // Return cells of frames that are not enqueued
-  assign return_valid = t1_valid && !t1_enqueue && (t1_cells != {FW{1'b0}});
+  assign return_valid = t1_valid && !t1_enqueue && !t1_ct_frame && (t1_cells != {FW{1'b0}});
   assign return_head  = t1_head;
   assign return_cells = t1_cells;
 
@@ -236,40 +260,81 @@ module wts_bm_repl (
   assign settle_mask = t1_mask;
   assign settle_tc = t1_tc;
   assign settle_sched = t1_sched;
-  assign settle_cells = t1_enqueue ? t1_excess : t1_need;
-  assign settle_desc = !t1_enqueue;
+  wire t1_settled = t1_enqueue || t1_ct_frame;
+
+  assign settle_cells = t1_settled ? t1_excess : t1_need;
+  assign settle_desc = !t1_settled;
   assign settle_pool = t1_pool;
-  assign settle_pool_cells = t1_enqueue ? t1_excess : t1_need;
+  assign settle_pool_cells = t1_settled ? t1_excess : t1_need;
 
   assign enqueued_valid = t1_enqueue;
   assign enqueued_cells = t1_cells;
 
-  assign frame_drop_valid = t1_refuse;
+  assign frame_drop_valid = t1_refuse || t1_ct_bad;
   assign frame_drop_port = t1_stream[WTS_STREAM_W-1:1];
   assign frame_drop_reason = t1_cut ? WTS_DROP_BUFFER_FULL :
       (!t1_good ? t1_reason : WTS_DROP_REPL_FULL);
 
-  // Emit one copy per cycle, scheduled jobs first
+  // Cut-through jobs, pushed at the commit
+  wire ct_empty;
+  wire [CT_JOB_W-1:0] ct_job;
+  wire ct_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CT_COUNT_W-1:0] ct_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wts_fifo #(
+      .WIDTH(CT_JOB_W),
+      .DEPTH(WTS_BM_CT_DEPTH)
+  ) u_ct_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(copy_wr_en && copy_wr_ct),
+      .push_data({
+        copy_wr_tc,
+        copy_wr_sched,
+        copy_wr_rtag_insert,
+        copy_wr_rtag_strip,
+        copy_wr_untag,
+        copy_wr_mask,
+        copy_wr_stream,
+        copy_wr_addr
+      }),
+      .full(ct_full),
+      .pop(ct_pop),
+      .pop_data(ct_job),
+      .empty(ct_empty),
+      .count(ct_count)
+  );
+
+  localparam integer CT_MASK_LSB = CELL_W + WTS_STREAM_W;
+
+  // Emit one copy per cycle, cut-through first, then scheduled jobs
+  reg ct_started;
+  reg [NUM_PORTS-1:0] ct_left;
   reg sched_started;
   reg [NUM_PORTS-1:0] sched_left;
   reg bulk_started;
   reg [NUM_PORTS-1:0] bulk_left;
 
-  wire use_sched = !sched_empty;
-  wire emit_valid = !sched_empty || !bulk_empty;
+  wire use_ct = !ct_empty;
+  wire use_sched = !use_ct && !sched_empty;
+  wire use_bulk = !use_ct && sched_empty && !bulk_empty;
+  wire emit_valid = use_ct || use_sched || use_bulk;
   // The mask field is taken from the chosen FIFO directly
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [JOB_W-1:0] emit_job = use_sched ? sched_job : bulk_job;
+  wire [JOB_W-1:0] stored_job = use_sched ? sched_job : bulk_job;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [NUM_PORTS-1:0] emit_mask = use_sched ?
-      (sched_started ? sched_left : sched_job[JOB_MASK_LSB+:NUM_PORTS]) :
+  wire [NUM_PORTS-1:0] emit_mask = use_ct ? (ct_started ? ct_left : ct_job[CT_MASK_LSB+:NUM_PORTS]) :
+      use_sched ? (sched_started ? sched_left : sched_job[JOB_MASK_LSB+:NUM_PORTS]) :
       (bulk_started ? bulk_left : bulk_job[JOB_MASK_LSB+:NUM_PORTS]);
   wire [NUM_PORTS-1:0] emit_low = emit_mask & (~emit_mask + 1'b1);
   wire [NUM_PORTS-1:0] emit_rest = emit_mask & ~emit_low;
   wire emit_last = (emit_rest == {NUM_PORTS{1'b0}});
 
-  assign sched_pop = emit_valid && use_sched && emit_last;
-  assign bulk_pop  = emit_valid && !use_sched && emit_last;
+  assign ct_pop = use_ct && emit_last;
+  assign sched_pop = use_sched && emit_last;
+  assign bulk_pop = use_bulk && emit_last;
 
   reg [WTS_PORT_W-1:0] emit_port;
   integer p;
@@ -283,13 +348,20 @@ module wts_bm_repl (
     end
   end
 
-  wire [CELL_W-1:0] emit_head = emit_job[0+:CELL_W];
-  wire [WTS_LEN_W-1:0] emit_len = emit_job[CELL_W+:WTS_LEN_W];
-  wire [WTS_STREAM_W-1:0] emit_stream = emit_job[CELL_W+WTS_LEN_W+:WTS_STREAM_W];
-  wire [NUM_PORTS-1:0] emit_untag = emit_job[JOB_MASK_LSB+NUM_PORTS+:NUM_PORTS];
-  wire [NUM_PORTS-1:0] emit_rtag_strip = emit_job[JOB_MASK_LSB+2*NUM_PORTS+:NUM_PORTS];
-  wire [NUM_PORTS-1:0] emit_rtag_insert = emit_job[JOB_MASK_LSB+3*NUM_PORTS+:NUM_PORTS];
-  wire [TCS_W-1:0] emit_tcs = emit_job[JOB_MASK_LSB+4*NUM_PORTS+:TCS_W];
+  // Fields of the chosen job
+  wire [CELL_W-1:0] emit_head = use_ct ? ct_job[0+:CELL_W] : stored_job[0+:CELL_W];
+  wire [WTS_LEN_W-1:0] emit_len = use_ct ? {WTS_LEN_W{1'b0}} : stored_job[CELL_W+:WTS_LEN_W];
+  wire [WTS_STREAM_W-1:0] emit_stream = use_ct ? ct_job[CELL_W+:WTS_STREAM_W] :
+      stored_job[CELL_W+WTS_LEN_W+:WTS_STREAM_W];
+  wire [NUM_PORTS-1:0] emit_untag = use_ct ? ct_job[CT_MASK_LSB+NUM_PORTS+:NUM_PORTS] :
+      stored_job[JOB_MASK_LSB+NUM_PORTS+:NUM_PORTS];
+  wire [NUM_PORTS-1:0] emit_rtag_strip = use_ct ? ct_job[CT_MASK_LSB+2*NUM_PORTS+:NUM_PORTS] :
+      stored_job[JOB_MASK_LSB+2*NUM_PORTS+:NUM_PORTS];
+  wire [NUM_PORTS-1:0] emit_rtag_insert = use_ct ? ct_job[CT_MASK_LSB+3*NUM_PORTS+:NUM_PORTS] :
+      stored_job[JOB_MASK_LSB+3*NUM_PORTS+:NUM_PORTS];
+  wire [NUM_PORTS-1:0] emit_ct_sched = ct_job[CT_MASK_LSB+4*NUM_PORTS+:NUM_PORTS];
+  wire [TCS_W-1:0] emit_tcs = use_ct ? ct_job[CT_MASK_LSB+5*NUM_PORTS+:TCS_W] :
+      stored_job[JOB_MASK_LSB+4*NUM_PORTS+:TCS_W];
 
   // Build the descriptor
   reg [WTS_DESC_W-1:0] emit_desc;
@@ -299,40 +371,84 @@ module wts_bm_repl (
     emit_desc[WTS_DESC_TC_LSB+:WTS_TC_W] = emit_tcs[emit_port*WTS_TC_W+:WTS_TC_W];
     emit_desc[WTS_DESC_HEAD_LSB+:CELL_W] = emit_head;
     emit_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W] = emit_len;
-    emit_desc[WTS_DESC_CT_LSB] = 1'b0;
+    emit_desc[WTS_DESC_CT_LSB] = use_ct;
     emit_desc[WTS_DESC_STREAM_LSB+:WTS_STREAM_W] = emit_stream;
     emit_desc[WTS_DESC_UNTAG_LSB] = |(emit_untag & emit_low);
     emit_desc[WTS_DESC_RTAG_STRIP_LSB] = |(emit_rtag_strip & emit_low);
     emit_desc[WTS_DESC_RTAG_INSERT_LSB] = |(emit_rtag_insert & emit_low);
-    emit_desc[WTS_DESC_SCHED_LSB] = use_sched;
+    emit_desc[WTS_DESC_SCHED_LSB] = use_ct ? |(emit_ct_sched & emit_low) : use_sched;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ct_started <= 1'b0;
       sched_started <= 1'b0;
-      bulk_started  <= 1'b0;
-      bm_enq_valid  <= 1'b0;
+      bulk_started <= 1'b0;
+      bm_enq_valid <= 1'b0;
     end else begin
       bm_enq_valid <= emit_valid;
-      if (emit_valid && use_sched) begin
+      if (use_ct) begin
+        ct_started <= !emit_last;
+      end
+      if (use_sched) begin
         sched_started <= !emit_last;
       end
-      if (emit_valid && !use_sched) begin
+      if (use_bulk) begin
         bulk_started <= !emit_last;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (emit_valid && use_sched) begin
+    if (use_ct) begin
+      ct_left <= emit_rest;
+    end
+    if (use_sched) begin
       sched_left <= emit_rest;
     end
-    if (emit_valid && !use_sched) begin
+    if (use_bulk) begin
       bulk_left <= emit_rest;
     end
     if (emit_valid) begin
       bm_enq_desc <= emit_desc;
     end
   end
+
+  // Count stored frames of each stream from commit until their last copy is
+  // enqueued or they are released. A cut-through frame of a stream with such
+  // a frame is stored too, so it never overtakes an older copy of its stream.
+  reg [PW-1:0] pending_count[0:NUM_STREAMS-1];
+  wire [SIDX_W-1:0] commit_sidx = copy_wr_stream[SIDX_W-1:0];
+  wire [SIDX_W-1:0] t1_sidx = t1_stream[SIDX_W-1:0];
+  wire [SIDX_W-1:0] pop_sidx = emit_stream[SIDX_W-1:0];
+  wire stored_pop = sched_pop || bulk_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_stream_bits = ^{copy_wr_stream, t1_stream, emit_stream};
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer s;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+        pending_count[s] <= {PW{1'b0}};
+      end
+    end else begin
+      for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+        pending_count[s] <= pending_count[s] +
+            {{(PW - 1) {1'b0}}, copy_wr_en && !copy_wr_ct && commit_sidx == s[SIDX_W-1:0]} +
+            {{(PW - 1) {1'b0}}, t1_sched_push && t1_sidx == s[SIDX_W-1:0]} +
+            {{(PW - 1) {1'b0}}, t1_bulk_push && t1_sidx == s[SIDX_W-1:0]} -
+            {{(PW - 1) {1'b0}}, t1_valid && t1_keep && !t1_ct && t1_sidx == s[SIDX_W-1:0]} -
+            {{(PW - 1) {1'b0}}, stored_pop && pop_sidx == s[SIDX_W-1:0]};
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_STREAMS; g = g + 1) begin : g_pending
+      assign stored_pending[g] = (pending_count[g] != {PW{1'b0}});
+    end
+  endgenerate
 
 endmodule

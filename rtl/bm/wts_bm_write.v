@@ -21,6 +21,27 @@ module wts_bm_write (
     commit_valid,
     commit_stream,
     commit_keep,
+    commit_ct,
+    ct_commit_cells,
+    ct_alloc,
+    probe_stream,
+    probe_head,
+    probe_hit,
+    probe_entry,
+    probe_beats,
+    probe_written,
+    probe_cut,
+    probe_last_bytes,
+    probe_ended,
+    probe_good,
+    track_beat_valid,
+    track_beat_entry,
+    track_beat_last,
+    track_beat_cut,
+    track_beat_bytes,
+    track_end_valid,
+    track_end_entry,
+    track_end_good,
     end_valid,
     end_stream,
     end_good,
@@ -36,6 +57,9 @@ module wts_bm_write (
     retire_good,
     retire_reason,
     retire_len,
+    retire_ct,
+    retire_beats,
+    retire_last_bytes,
     frame_overflow
 );
 
@@ -53,6 +77,10 @@ module wts_bm_write (
   localparam integer SIDX_W = $clog2(NUM_STREAMS);
   localparam integer ENTRY_W = SIDX_W + WTS_BM_FRAME_PTR_W;
   localparam [WTS_BM_FRAME_FILL_W-1:0] FIFO_FULL = DEPTH[WTS_BM_FRAME_FILL_W-1:0];
+  localparam integer BW = WTS_BM_FRAME_BEATS_W;
+  localparam integer FW = WTS_BM_FRAME_CELLS_W;
+  localparam [BW-1:0] ONE_BEAT = {{(BW - 1) {1'b0}}, 1'b1};
+  localparam [WTS_BEAT_BYTES_W-1:0] FULL_BEAT = WTS_BEAT_BYTES[WTS_BEAT_BYTES_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -74,6 +102,27 @@ module wts_bm_write (
   input wire commit_valid;
   input wire [WTS_STREAM_W-1:0] commit_stream;
   input wire commit_keep;
+  input wire commit_ct;
+  output wire [FW-1:0] ct_commit_cells;
+  output wire ct_alloc;
+  input wire [WTS_STREAM_W-1:0] probe_stream;
+  input wire [CELL_W-1:0] probe_head;
+  output reg probe_hit;
+  output reg [ENTRY_W-1:0] probe_entry;
+  output reg [BW-1:0] probe_beats;
+  output reg probe_written;
+  output reg probe_cut;
+  output reg [WTS_BEAT_BYTES_W-1:0] probe_last_bytes;
+  output reg probe_ended;
+  output reg probe_good;
+  output wire track_beat_valid;
+  output wire [ENTRY_W-1:0] track_beat_entry;
+  output wire track_beat_last;
+  output wire track_beat_cut;
+  output wire [WTS_BEAT_BYTES_W-1:0] track_beat_bytes;
+  output wire track_end_valid;
+  output wire [ENTRY_W-1:0] track_end_entry;
+  output wire track_end_good;
   input wire end_valid;
   input wire [WTS_STREAM_W-1:0] end_stream;
   input wire end_good;
@@ -89,6 +138,9 @@ module wts_bm_write (
   output wire retire_good;
   output wire [WTS_REASON_W-1:0] retire_reason;
   output wire [WTS_LEN_W-1:0] retire_len;
+  output wire retire_ct;
+  output wire [BW-1:0] retire_beats;
+  output wire [WTS_BEAT_BYTES_W-1:0] retire_last_bytes;
   output wire frame_overflow;
 
   // Write contexts
@@ -108,6 +160,10 @@ module wts_bm_write (
   reg [ENTRIES-1:0] ent_good;
   reg [WTS_REASON_W-1:0] ent_reason[0:ENTRIES-1];
   reg [WTS_LEN_W-1:0] ent_len[0:ENTRIES-1];
+  reg [ENTRIES-1:0] ent_live;
+  reg [ENTRIES-1:0] ent_ct;
+  reg [BW-1:0] ent_beats[0:ENTRIES-1];
+  reg [WTS_BEAT_BYTES_W-1:0] ent_last_bytes[0:ENTRIES-1];
   reg [WTS_BM_FRAME_PTR_W-1:0] fifo_wr_ptr[0:NUM_STREAMS-1];
   reg [WTS_BM_FRAME_PTR_W-1:0] fifo_dec_ptr[0:NUM_STREAMS-1];
   reg [WTS_BM_FRAME_PTR_W-1:0] fifo_lookup_ptr[0:NUM_STREAMS-1];
@@ -123,11 +179,13 @@ module wts_bm_write (
   wire [SIDX_W-1:0] lookup_sidx = lookup_stream[SIDX_W-1:0];
   wire [SIDX_W-1:0] commit_sidx = commit_stream[SIDX_W-1:0];
   wire [SIDX_W-1:0] end_sidx = end_stream[SIDX_W-1:0];
+  wire [SIDX_W-1:0] probe_sidx = probe_stream[SIDX_W-1:0];
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_stream_bits = ^{beat_stream, lookup_stream, commit_stream, end_stream};
+  wire unused_stream_bits = ^{beat_stream, lookup_stream, commit_stream, end_stream, probe_stream};
   /* verilator lint_on UNUSEDSIGNAL */
   wire beat_first = rx_beat[WTS_BEAT_FIRST_LSB];
   wire beat_last = rx_beat[WTS_BEAT_LAST_LSB];
+  wire [WTS_BEAT_BYTES_W-1:0] beat_bytes = rx_beat[WTS_BEAT_BYTES_LSB+:WTS_BEAT_BYTES_W];
 
   // Entry the beat belongs to
   wire [WTS_BM_FRAME_PTR_W-1:0] beat_ptr = beat_first ? fifo_wr_ptr[beat_sidx] : wr_entry[beat_sidx];
@@ -209,6 +267,67 @@ module wts_bm_write (
   assign retire_good = ent_good[retire_entry];
   assign retire_reason = ent_reason[retire_entry];
   assign retire_len = ent_len[retire_entry];
+  assign retire_ct = ent_ct[retire_entry];
+  assign retire_beats = ent_beats[retire_entry];
+  assign retire_last_bytes = ent_cut[retire_entry] ? FULL_BEAT : ent_last_bytes[retire_entry];
+
+  // Writer progress for cut-through readers
+  assign track_beat_valid = rx_beat_valid && (beat_store || beat_cut);
+  assign track_beat_entry = beat_entry;
+  assign track_beat_last = beat_last;
+  assign track_beat_cut = beat_cut;
+  assign track_beat_bytes = beat_bytes;
+  assign track_end_valid = end_valid;
+  assign track_end_entry = end_entry;
+  assign track_end_good = end_good;
+
+  // Cells of a cut-through frame count as used from its commit on
+  wire commit_ct_now = commit_valid && commit_ct;
+
+  assign ct_commit_cells = commit_ct_now ? ent_cells[commit_entry] : {FW{1'b0}};
+  assign ct_alloc = alloc_take && !beat_first &&
+      (ent_ct[beat_entry] || (commit_ct_now && commit_entry == beat_entry));
+
+  // Find a dequeued cut-through frame among the live frames of its stream,
+  // with this cycle's beat and end record already applied
+  reg [ENTRY_W-1:0] probe_candidate;
+  integer j;
+
+  always @(*) begin
+    probe_hit = 1'b0;
+    probe_entry = {ENTRY_W{1'b0}};
+    probe_candidate = {ENTRY_W{1'b0}};
+    for (j = 0; j < DEPTH; j = j + 1) begin
+      probe_candidate = {probe_sidx, j[WTS_BM_FRAME_PTR_W-1:0]};
+      if (ent_live[probe_candidate] && ent_head[probe_candidate] == probe_head) begin
+        probe_hit   = 1'b1;
+        probe_entry = probe_candidate;
+      end
+    end
+
+    probe_beats = ent_beats[probe_entry];
+    probe_written = ent_written[probe_entry] || ent_cut[probe_entry];
+    probe_cut = ent_cut[probe_entry];
+    probe_last_bytes = ent_last_bytes[probe_entry];
+    probe_ended = ent_ended[probe_entry];
+    probe_good = ent_good[probe_entry];
+    if (track_beat_valid && beat_entry == probe_entry) begin
+      if (beat_store) begin
+        probe_beats = probe_beats + ONE_BEAT;
+      end
+      if (beat_cut) begin
+        probe_written = 1'b1;
+        probe_cut = 1'b1;
+      end else if (beat_last) begin
+        probe_written = 1'b1;
+        probe_last_bytes = beat_bytes;
+      end
+    end
+    if (end_valid && end_entry == probe_entry) begin
+      probe_ended = 1'b1;
+      probe_good  = end_good;
+    end
+  end
 
   // Advance write contexts
   always @(posedge clk or negedge rst_n) begin
@@ -245,13 +364,20 @@ module wts_bm_write (
       ent_keep <= {ENTRIES{1'b0}};
       ent_ended <= {ENTRIES{1'b0}};
       ent_good <= {ENTRIES{1'b0}};
+      ent_live <= {ENTRIES{1'b0}};
+      ent_ct <= {ENTRIES{1'b0}};
     end else begin
+      if (retire_fire) begin
+        ent_live[retire_entry] <= 1'b0;
+      end
       if (rx_beat_valid) begin
         if (beat_first) begin
           ent_written[beat_entry] <= beat_last;
           ent_cut[beat_entry] <= beat_cut;
           ent_decided[beat_entry] <= 1'b0;
           ent_ended[beat_entry] <= 1'b0;
+          ent_live[beat_entry] <= 1'b1;
+          ent_ct[beat_entry] <= 1'b0;
         end else begin
           if (beat_last) begin
             ent_written[beat_entry] <= 1'b1;
@@ -264,6 +390,7 @@ module wts_bm_write (
       if (commit_valid) begin
         ent_decided[commit_entry] <= 1'b1;
         ent_keep[commit_entry] <= commit_keep;
+        ent_ct[commit_entry] <= commit_ct;
       end
       if (end_valid) begin
         ent_ended[end_entry] <= 1'b1;
@@ -282,6 +409,14 @@ module wts_bm_write (
     if (end_valid) begin
       ent_reason[end_entry] <= end_reason;
       ent_len[end_entry] <= end_len;
+    end
+    if (rx_beat_valid && beat_first) begin
+      ent_beats[beat_entry] <= beat_store ? ONE_BEAT : {BW{1'b0}};
+    end else if (beat_store) begin
+      ent_beats[beat_entry] <= ent_beats[beat_entry] + ONE_BEAT;
+    end
+    if (beat_store && beat_last) begin
+      ent_last_bytes[beat_entry] <= beat_bytes;
     end
   end
 

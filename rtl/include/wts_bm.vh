@@ -32,3 +32,8 @@ localparam [1:0] WTS_BM_OUTCOME_ADMIT = 2'd0;
 localparam [1:0] WTS_BM_OUTCOME_FLUSH = 2'd1;
 localparam [1:0] WTS_BM_OUTCOME_CELLS = 2'd2;
 localparam [1:0] WTS_BM_OUTCOME_DESC = 2'd3;
+
+// Cut-through jobs waiting for the enqueue port, and stored frames of a
+// stream not yet fully enqueued
+localparam integer WTS_BM_CT_DEPTH = 4;
+localparam integer WTS_BM_PENDING_W = 5;

@@ -37,6 +37,13 @@ module tb_wts_bm;
     bit ended;
     bit [NUM_PORTS-1:0] flushed;
     bit [NUM_PORTS-1:0] delivered;
+    bit ct_ok;
+    bit ct_rule;
+    bit ct_expect;
+    bit end_hold;
+    int sent_cycle[$];
+    int dec_cycle;
+    int end_cycle;
   endclass
 
   logic clk;
@@ -164,6 +171,12 @@ module tb_wts_bm;
   int fixed_dest = -1;
   int fixed_prio = -1;
   int fixed_stream = -1;
+  int ct_percent = 0;
+  int ct_stream_mod = 0;
+  int decide_min = 1;
+  int decide_max = 24;
+  bit decide_hold = 1'b0;
+  bit hold_next_end = 1'b0;
 
   Frame frames[$];
   Frame by_id[int];
@@ -211,6 +224,9 @@ module tb_wts_bm;
     f.data[1] = byte'(f.id >> 8);
     f.data[2] = byte'(f.id >> 16);
     f.data[3] = byte'(stream);
+    f.ct_ok = ($urandom_range(0, 99) < ct_percent) &&
+        (ct_stream_mod == 0 || (stream / 2) % ct_stream_mod == 0);
+    f.end_hold = hold_next_end;
     frames.push_back(f);
     by_id[f.id] = f;
     stream_frames[stream].push_back(f);
@@ -262,8 +278,9 @@ module tb_wts_bm;
           rx_beat_valid <= 1'b1;
           rx_beat <= beat;
           f.beats_sent++;
+          f.sent_cycle.push_back(cycle);
           if (b == 0) begin
-            f.decide_at = cycle + $urandom_range(1, 24);
+            f.decide_at = cycle + $urandom_range(decide_min, decide_max);
             decide_queue.push_back(f);
           end
           if (b == beats - 1) current[s] = null;
@@ -278,7 +295,7 @@ module tb_wts_bm;
     frer_dec_valid <= 1'b0;
     frer_end_valid <= 1'b0;
     if (cycle % 2 == 0) begin
-      if (decide_queue.size() > 0 && decide_queue[0].decide_at <= cycle) begin
+      if (decide_queue.size() > 0 && decide_queue[0].decide_at <= cycle && !decide_hold) begin
         automatic Frame f = decide_queue.pop_front();
         automatic logic [WTS_DEC_W-1:0] d = '0;
         d[WTS_DEC_STREAM_LSB+:WTS_STREAM_W] = f.stream[WTS_STREAM_W-1:0];
@@ -291,7 +308,11 @@ module tb_wts_bm;
         d[WTS_DEC_RTAG_STRIP_LSB+:NUM_PORTS] = f.strip;
         d[WTS_DEC_RTAG_INSERT_LSB+:NUM_PORTS] = f.insert;
         d[WTS_DEC_FI_LSB+:WTS_FI_W] = f.fi;
+        d[WTS_DEC_CT_OK_LSB] = f.ct_ok;
         f.flushed = csr_port_rst & f.dest;
+        f.ct_rule = predict_ct(f);
+        f.ct_expect = f.ct_rule && !stored_open(f);
+        f.dec_cycle = cycle;
         f.decided = 1'b1;
         frer_dec_valid <= 1'b1;
         frer_dec <= d;
@@ -299,7 +320,10 @@ module tb_wts_bm;
     end else begin
       foreach (frames[i]) begin
         automatic Frame f = frames[i];
-        if (f.decided && !f.ended && f.beats_sent == (f.len + 31) / 32 && !end_queue_has(f)) begin
+        if (f.decided && !f.ended && !f.end_hold && f.beats_sent == (f.len + 31) / 32 &&
+            !end_queue_has(
+                f
+            )) begin
           end_queue.push_back(f);
         end
       end
@@ -312,11 +336,42 @@ module tb_wts_bm;
         e[WTS_END_GOOD_LSB] = f.good;
         e[WTS_END_REASON_LSB+:WTS_REASON_W] = f.end_reason[WTS_REASON_W-1:0];
         f.ended = 1'b1;
+        f.end_cycle = cycle;
         frer_end_valid <= 1'b1;
         frer_end <= e;
       end
     end
   end
+
+  // Cut-through rule of the specification
+  function automatic bit predict_ct(Frame f);
+    int ingress = f.stream / 2;
+    int in_speed = csr_port_speed[ingress*WTS_SPEED_W+:WTS_SPEED_W];
+    int min_sdu = csr_port_max_len[ingress*WTS_LEN_W+:WTS_LEN_W] - 4;
+    if (!f.ct_ok || f.stream % 2 == 1 || f.drop || (f.dest & ~f.flushed) == '0) return 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (f.dest[p]) begin
+        int tc = csr_port_pcp_map[p*24+3*f.prio+:3];
+        int sdu = csr_class_max_sdu[(p*WTS_NUM_TC+tc)*WTS_LEN_W+:WTS_LEN_W];
+        if (!csr_port_ct_mode[p]) return 1'b0;
+        if (csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W] > in_speed) return 1'b0;
+        if (sdu != 0 && sdu < min_sdu) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // An older stored frame of the stream whose end record is still out keeps
+  // a later frame from cutting through
+  function automatic bit stored_open(Frame f);
+    foreach (stream_frames[f.stream][i]) begin
+      Frame o = stream_frames[f.stream][i];
+      if (o.id < f.id && o.decided && !o.drop && !o.ct_expect && !o.ended &&
+          (o.dest & ~o.flushed) != '0)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic bit end_queue_has(Frame f);
     foreach (end_queue[i]) if (end_queue[i] == f) return 1'b1;
@@ -334,6 +389,8 @@ module tb_wts_bm;
   logic deq_pipe_drop[3];
   logic deq_pipe_valid[3];
   int deq_rr = 0;
+  int enq_cycle[$];
+  bit enq_ct[$];
   /* verilator lint_on PROCASSINIT */
 
   always @(posedge clk) begin
@@ -342,6 +399,8 @@ module tb_wts_bm;
       automatic int tc = bm_enq_desc[WTS_DESC_TC_LSB+:WTS_TC_W];
       queues[p*WTS_NUM_TC+tc].push_back(bm_enq_desc);
       enqueued++;
+      enq_cycle.push_back(cycle);
+      enq_ct.push_back(bm_enq_desc[WTS_DESC_CT_LSB]);
     end
   end
 
@@ -385,6 +444,7 @@ module tb_wts_bm;
           deq_pipe_desc[0]   = desc;
           blocked_until[s]   = cycle + 6;
           if (drop) begin
+            if (desc[WTS_DESC_CT_LSB]) ct_deq_dropped++;
             deq_dropped[p]++;
             deq_drop_events_expected[p*WTS_NUM_TC+found]++;
           end
@@ -402,8 +462,14 @@ module tb_wts_bm;
   Frame rx_frame[NS];
   int rx_beat_index[NS];
   int delivered[NUM_PORTS];
+  int last_read_id[NUM_PORTS][NS][WTS_NUM_TC];
   /* verilator lint_off PROCASSINIT */
   int beats_out = 0;
+  int err_copies = 0;
+  int ct_copies = 0;
+  int ct_early = 0;
+  int bad_early = 0;
+  int ct_deq_dropped = 0;
   /* verilator lint_on PROCASSINIT */
 
   always @(negedge clk) begin
@@ -441,9 +507,30 @@ module tb_wts_bm;
           check(0, $sformatf("stream %0d: unknown frame id %0d", s, id));
         end else begin
           automatic Frame f = rx_frame[s];
-          check(f.dest[p] && !f.drop && f.good && !f.flushed[p] && !f.delivered[p], $sformatf(
-                "frame %0d is not due on port %0d", f.id, p));
-          check(bm_rd[WTS_RD_LEN_LSB+:WTS_LEN_W] == f.len, $sformatf("frame %0d length", f.id));
+          automatic int   tc = csr_port_pcp_map[p*24+3*f.prio+:3];
+          check(f.dest[p] && !f.drop && (f.good || f.ct_expect) && !f.flushed[p] && !f.delivered[p],
+                $sformatf("frame %0d is not due on port %0d", f.id, p));
+          check(bm_rd[WTS_RD_LEN_LSB+:WTS_LEN_W] == (f.ct_expect ? 0 : f.len), $sformatf(
+                "frame %0d length %0d, %s expected",
+                f.id,
+                bm_rd[WTS_RD_LEN_LSB+:WTS_LEN_W],
+                mode_name(
+                    f.ct_expect
+                )
+                ));
+          check(f.id > last_read_id[p][f.stream][tc], $sformatf(
+                "frame %0d after frame %0d of stream %0d in queue %0d",
+                f.id,
+                last_read_id[p][f.stream][tc],
+                f.stream,
+                p * WTS_NUM_TC + tc
+                ));
+          last_read_id[p][f.stream][tc] = f.id;
+          if (f.ct_expect) begin
+            ct_copies++;
+            if (f.beats_sent < (f.len + 31) / 32) ct_early++;
+            if (!f.good && !f.ended) bad_early++;
+          end
           check(bm_rd[WTS_RD_FI_LSB+:WTS_FI_W] == f.fi, $sformatf("frame %0d frame info", f.id));
           check(bm_rd[WTS_RD_EDIT_LSB+:WTS_EDIT_W] == {f.insert[p], f.strip[p], f.untag[p]},
                 $sformatf("frame %0d edit bits", f.id));
@@ -455,11 +542,22 @@ module tb_wts_bm;
         automatic int   beats = (f.len + 31) / 32;
         automatic int   want = (b == beats - 1) ? f.len - 32 * b : 32;
         automatic bit   same = (bytes == want) && (last == (b == beats - 1));
+        automatic bit   err_due = last && f.ct_expect && !f.good;
         for (int i = 0; i < want && i < 32; i++) if (bm_rd[8*i+:8] != f.data[32*b+i]) same = 0;
         if (b < beats)
-          check(same && !bm_rd[WTS_RD_ERR_LSB], $sformatf(
+          check(same && bm_rd[WTS_RD_ERR_LSB] == err_due, $sformatf(
                 "frame %0d beat %0d on stream %0d", f.id, b, s));
         else check(0, $sformatf("frame %0d: beat past its end", f.id));
+
+        // The reader never passes the writer's newest beat or the end record
+        if (last) begin
+          check(f.ended && f.end_cycle < cycle, $sformatf(
+                "frame %0d: last beat read before its end record", f.id));
+        end else begin
+          check(f.sent_cycle.size() > b + 1 && f.sent_cycle[b+1] < cycle, $sformatf(
+                "frame %0d: beat %0d read before beat %0d was written", f.id, b, b + 1));
+        end
+        if (bm_rd[WTS_RD_ERR_LSB]) err_copies++;
         rx_beat_index[s]++;
         if (last) begin
           f.delivered[p] = 1'b1;
@@ -534,6 +632,7 @@ module tb_wts_bm;
     int expect_port[NUM_PORTS];
     int expect_frame_drops[WTS_NUM_REASONS];
     int expect_flush = 0;
+    int expect_err = 0;
     foreach (frames[i]) begin
       Frame f = frames[i];
       if (f.drop) begin
@@ -542,9 +641,18 @@ module tb_wts_bm;
         expect_flush += $countones(f.flushed);
         if (f.dest & ~f.flushed) begin
           if (!f.good) expect_frame_drops[f.end_reason]++;
-          else for (int p = 0; p < NUM_PORTS; p++) if (f.dest[p] && !f.flushed[p]) expect_port[p]++;
+          if (!f.good && f.ct_expect) expect_err += $countones(f.dest & ~f.flushed);
+          if (f.good || f.ct_expect)
+            for (int p = 0; p < NUM_PORTS; p++) if (f.dest[p] && !f.flushed[p]) expect_port[p]++;
         end
       end
+    end
+    if (deq_drop_percent == 0) begin
+      check(err_copies == expect_err, $sformatf(
+            "%0d error-marked copies, %0d expected", err_copies, expect_err));
+    end else begin
+      check(err_copies <= expect_err, $sformatf(
+            "%0d error-marked copies, at most %0d expected", err_copies, expect_err));
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       check(delivered[p] + deq_dropped[p] == expect_port[p], $sformatf(
@@ -601,6 +709,7 @@ module tb_wts_bm;
     qm_deq_valid = 1'b0;
     tx_credit = '0;
     foreach (deq_pipe_valid[i]) deq_pipe_valid[i] = 1'b0;
+    foreach (last_read_id[p, s, tc]) last_read_id[p][s][tc] = -1;
     set_defaults();
     wait_cycles(4);
     rst_n = 1'b1;
@@ -815,6 +924,172 @@ module tb_wts_bm;
     check_idle();
   endtask
 
+  // Cut-through mode on every port, all at one speed
+  task automatic ct_setup(int speed);
+    csr_port_ct_mode = '1;
+    for (int p = 0; p < NUM_PORTS; p++) csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W] = speed[1:0];
+  endtask
+
+  task automatic report_ct();
+    $display(
+        "[%0d] %0d cut-through copies, %0d started before their writer finished, %0d error-marked",
+        cycle, ct_copies, ct_early, err_copies);
+    $display("[%0d] %0d bad frames started before their end record, %0d cut-through copies dropped",
+             cycle, bad_early, ct_deq_dropped);
+  endtask
+
+  // Send one frame, wait for its decision and check the predicted mode
+  task automatic send_one(int stream, int len, bit [NUM_PORTS-1:0] dest, int prio, bit ct_ok,
+                          bit ct_wanted, string what, output Frame f);
+    fixed_dest = dest;
+    fixed_prio = prio;
+    fixed_stream = stream;
+    min_len = len;
+    max_len = len;
+    start_percent = 100;
+    ct_percent = ct_ok ? 100 : 0;
+    target_frames = frames.size() + 1;
+    traffic_on = 1'b1;
+    while (frames.size() < target_frames) @(posedge clk);
+    traffic_on = 1'b0;
+    f = frames[frames.size()-1];
+    while (!f.decided) @(posedge clk);
+    check(f.ct_rule == ct_wanted, $sformatf("%s: rule gives %s", what, mode_name(f.ct_rule)));
+    $display("[%0d] %s: %s expected", cycle, what, mode_name(f.ct_expect));
+  endtask
+
+  function automatic string mode_name(bit ct);
+    string name;
+    if (ct) name = "cut-through";
+    else name = "store-and-forward";
+    return name;
+  endfunction
+
+  task automatic rule_case(int stream, bit [NUM_PORTS-1:0] dest, bit ct_ok, bit ct_wanted,
+                           string what);
+    Frame f;
+    send_one(stream, 700, dest, 3, ct_ok, ct_wanted, what, f);
+    drain(20000);
+    check(f.delivered == f.dest, $sformatf("%s: every copy delivered", what));
+  endtask
+
+  task automatic test_ct_rule();
+    Frame first;
+    Frame second;
+    int   sdu_index = (1 * WTS_NUM_TC + 3) * WTS_LEN_W;
+    multicast_percent = 0;
+    beat_percent = 30;
+    ct_setup(1);
+
+    rule_case(0, 4'b0010, 1'b1, 1'b1, "all conditions hold");
+    rule_case(0, 4'b0010, 1'b0, 1'b0, "ct_ok clear");
+    rule_case(1, 4'b0010, 1'b1, 1'b0, "preemptable stream");
+
+    csr_port_ct_mode[2] = 1'b0;
+    rule_case(0, 4'b0110, 1'b1, 1'b0, "one destination in store-and-forward mode");
+    csr_port_ct_mode[2] = 1'b1;
+    rule_case(0, 4'b0110, 1'b1, 1'b1, "both destinations in cut-through mode");
+
+    csr_port_speed[1*WTS_SPEED_W+:WTS_SPEED_W] = 2;
+    rule_case(0, 4'b0010, 1'b1, 1'b0, "destination faster than ingress");
+    csr_port_speed[1*WTS_SPEED_W+:WTS_SPEED_W] = 0;
+    rule_case(0, 4'b0010, 1'b1, 1'b1, "destination slower than ingress");
+    csr_port_speed[1*WTS_SPEED_W+:WTS_SPEED_W] = 1;
+
+    csr_class_max_sdu[sdu_index+:WTS_LEN_W] = MAX_LEN - 5;
+    rule_case(0, 4'b0010, 1'b1, 1'b0, "class maximum SDU below PORT_MAX_LEN - 4");
+    csr_class_max_sdu[sdu_index+:WTS_LEN_W] = MAX_LEN - 4;
+    rule_case(0, 4'b0010, 1'b1, 1'b1, "class maximum SDU at PORT_MAX_LEN - 4");
+    csr_class_max_sdu[sdu_index+:WTS_LEN_W] = 0;
+
+    $display("[%0d] older stored frame of the stream still open", cycle);
+    csr_port_ct_mode[2] = 1'b0;
+    hold_next_end = 1'b1;
+    send_one(0, 300, 4'b0110, 3, 1'b1, 1'b0, "stored frame ahead", first);
+    hold_next_end = 1'b0;
+    while (first.beats_sent < (first.len + 31) / 32) @(posedge clk);
+    send_one(0, 300, 4'b0010, 3, 1'b1, 1'b1, "eligible frame behind it", second);
+    check(!second.ct_expect, "frame behind an open stored frame is stored");
+    wait_cycles(40);
+    first.end_hold = 1'b0;
+    drain(20000);
+    check(first.delivered == first.dest && second.delivered == second.dest,
+          "both frames delivered");
+    csr_port_ct_mode[2] = 1'b1;
+
+    fixed_dest = -1;
+    fixed_prio = -1;
+    fixed_stream = -1;
+    check_ledger();
+  endtask
+
+  // Twelve aligned express frames, the last a cut-through copy to every
+  // other port while stored copies wait for the enqueue port
+  task automatic test_r4();
+    Frame ct_frame;
+    int ct_at[$];
+    int last_port = NUM_PORTS - 1;
+    int first_delay;
+    int spread;
+    bit mixed = 1'b0;
+    csr_port_ct_mode = '1;
+    csr_port_ct_mode[last_port] = 1'b0;
+    beat_percent = 100;
+    decide_hold = 1'b1;
+    ct_percent = 100;
+    min_len = 64;
+    max_len = 64;
+    for (int j = 0; j < last_port; j++) begin
+      fixed_dest = 0;
+      fixed_dest[last_port] = 1'b1;
+      fixed_dest[(j+1)%last_port] = 1'b1;
+      fixed_prio = (j % 2 == 1) ? 7 : 0;
+      current[2*j] = new_frame(2 * j);
+    end
+    foreach (frames[i]) while (frames[i].beats_sent == 0) @(posedge clk);
+
+    fixed_dest = (1 << NUM_PORTS) - 1;
+    fixed_prio = 5;
+    min_len = 1500;
+    max_len = 1500;
+    ct_frame = new_frame(2 * last_port);
+    current[2*last_port] = ct_frame;
+    while (ct_frame.beats_sent == 0) @(posedge clk);
+    $display("[%0d] %0d frames wait for their decisions", cycle, frames.size());
+    decide_hold = 1'b0;
+    while (!ct_frame.decided) @(posedge clk);
+    wait_cycles(40);
+
+    check(ct_frame.ct_expect, "broadcast frame is cut through");
+    foreach (enq_cycle[i]) begin
+      if (enq_ct[i] && enq_cycle[i] > ct_frame.dec_cycle) ct_at.push_back(i);
+    end
+    check(ct_at.size() == last_port, $sformatf("%0d cut-through copies enqueued", ct_at.size()));
+    if (ct_at.size() == last_port) begin
+      first_delay = enq_cycle[ct_at[0]] - ct_frame.dec_cycle;
+      spread = enq_cycle[ct_at[last_port-1]] - enq_cycle[ct_at[0]];
+      for (int i = ct_at[0]; i <= ct_at[last_port-1]; i++) if (!enq_ct[i]) mixed = 1'b1;
+      $display("[%0d] frer_dec to first cut-through bm_enq %0d cycles, to copy %0d %0d cycles",
+               cycle, first_delay, last_port, first_delay + spread);
+      check(first_delay <= 6, $sformatf("first copy after %0d cycles", first_delay));
+      check(spread <= 10, $sformatf("copy %0d %0d cycles after the first", last_port, spread));
+      check(!mixed, "no stored copy between the cut-through copies");
+      check(stored_after(enq_cycle[ct_at[0]]),
+            "stored copies enqueued behind the cut-through copies");
+    end
+
+    fixed_dest = -1;
+    fixed_prio = -1;
+    drain(40000);
+    check_ledger();
+  endtask
+
+  // A stored copy was enqueued after the given cycle
+  function automatic bit stored_after(int since);
+    foreach (enq_cycle[i]) if (!enq_ct[i] && enq_cycle[i] > since) return 1'b1;
+    return 1'b0;
+  endfunction
+
   initial begin
     automatic int seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -869,6 +1144,71 @@ module tb_wts_bm;
         drain(20000);
         traffic_on = 1'b0;
         check_ledger();
+      end
+      "ct_unicast": begin
+        ct_setup(3);
+        ct_percent = 100;
+        multicast_percent = 0;
+        beat_percent = 12;
+        start_percent = 20;
+        min_len = 64;
+        max_len = 1518;
+        credit_delay_max = 2;
+        run_traffic(80, 300000);
+        check_ledger();
+        report_ct();
+        check(ct_early > ct_copies / 2,
+              "most cut-through copies started before the writer finished");
+      end
+      "ct_multicast": begin
+        ct_setup(3);
+        ct_percent = 100;
+        multicast_percent = 100;
+        beat_percent = 12;
+        start_percent = 20;
+        min_len = 64;
+        max_len = 1518;
+        credit_delay_max = 2;
+        run_traffic(60, 300000);
+        check_ledger();
+        report_ct();
+        check(ct_early > ct_copies / 2,
+              "most cut-through copies started before the writer finished");
+      end
+      "ct_bad": begin
+        ct_setup(3);
+        ct_percent = 100;
+        multicast_percent = 50;
+        bad_percent = 50;
+        beat_percent = 15;
+        start_percent = 20;
+        min_len = 200;
+        max_len = 1518;
+        run_traffic(80, 300000);
+        check_ledger();
+        report_ct();
+        check(bad_early > 0, "bad frames whose copy started before the end record");
+      end
+      "ct_rule": begin
+        test_ct_rule();
+      end
+      "ct_r4": begin
+        test_r4();
+      end
+      "ct_mixed": begin
+        ct_setup(3);
+        ct_percent = 100;
+        ct_stream_mod = 2;
+        drop_percent = 10;
+        bad_percent = 10;
+        deq_drop_percent = 10;
+        credit_delay_max = 12;
+        stall_percent = 20;
+        beat_percent = 40;
+        run_traffic(400, 400000);
+        check_ledger();
+        report_ct();
+        check(ct_deq_dropped > 0, "dropped cut-through copies read out");
       end
       default: begin
         check(0, {"unknown test ", test_name});

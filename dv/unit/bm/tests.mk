@@ -43,3 +43,45 @@ bm_admission_TOP := tb_wts_bm
 bm_admission_SRCS := $(BM_SRCS)
 bm_admission_FLAGS := -Wno-UNUSEDPARAM -GNUM_PORTS=4 -GNUM_CELLS=256
 bm_admission_ARGS := +seed=5 +test=admission
+
+WTS_TESTS += bm_ct_unicast
+bm_ct_unicast_TOP := tb_wts_bm
+bm_ct_unicast_SRCS := $(BM_SRCS)
+bm_ct_unicast_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_ct_unicast_BUILD := bm_layout
+bm_ct_unicast_ARGS := +seed=6 +test=ct_unicast
+
+WTS_TESTS += bm_ct_multicast
+bm_ct_multicast_TOP := tb_wts_bm
+bm_ct_multicast_SRCS := $(BM_SRCS)
+bm_ct_multicast_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_ct_multicast_BUILD := bm_layout
+bm_ct_multicast_ARGS := +seed=7 +test=ct_multicast
+
+WTS_TESTS += bm_ct_bad
+bm_ct_bad_TOP := tb_wts_bm
+bm_ct_bad_SRCS := $(BM_SRCS)
+bm_ct_bad_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_ct_bad_BUILD := bm_layout
+bm_ct_bad_ARGS := +seed=8 +test=ct_bad
+
+WTS_TESTS += bm_ct_rule
+bm_ct_rule_TOP := tb_wts_bm
+bm_ct_rule_SRCS := $(BM_SRCS)
+bm_ct_rule_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_ct_rule_BUILD := bm_layout
+bm_ct_rule_ARGS := +seed=9 +test=ct_rule
+
+WTS_TESTS += bm_ct_mixed
+bm_ct_mixed_TOP := tb_wts_bm
+bm_ct_mixed_SRCS := $(BM_SRCS)
+bm_ct_mixed_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_ct_mixed_BUILD := bm_layout
+bm_ct_mixed_ARGS := +seed=10 +test=ct_mixed
+
+# Twelve ports for the aligned-frame case, with a small buffer
+WTS_TESTS += bm_ct_r4
+bm_ct_r4_TOP := tb_wts_bm
+bm_ct_r4_SRCS := $(BM_SRCS)
+bm_ct_r4_FLAGS := -Wno-UNUSEDPARAM -GNUM_PORTS=12 -GNUM_CELLS=1024
+bm_ct_r4_ARGS := +seed=11 +test=ct_r4
