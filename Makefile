@@ -1,0 +1,181 @@
+# Winterthur-TSN build and test
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := ci
+.DELETE_ON_ERROR:
+
+# Tools and run settings
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+BUILD_DIR ?= build
+JOBS ?= $(shell nproc)
+SIM_SEED ?= 1
+TESTS ?=
+
+# Cache the C++ compiles of Verilator builds when ccache is there, in one
+# cache shared by every build folder
+export OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+
+RTL_TOP := wts_top
+BUILDS := full layout
+RTL_WAIVERS := rtl/lint_waivers.vlt
+DV_WAIVERS := dv/lint_waivers.vlt
+RTL_HEADERS := $(wildcard rtl/include/*.vh)
+SIM_DIR := $(BUILD_DIR)/sim
+RESULT_DIR := $(BUILD_DIR)/test
+ELAB_DIR := $(BUILD_DIR)/elab
+
+# Every build takes its top-level parameters from its own file list
+# (rtl/wts_full.f, rtl/wts_layout.f). Verilator, slang and read_slang all
+# accept -G inside a -f file. A testbench top has no such parameters, so
+# simulation builds read rtl/wts_rtl.f instead, which holds only the sources.
+
+.PHONY: ci lint elab test sim-results clean FORCE
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+# Run every check even when an earlier one fails
+ci:
+	@status=0; \
+	for step in lint test elab; do \
+	  $(MAKE) --no-print-directory -k $$step || status=1; \
+	done; \
+	echo "ci: lint, test and elab $$( ((status == 0)) && echo passed || echo failed)"; \
+	exit $$status
+
+# ---------------------------------------------------------------------------
+# Lint
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint: verilator -Wall, $* build"
+	$(VERILATOR) --lint-only -Wall $(RTL_WAIVERS) -f rtl/wts_$*.f --top-module $(RTL_TOP)
+	@echo "lint: slang -Wextra, $* build"
+	$(SLANG) -q -Wextra -Werror -f rtl/wts_$*.f --top $(RTL_TOP)
+	@echo "lint: $* build clean"
+
+# ---------------------------------------------------------------------------
+# Elaboration checks
+#
+# proc turns every incompletely assigned combinational signal into a $dlatch,
+# and the design has no intended latch, so any latch cell fails. check -assert
+# fails on logic loops, undriven used nets and conflicting drivers. Yosys runs
+# with TMPDIR=/tmp because its ABC hangs on a long temporary path.
+
+ELAB_SCRIPT = read_slang -f rtl/wts_$*.f --top $(RTL_TOP); \
+  hierarchy -check -top $(RTL_TOP); \
+  proc; \
+  flatten; \
+  opt_clean; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
+  check -assert
+
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p $(ELAB_DIR)
+	@echo "elab: yosys read_slang, proc, flatten, latch and net checks, $* build (log $(ELAB_DIR)/$*.log)"
+	@TMPDIR=/tmp $(YOSYS) -q -l $(ELAB_DIR)/$*.log -p '$(ELAB_SCRIPT)' \
+	  || { grep -E 'ERROR|Warning|Latch inferred|found logic loop|conflicting|no driver' $(ELAB_DIR)/$*.log | head -n 40; \
+	       echo "elab: $* build failed"; exit 1; }
+	@echo "elab: $* build clean"
+
+# ---------------------------------------------------------------------------
+# Simulation tests
+#
+# Each dv/**/tests.mk registers tests:
+#   WTS_TESTS += NAME
+#   NAME_TOP   := testbench top module
+#   NAME_SRCS  := sources, compiled in this order
+#   NAME_ARGS  := run-time plusargs (optional)
+#   NAME_FLAGS := extra Verilator flags such as -D or -G (optional)
+#   NAME_BUILD := build shared with other tests of the same TOP, SRCS and
+#                 FLAGS (optional, defaults to NAME)
+# A build goes to $(SIM_DIR)/BUILD and a run to $(RESULT_DIR)/NAME.log.
+
+WTS_TESTS :=
+include $(wildcard dv/*/tests.mk dv/*/*/tests.mk dv/*/*/*/tests.mk)
+
+DUPLICATE_TESTS := $(shell printf '%s\n' $(WTS_TESTS) | sort | uniq -d)
+ifneq ($(DUPLICATE_TESTS),)
+$(error test names registered twice: $(DUPLICATE_TESTS))
+endif
+
+# Warnings stay fatal. RTL warnings are waived one by one in
+# rtl/lint_waivers.vlt, and dv/lint_waivers.vlt relaxes the style rules
+# that do not apply to testbench code. +verilator+rand+reset+2 at run time
+# needs --x-initial unique to randomize the initial state.
+SIM_FLAGS := --binary --timing --assert -Wall \
+  --x-assign unique --x-initial unique \
+  --build-jobs 1 \
+  +incdir+rtl/include \
+  $(RTL_WAIVERS) $(DV_WAIVERS)
+
+test_build = $(or $($(1)_BUILD),$(1))
+
+# Files a build depends on: its sources, with options dropped and the files
+# named in -f command files added, two levels deep
+file_list = $(filter-out -% +%,$(if $(1),$(shell cat $(1))))
+list_files = $(filter %.f,$(1))
+sim_depends = $(filter-out -% +%,$(1)) \
+  $(call file_list,$(call list_files,$(1))) \
+  $(call file_list,$(call list_files,$(call file_list,$(call list_files,$(1)))))
+sim_command = $(VERILATOR) $(SIM_FLAGS) $($(1)_FLAGS) --top-module $($(1)_TOP) \
+  --Mdir $(SIM_DIR)/$(call test_build,$(1)) -o sim $($(1)_SRCS)
+
+# Build rule for one simulation build, from its first test.
+# The command file is rewritten only when the command changes, so a change of
+# flags or sources rebuilds. A failed build leaves no binary, which its tests
+# then report as a failure instead of stopping the run.
+define SIM_BUILD_RULE
+$(SIM_DIR)/$(1)/command: FORCE
+	@mkdir -p $$(@D)
+	@echo '$(call sim_command,$(2))' | cmp -s - $$@ || echo '$(call sim_command,$(2))' > $$@
+
+$(SIM_DIR)/$(1)/sim: $(SIM_DIR)/$(1)/command $(call sim_depends,$($(2)_SRCS)) $(RTL_HEADERS) $(RTL_WAIVERS) $(DV_WAIVERS)
+	@echo "build: $(1) ($($(2)_TOP))"
+	@rm -f $$@
+	@$(call sim_command,$(2)) > $(SIM_DIR)/$(1)/build.log 2>&1 \
+	  || { grep -E '%(Error|Warning)' $(SIM_DIR)/$(1)/build.log | head -n 20; \
+	       echo "build: $(1) failed, log $(SIM_DIR)/$(1)/build.log"; rm -f $$@; }
+endef
+
+define SIM_TEST_RULE
+$(RESULT_DIR)/$(1).result: $(SIM_DIR)/$(call test_build,$(1))/sim FORCE
+	@mkdir -p $(RESULT_DIR)
+	@scripts/run_test $(1) $(SIM_DIR)/$(call test_build,$(1))/sim $(RESULT_DIR) $(SIM_SEED) $($(1)_ARGS)
+endef
+
+# Declare each build once, from the first test that names it and has a top
+SIM_BUILDS :=
+$(foreach t,$(WTS_TESTS),\
+  $(if $(or $(filter $(call test_build,$(t)),$(SIM_BUILDS)),$(if $($(t)_TOP),,none)),,\
+    $(eval SIM_BUILDS += $(call test_build,$(t)))\
+    $(eval $(call SIM_BUILD_RULE,$(call test_build,$(t)),$(t)))))
+$(foreach t,$(WTS_TESTS),$(eval $(call SIM_TEST_RULE,$(t))))
+
+# Select the tests to run
+comma := ,
+SELECTED := $(if $(TESTS),$(subst $(comma), ,$(TESTS)),$(WTS_TESTS))
+UNKNOWN_TESTS := $(filter-out $(WTS_TESTS),$(SELECTED))
+
+test:
+ifneq ($(UNKNOWN_TESTS),)
+	@echo "test: unknown test $(UNKNOWN_TESTS)"; exit 1
+endif
+	@echo "test: running $(words $(SELECTED)) tests with $(JOBS) jobs"
+	@rm -f $(addprefix $(RESULT_DIR)/,$(addsuffix .result,$(SELECTED)))
+	@$(MAKE) --no-print-directory -k -j$(JOBS) sim-results TESTS='$(TESTS)'; \
+	  scripts/test_summary $(RESULT_DIR) $(SELECTED)
+
+sim-results: $(addprefix $(RESULT_DIR)/,$(addsuffix .result,$(SELECTED)))
+
+test-%:
+	@$(MAKE) --no-print-directory test TESTS=$*
+
+FORCE:
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,67 @@
+// RAM FIFO checker
+
+module wts_fifo_ram_chk #(
+    parameter  int WIDTH   = 8,
+    parameter  int DEPTH   = 4,
+    localparam int COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic push,
+    input logic full,
+    input logic pop,
+    input logic empty,
+    input logic [COUNT_W-1:0] count,
+    input logic [1:0] prefetch_level
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Handshake rules
+  a_no_push_when_full :
+  assert property (push |-> !full)
+  else $error("wts_fifo_ram: push while full");
+
+  a_no_pop_when_empty :
+  assert property (pop |-> !empty)
+  else $error("wts_fifo_ram: pop while empty");
+
+  // Level and flags
+  a_count_bound :
+  assert property (count <= DEPTH)
+  else $error("wts_fifo_ram: count %0d above depth %0d", count, DEPTH);
+
+  a_empty_flag :
+  assert property (empty == (count == 0))
+  else $error("wts_fifo_ram: empty %0b with count %0d", empty, count);
+
+  a_full_flag :
+  assert property (full == (count == DEPTH))
+  else $error("wts_fifo_ram: full %0b with count %0d", full, count);
+
+  a_count_step :
+  assert property (1'b1 |=> count == $past(count) + $past(push) - $past(pop))
+  else $error("wts_fifo_ram: count %0d does not follow push and pop", count);
+
+  // Prefetch buffer holds two words
+  a_prefetch_level :
+  assert property (prefetch_level <= 2)
+  else $error("wts_fifo_ram: prefetch level %0d", prefetch_level);
+
+endmodule
+
+bind wts_fifo_ram wts_fifo_ram_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_wts_fifo_ram_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .push(push),
+    .full(full),
+    .pop(pop),
+    .empty(empty),
+    .count(count),
+    .prefetch_level(fifo_prefetch_level)
+);

@@ -1,0 +1,45 @@
+// ASAP7 fakeregfile_128x64 simulation model
+
+module fakeregfile_128x64 (
+    rclk,
+    ren_in,
+    raddr_in,
+    rdata_out,
+    wclk,
+    wen_in,
+    waddr_in,
+    wdata_in,
+    wmask_in
+);
+
+  localparam integer WIDTH = 64;
+  localparam integer DEPTH = 128;
+  localparam integer ADDR_W = 7;
+
+  input wire rclk;
+  input wire ren_in;
+  input wire [ADDR_W-1:0] raddr_in;
+  output reg [WIDTH-1:0] rdata_out;
+  input wire wclk;
+  input wire wen_in;
+  input wire [ADDR_W-1:0] waddr_in;
+  input wire [WIDTH-1:0] wdata_in;
+  input wire [WIDTH-1:0] wmask_in;
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+  // Masked write
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  // Registered read, old data on a same-address write
+  always @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= mem[raddr_in];
+    end
+  end
+
+endmodule
