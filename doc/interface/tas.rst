@@ -7,12 +7,10 @@ highest traffic class among its candidates and, when the stream can take a
 frame, requests that class's head from the queue manager. A credit-based
 shaper per port and class can hold a class back.
 
-The gate sequencer, the guard band and the timed hold request are not built
-yet. Until they are, every gate is open (``tas_gate_state`` is all ones),
-``tas_gate_hold``, ``tas_irq_change`` and ``tas_irq_error`` are 0, and the
-register window below keeps its values without acting on them. There is
-nothing to sweep, so ``tas_init_done`` is high from the first cycle after
-``rst_n`` rises.
+Each port also runs a gate sequencer that drives its gate states
+(``tas_gate_state``) from an operational gate control list. The guard band
+and the timed hold request are not built yet, so no express class is held
+back before its gate closes and ``tas_gate_hold`` is 0.
 
 Selection
 ^^^^^^^^^
@@ -105,6 +103,106 @@ yet sent. For this reason no hiCredit or loCredit clamp is applied. Right
 after a charge the credit can lie below the standard's loCredit by up to
 ``W * S / R``.
 
+Gate sequencer
+^^^^^^^^^^^^^^
+
+Every port keeps two banks of 256 list entries in one single-port RAM. One
+bank holds the operational list that runs, the other the admin list that you
+write through the table port. A configuration change swaps the banks at its
+change time, and the new operational list is then copied back into the admin
+bank in RAM cycles that nothing else uses, so the admin list always reads
+back what you wrote.
+
+Times are whole nanoseconds with 48-bit seconds. Cycle times, extensions and
+intervals are 32-bit nanosecond values (the ns-only choice of IEEE 802.1Q,
+clause 12.29). The sequencer compares its events with ``ptp_lead_time`` and
+delays the result, so a gate transition scheduled at time ``T`` shows on
+``tas_gate_state`` and at the selectors in the first cycle whose
+``ptp_time`` (fraction ignored) is at or after ``T``. When several events
+fall into one cycle, only the last one is seen.
+
+A list that runs from a cycle start ``S`` has its entries at::
+
+   t_0 = S,   t_i = t_(i-1) + max(interval_(i-1), 64)
+
+Entry ``i`` sets the gates when ``i`` is below the list length and ``t_i``
+is before the cycle end ``E``. The gates then keep the last state until
+``E``, where the list starts again from entry 0. Normally ``E = S +
+cycle time``, so an entry that would reach past the end is truncated.
+
+While no list runs (``GATE_ENABLE`` is 0, or no configuration change has
+completed yet), the gates follow ``ADMIN_GATE_STATES``.
+
+Configuration change
+^^^^^^^^^^^^^^^^^^^^
+
+You set up the admin list and registers, then write ``GATE_CTRL`` with
+``GATE_ENABLE`` and ``CONFIG_CHANGE`` both set. The admin registers are
+taken at that write, and the admin list as it stands at the change time. The
+request time ``R`` is ``ptp_lead_time`` in the cycle the write reaches the
+unit, which equals ``ptp_time`` eight cycles later, in whole nanoseconds. The
+change time is::
+
+   A   = R + 2000
+   CCT = ADMIN_BASE                                   if ADMIN_BASE >= A
+   CCT = A + ((C - (A - ADMIN_BASE) mod C) mod C)     otherwise
+
+with ``C = ADMIN_CYCLE_TIME``, so a base time already past is moved forward
+by whole admin cycle times. ``CCT`` is computed by a radix-8 divider shared
+by all ports, and it reads in ``CHANGE_TIME`` once ``STATUS.CHANGE_KNOWN`` is
+set. The setup time of 2,000 ns covers the divider for all 12 ports queued at
+once while the time base increment is at most 2.7 ns.
+
+At ``CCT`` the new list starts with ``S = CCT``. The running cycle is
+truncated there, or extended to it, following IEEE 802.1Q, clause 8.6.9:
+with ``X = ADMIN_CYCLE_EXT``, a cycle start of the old list at ``S'`` is
+skipped when::
+
+   max(CCT - X, A) <= S' < CCT
+
+and the gates then keep the state they have at ``S'`` until ``CCT``. Note
+that the standard would continue a list that is longer than its cycle during
+the extension, which this design does not.
+
+A change is refused, and counted in ``CHANGE_ERRORS`` with a pulse on
+``tas_irq_error``, when it is requested while ``CONFIG_PENDING`` is set, or
+when ``ADMIN_LIST_LEN`` is 0 or above 256, ``ADMIN_CYCLE_TIME`` is below 64
+or ``ADMIN_BASE_NS`` is 10^9 or more. A change whose admin base time is
+before ``A`` while a list runs is carried out and also counted, as
+ConfigChangeError of the standard. ``tas_irq_change`` pulses in the cycle
+``tas_gate_state`` first shows the new list. The operational registers and
+``STATUS`` show the new values from the next cycle.
+
+Time steps
+^^^^^^^^^^
+
+In the cycle ``c`` in which ``ptp_step`` is high, a port that runs a list or
+has a change pending holds its gates at their states of cycle ``c - 1``. The
+request time ``R`` is then ``ptp_lead_time`` of cycle ``c``. A pending
+change gets a new ``CCT`` from the same formula. Otherwise the running list
+is re-anchored, with ``OPER_BASE``, ``OPER_CYCLE_TIME`` and no extension in
+the formula, and starts again from entry 0 at that boundary. The gates stay
+held until the new list or the re-anchored list starts. ``STATUS.HOLD``
+shows the hold.
+
+Register and gate latencies
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause in cycle ``w``
+     - Effect
+   * - Write of ``ADMIN_GATE_STATES`` while no list runs
+     - ``tas_gate_state`` shows it in cycle ``w + 6``
+   * - Write of ``GATE_ENABLE`` = 0
+     - ``tas_gate_state`` shows ``ADMIN_GATE_STATES`` in cycle ``w + 6``,
+       and a pending change is dropped
+   * - ``CONFIG_CHANGE``
+     - ``R`` is ``ptp_lead_time`` of cycle ``w``
+   * - ``ptp_step``
+     - gates held from cycle ``w``
+
 Register window
 ^^^^^^^^^^^^^^^
 
@@ -112,7 +210,9 @@ Port ``p`` has a 4 KiB window at ``0x10000 + p * 0x1000``. The admin
 registers hold what you write. The operational and status registers are
 read-only, and writes to them are ignored. An offset not in this table, or a
 port at or above ``NUM_PORTS``, answers with SLVERR. Every access is answered
-one cycle after the request.
+one cycle after the request. Base and change times are laid out as seconds
+47:32 (``_SEC_HI``, bits 15:0), seconds 31:0 (``_SEC_LO``) and nanoseconds
+(``_NS``).
 
 .. list-table::
    :header-rows: 1
@@ -134,55 +234,43 @@ one cycle after the request.
      - 1
      - 0
      - W
-     - ``CONFIG_CHANGE``, start a configuration change, reads 0
+     - ``CONFIG_CHANGE``, request a configuration change, reads 0
    * - 0x004
      - ``ADMIN_GATE_STATES``
      - 7:0
      - 0xFF
      - RW
-     - Gate states while no list runs, bit per class
+     - Gate states while no list runs, bit per class, 1 = open
    * - 0x008
      - ``ADMIN_LIST_LEN``
      - 8:0
      - 0
      - RW
-     - Number of admin list entries, 0 to 256
+     - Number of admin list entries, 1 to 256
    * - 0x00C
      - ``ADMIN_CYCLE_TIME``
      - 31:0
      - 0
      - RW
-     - Admin cycle time in ns
+     - Admin cycle time in ns, at least 64
    * - 0x010
      - ``ADMIN_CYCLE_EXT``
      - 31:0
      - 0
      - RW
      - Admin cycle time extension in ns
-   * - 0x014
-     - ``ADMIN_BASE_NS``
-     - 31:0
+   * - 0x014 to 0x01C
+     - ``ADMIN_BASE_NS``, ``_SEC_LO``, ``_SEC_HI``
+     -
      - 0
      - RW
-     - Admin base time, nanoseconds
-   * - 0x018
-     - ``ADMIN_BASE_SEC_LO``
-     - 31:0
-     - 0
-     - RW
-     - Admin base time, seconds bits 31:0
-   * - 0x01C
-     - ``ADMIN_BASE_SEC_HI``
-     - 15:0
-     - 0
-     - RW
-     - Admin base time, seconds bits 47:32
+     - Admin base time
    * - 0x020
      - ``OPER_GATE_STATES``
      - 7:0
      - 0xFF
      - RO
-     - Operational gate states, as on ``gate_state``
+     - Gate states now on ``tas_gate_state``
    * - 0x024
      - ``OPER_LIST_LEN``
      - 8:0
@@ -203,36 +291,103 @@ one cycle after the request.
      - Operational cycle time extension in ns
    * - 0x030 to 0x038
      - ``OPER_BASE_NS``, ``_SEC_LO``, ``_SEC_HI``
-     - 
+     -
      - 0
      - RO
-     - Operational base time, laid out as the admin base time
+     - Operational base time
    * - 0x03C to 0x044
      - ``CHANGE_TIME_NS``, ``_SEC_LO``, ``_SEC_HI``
-     - 
+     -
      - 0
      - RO
-     - Time of the pending configuration change
+     - ``CCT`` of the pending change or re-anchor, valid with
+       ``CHANGE_KNOWN``
    * - 0x048
      - ``STATUS``
-     - 1:0
+     - 0
      - 0
      - RO
-     - Bit 0 ``CONFIG_PENDING``, bit 1 ``OPER_VALID``
+     - ``CONFIG_PENDING``, a change waits for its change time or its
+       copy-back runs
+   * - 0x048
+     - ``STATUS``
+     - 1
+     - 0
+     - RO
+     - ``OPER_VALID``, an operational list runs
+   * - 0x048
+     - ``STATUS``
+     - 2
+     - 0
+     - RO
+     - ``COPY_BACK``, the copy-back runs
+   * - 0x048
+     - ``STATUS``
+     - 3
+     - 0
+     - RO
+     - ``CHANGE_KNOWN``, ``CHANGE_TIME`` holds the computed change time
+   * - 0x048
+     - ``STATUS``
+     - 4
+     - 0
+     - RO
+     - ``HOLD``, gates held after a time step
    * - 0x04C
      - ``CHANGE_ERRORS``
      - 31:0
      - 0
      - RO
-     - Count of configuration change errors
+     - Count of refused changes and of changes with a past base time
 
 Gate control list table
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-The table id ``GATE_LIST`` addresses the list entries. The index holds the
-entry in bits 7:0, the list in bit 8 (0 admin, 1 operational, read-only) and
-the port in bits 12:9. An entry keeps its gate states in ``TBL_DATA0`` bits
-7:0, its operation in ``TBL_DATA0`` bits 9:8 (0 set, 1 set-and-hold, 2
-set-and-release) and its time interval in ns in ``TBL_DATA1``. Until the
-sequencer is built, every operation on this table is answered one cycle
-later with ``BAD_OP``.
+The table id ``GATE_LIST`` addresses the list entries. The index is
+``p * 256 + entry`` for the admin list of port ``p``, and ``0x8000 + p * 256
++ entry`` for its operational list, which is read-only. An entry keeps its
+gate states in ``TBL_DATA0`` bits 7:0, its operation in ``TBL_DATA0`` bits
+9:8 (0 set, 1 set-and-hold, 2 set-and-release, 3 reads back and acts as set)
+and its time interval in ns in ``TBL_DATA1``. Both banks are cleared by a
+sweep of 512 cycles after reset, and ``tas_init_done`` rises the cycle after
+it. A table request waits for the sweep.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Answer
+   * - ``READ`` or ``WRITE`` of the admin list
+     - ``OK``, after the copy-back of the port has finished
+   * - ``WRITE`` of the admin list while a change is pending
+     - ``BAD_OP``, nothing written. You should finish the list before you
+       request the change
+   * - ``READ`` of the operational list
+     - ``OK``
+   * - ``WRITE`` of the operational list, or any other operation
+     - ``BAD_OP``
+   * - Port at or above ``NUM_PORTS``, or index bits 14:12 set
+     - ``BAD_INDEX``
+
+Because an admin access waits for the copy-back, a write made right after a
+switchover is never overwritten by the copy of the old value, and no new
+change can start before the copy-back ends. The copy-back takes at least 512
+cycles.
+
+Verification
+^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test or run
+     - Covers
+   * - ``tas_gcl``, ``tas_gcl_full``
+     - Gate states against a model every cycle, with the increment changed
+       within 200 ppm and forward and backward steps. Past, mid-cycle and
+       setup-edge change times, all ports queued on the divider, truncation,
+       extension, admin read-back after a switchover, a change of only the
+       base time, a write during the copy-back, a refused change
+   * - ``dv/formal/tas`` (``make formal``)
+     - At 4 entries, the operational bank changes only at a switchover and
+       the copy-back never overwrites an admin entry written after it

@@ -45,19 +45,64 @@ localparam integer WTS_TAS_GATE_CTRL_CONFIG_CHANGE = 1;
 // STATUS fields
 localparam integer WTS_TAS_STATUS_CONFIG_PENDING = 0;
 localparam integer WTS_TAS_STATUS_OPER_VALID = 1;
+localparam integer WTS_TAS_STATUS_COPY_BACK = 2;
+localparam integer WTS_TAS_STATUS_CHANGE_KNOWN = 3;
+localparam integer WTS_TAS_STATUS_HOLD = 4;
+localparam integer WTS_TAS_STATUS_W = 5;
 
 // Field widths and reset values
 localparam integer WTS_TAS_LIST_LEN_W = 9;
 localparam integer WTS_TAS_SEC_HI_W = 16;
 localparam [7:0] WTS_TAS_GATES_OPEN = 8'hFF;
+localparam integer WTS_TAS_COUNT_W = 32;
 
-// Gate list table entry (table id WTS_TBL_GATE_LIST)
-localparam integer WTS_TAS_TBL_ENTRY_W = 8;
-localparam integer WTS_TAS_TBL_OPER_BIT = 8;
-localparam integer WTS_TAS_TBL_PORT_LSB = 9;
+// Gate list table entry (table id WTS_TBL_GATE_LIST). The index is
+// port * 256 + entry for the admin list, plus 0x8000 for the operational list.
+localparam integer WTS_TAS_ENTRY_INDEX_W = 8;
+localparam integer WTS_TAS_LIST_DEPTH = 256;
+localparam integer WTS_TAS_TBL_PORT_LSB = 8;
+localparam integer WTS_TAS_TBL_OPER_BIT = 15;
 localparam integer WTS_TAS_ENTRY_GATES_LSB = 0;
 localparam integer WTS_TAS_ENTRY_OP_LSB = 8;
+localparam integer WTS_TAS_ENTRY_OP_W = 2;
 localparam integer WTS_TAS_ENTRY_INTERVAL_LSB = 32;
+localparam integer WTS_TAS_INTERVAL_W = 32;
 localparam [1:0] WTS_TAS_OP_SET = 2'd0;
 localparam [1:0] WTS_TAS_OP_SET_HOLD = 2'd1;
 localparam [1:0] WTS_TAS_OP_SET_RELEASE = 2'd2;
+
+// List RAM word: {interval, operation, gates}, two banks per port
+localparam integer WTS_TAS_WORD_GATES_LSB = 0;
+localparam integer WTS_TAS_WORD_OP_LSB = 8;
+localparam integer WTS_TAS_WORD_INTERVAL_LSB = 10;
+localparam integer WTS_TAS_WORD_W = 42;
+localparam integer WTS_TAS_RAM_DEPTH = 512;
+localparam integer WTS_TAS_RAM_ADDR_W = 9;
+
+// Schedule time: {seconds 48, nanoseconds 30}, ordered as one number
+localparam integer WTS_TAS_TIME_W = 78;
+localparam integer WTS_TAS_NS_W = 30;
+localparam integer WTS_TAS_SEC_W = 48;
+localparam [29:0] WTS_TAS_NS_PER_SEC = 30'd1000000000;
+
+// Schedule limits in ns
+localparam [31:0] WTS_TAS_SETUP_NS = 32'd2000;
+localparam [31:0] WTS_TAS_MIN_INTERVAL = 32'd64;
+
+// Lookahead slots per port
+localparam integer WTS_TAS_SLOTS = 4;
+localparam integer WTS_TAS_SLOT_W = 2;
+
+// Event kinds in a lookahead slot
+localparam [1:0] WTS_TAS_EVENT_ENTRY = 2'd0;
+localparam [1:0] WTS_TAS_EVENT_CYCLE = 2'd1;
+localparam [1:0] WTS_TAS_EVENT_CHANGE = 2'd2;
+
+// Cycles from lookahead decision to tas_gate_state
+localparam integer WTS_TAS_OUT_DELAY = 3;
+
+// Divider
+localparam integer WTS_TAS_DIV_W = 81;
+localparam integer WTS_TAS_DIV_DIGITS = 27;
+localparam integer WTS_TAS_DIV_CHUNK_W = 12;
+localparam integer WTS_TAS_DIV_CHUNKS = 4;

@@ -61,15 +61,15 @@ module wts_tas (
   input wire csr_reg_sel;
   input wire csr_tbl_valid;
   input wire [WTS_TBL_ID_W-1:0] csr_tbl_id;
-  // Table fields, time and port timing wait for the gate sequencer
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [WTS_TBL_OP_W-1:0] csr_tbl_op;
   input wire [WTS_TBL_INDEX_W-1:0] csr_tbl_index;
   input wire [WTS_TBL_DATA_W-1:0] csr_tbl_wdata;
+  // The schedule runs on the lead time, and the fraction is below its resolution
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [WTS_TIME_W-1:0] ptp_time;
   input wire [WTS_TIME_W-1:0] ptp_lead_time;
-  input wire ptp_step;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire ptp_step;
   input wire [NUM_PORTS * WTS_NUM_TC-1:0] qm_head_valid;
   input wire [NUM_PORTS * WTS_NUM_TC * WTS_LEN_W-1:0] qm_head_len;
   input wire [NUM_PORTS * WTS_NUM_TC-1:0] qm_head_ct;
@@ -102,7 +102,9 @@ module wts_tas (
   output wire tas_irq_change;
   output wire tas_irq_error;
 
-  wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_gate_open = {NUM_PORTS{WTS_TAS_GATES_OPEN}};
+  localparam integer PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+
+  wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_gate_open;
   wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_shaper_ok;
   wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_backlog;
   wire [NUM_PORTS-1:0] tas_charge_valid;
@@ -159,6 +161,143 @@ module wts_tas (
     end
   endgenerate
 
+  // Lead time as one ordered number, registered once for every port
+  reg [WTS_TAS_TIME_W-1:0] tas_lead_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tas_lead_q <= {WTS_TAS_TIME_W{1'b0}};
+    end else begin
+      tas_lead_q <= {
+        ptp_lead_time[WTS_TIME_SEC_LSB+:WTS_TAS_SEC_W], ptp_lead_time[WTS_TIME_NS_LSB+:WTS_TAS_NS_W]
+      };
+    end
+  end
+
+  // Per-port gate control
+  wire [NUM_PORTS-1:0] admin_enable;
+  wire [NUM_PORTS*WTS_NUM_TC-1:0] admin_gates;
+  wire [NUM_PORTS*WTS_TAS_LIST_LEN_W-1:0] admin_len;
+  wire [NUM_PORTS*WTS_TAS_INTERVAL_W-1:0] admin_cycle;
+  wire [NUM_PORTS*WTS_TAS_INTERVAL_W-1:0] admin_ext;
+  wire [NUM_PORTS*WTS_TAS_TIME_W-1:0] admin_base;
+  wire [NUM_PORTS-1:0] change_req;
+  wire [NUM_PORTS-1:0] tbl_valid;
+  wire tbl_write;
+  wire tbl_oper;
+  wire [WTS_TAS_ENTRY_INDEX_W-1:0] tbl_entry;
+  wire [WTS_TAS_WORD_W-1:0] tbl_wdata;
+  wire [NUM_PORTS-1:0] port_tbl_done;
+  wire [NUM_PORTS*WTS_TAS_WORD_W-1:0] port_tbl_rdata;
+  wire [NUM_PORTS*WTS_TBL_STATUS_W-1:0] port_tbl_status;
+  wire [NUM_PORTS*WTS_TAS_STATUS_W-1:0] port_status;
+  wire [NUM_PORTS*WTS_TAS_LIST_LEN_W-1:0] port_oper_len;
+  wire [NUM_PORTS*WTS_TAS_INTERVAL_W-1:0] port_oper_cycle;
+  wire [NUM_PORTS*WTS_TAS_INTERVAL_W-1:0] port_oper_ext;
+  wire [NUM_PORTS*WTS_TAS_TIME_W-1:0] port_oper_base;
+  wire [NUM_PORTS*WTS_TAS_TIME_W-1:0] port_change_time;
+  wire [NUM_PORTS*WTS_TAS_COUNT_W-1:0] port_change_errors;
+  wire [NUM_PORTS-1:0] port_init_done;
+  wire [NUM_PORTS-1:0] port_irq_change;
+  wire [NUM_PORTS-1:0] port_irq_error;
+  wire [NUM_PORTS-1:0] job_req;
+  wire [NUM_PORTS*WTS_TAS_TIME_W-1:0] job_request;
+  wire [NUM_PORTS*WTS_TAS_TIME_W-1:0] job_base;
+  wire [NUM_PORTS*WTS_TAS_INTERVAL_W-1:0] job_cycle;
+  wire [NUM_PORTS*WTS_TAS_INTERVAL_W-1:0] job_ext;
+
+  // Shared divider
+  wire div_ready;
+  wire div_result_valid;
+  wire [WTS_TAS_TIME_W-1:0] div_result_change;
+  wire [WTS_TAS_TIME_W-1:0] div_result_skip;
+  wire div_result_past;
+  wire [NUM_PORTS-1:0] div_grant;
+  wire [PORT_INDEX_W-1:0] div_grant_index;
+  wire div_take = div_ready && (|job_req);
+  reg [PORT_INDEX_W-1:0] div_port_q;
+
+  generate
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_gcl
+      wts_tas_gcl u_gcl (
+          .clk(clk),
+          .rst_n(rst_n),
+          .lead_time(tas_lead_q),
+          .ptp_step(ptp_step),
+          .admin_enable(admin_enable[p]),
+          .admin_gates(admin_gates[p*WTS_NUM_TC+:WTS_NUM_TC]),
+          .admin_len(admin_len[p*WTS_TAS_LIST_LEN_W+:WTS_TAS_LIST_LEN_W]),
+          .admin_cycle(admin_cycle[p*WTS_TAS_INTERVAL_W+:WTS_TAS_INTERVAL_W]),
+          .admin_ext(admin_ext[p*WTS_TAS_INTERVAL_W+:WTS_TAS_INTERVAL_W]),
+          .admin_base(admin_base[p*WTS_TAS_TIME_W+:WTS_TAS_TIME_W]),
+          .change_req(change_req[p]),
+          .job_req(job_req[p]),
+          .job_request(job_request[p*WTS_TAS_TIME_W+:WTS_TAS_TIME_W]),
+          .job_base(job_base[p*WTS_TAS_TIME_W+:WTS_TAS_TIME_W]),
+          .job_cycle(job_cycle[p*WTS_TAS_INTERVAL_W+:WTS_TAS_INTERVAL_W]),
+          .job_ext(job_ext[p*WTS_TAS_INTERVAL_W+:WTS_TAS_INTERVAL_W]),
+          .job_taken(div_take && div_grant[p]),
+          .result_valid(div_result_valid && (div_port_q == p[PORT_INDEX_W-1:0])),
+          .result_change(div_result_change),
+          .result_skip(div_result_skip),
+          .result_past(div_result_past),
+          .tbl_valid(tbl_valid[p]),
+          .tbl_write(tbl_write),
+          .tbl_oper(tbl_oper),
+          .tbl_entry(tbl_entry),
+          .tbl_wdata(tbl_wdata),
+          .tbl_done(port_tbl_done[p]),
+          .tbl_rdata(port_tbl_rdata[p*WTS_TAS_WORD_W+:WTS_TAS_WORD_W]),
+          .tbl_status(port_tbl_status[p*WTS_TBL_STATUS_W+:WTS_TBL_STATUS_W]),
+          .gate_state(tas_gate_open[p*WTS_NUM_TC+:WTS_NUM_TC]),
+          .irq_change(port_irq_change[p]),
+          .irq_error(port_irq_error[p]),
+          .status(port_status[p*WTS_TAS_STATUS_W+:WTS_TAS_STATUS_W]),
+          .oper_len(port_oper_len[p*WTS_TAS_LIST_LEN_W+:WTS_TAS_LIST_LEN_W]),
+          .oper_cycle(port_oper_cycle[p*WTS_TAS_INTERVAL_W+:WTS_TAS_INTERVAL_W]),
+          .oper_ext(port_oper_ext[p*WTS_TAS_INTERVAL_W+:WTS_TAS_INTERVAL_W]),
+          .oper_base(port_oper_base[p*WTS_TAS_TIME_W+:WTS_TAS_TIME_W]),
+          .change_time(port_change_time[p*WTS_TAS_TIME_W+:WTS_TAS_TIME_W]),
+          .change_errors(port_change_errors[p*WTS_TAS_COUNT_W+:WTS_TAS_COUNT_W]),
+          .init_done(port_init_done[p])
+      );
+    end
+  endgenerate
+
+  wts_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_div_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(job_req),
+      .advance(div_take),
+      .grant(div_grant),
+      .grant_index(div_grant_index)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      div_port_q <= {PORT_INDEX_W{1'b0}};
+    end else if (div_take) begin
+      div_port_q <= div_grant_index;
+    end
+  end
+
+  wts_tas_div u_div (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_valid(div_take),
+      .job_ready(div_ready),
+      .job_request(job_request[div_grant_index*WTS_TAS_TIME_W+:WTS_TAS_TIME_W]),
+      .job_base(job_base[div_grant_index*WTS_TAS_TIME_W+:WTS_TAS_TIME_W]),
+      .job_cycle(job_cycle[div_grant_index*WTS_TAS_INTERVAL_W+:WTS_TAS_INTERVAL_W]),
+      .job_ext(job_ext[div_grant_index*WTS_TAS_INTERVAL_W+:WTS_TAS_INTERVAL_W]),
+      .result_valid(div_result_valid),
+      .result_change(div_result_change),
+      .result_skip(div_result_skip),
+      .result_past(div_result_past)
+  );
+
   wts_tas_regs #(
       .NUM_PORTS(NUM_PORTS)
   ) u_regs (
@@ -171,7 +310,33 @@ module wts_tas (
       .csr_reg_sel(csr_reg_sel),
       .csr_tbl_valid(csr_tbl_valid),
       .csr_tbl_id(csr_tbl_id),
+      .csr_tbl_op(csr_tbl_op),
+      .csr_tbl_index(csr_tbl_index),
+      .csr_tbl_wdata(csr_tbl_wdata),
       .oper_gate_state(tas_gate_open),
+      .port_status(port_status),
+      .port_oper_len(port_oper_len),
+      .port_oper_cycle(port_oper_cycle),
+      .port_oper_ext(port_oper_ext),
+      .port_oper_base(port_oper_base),
+      .port_change_time(port_change_time),
+      .port_change_errors(port_change_errors),
+      .port_init_done(&port_init_done),
+      .port_tbl_done(port_tbl_done),
+      .port_tbl_rdata(port_tbl_rdata),
+      .port_tbl_status(port_tbl_status),
+      .admin_enable(admin_enable),
+      .admin_gates(admin_gates),
+      .admin_len(admin_len),
+      .admin_cycle(admin_cycle),
+      .admin_ext(admin_ext),
+      .admin_base(admin_base),
+      .change_req(change_req),
+      .tbl_valid(tbl_valid),
+      .tbl_write(tbl_write),
+      .tbl_oper(tbl_oper),
+      .tbl_entry(tbl_entry),
+      .tbl_wdata(tbl_wdata),
       .tas_reg_ack(tas_reg_ack),
       .tas_reg_rdata(tas_reg_rdata),
       .tas_reg_err(tas_reg_err),
@@ -180,19 +345,19 @@ module wts_tas (
       .tas_tbl_status(tas_tbl_status)
   );
 
-  // Nothing to sweep, so init completes in the first cycle
+  // Init is done when every list RAM is cleared
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tas_init_done_q <= 1'b0;
     end else begin
-      tas_init_done_q <= 1'b1;
+      tas_init_done_q <= &port_init_done;
     end
   end
 
   assign tas_gate_state = tas_gate_open;
   assign tas_gate_hold  = {NUM_PORTS{1'b0}};
   assign tas_init_done  = tas_init_done_q;
-  assign tas_irq_change = 1'b0;
-  assign tas_irq_error  = 1'b0;
+  assign tas_irq_change = |port_irq_change;
+  assign tas_irq_error  = |port_irq_error;
 
 endmodule

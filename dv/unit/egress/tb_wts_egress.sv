@@ -731,14 +731,15 @@ module tb_wts_egress;
     reg_access(1, NUM_PORTS, int'(WTS_TAS_REG_GATE_CTRL), 1, rdata, err);
     check(err, "port beyond the build answers SLVERR");
 
-    // Gate list table refuses operations, other tables get no answer
+    // Gate list table refuses unknown operations, other tables get no answer
     @(negedge clk);
     csr_tbl_valid = 1'b1;
     csr_tbl_id = WTS_TBL_GATE_LIST;
-    csr_tbl_op = WTS_TBL_OP_READ;
+    csr_tbl_op = WTS_TBL_OP_LOOKUP;
     @(negedge clk);
     csr_tbl_valid = 1'b0;
-    check(tas_tbl_ack && tas_tbl_status == WTS_TBL_BAD_OP, "gate list answers BAD_OP");
+    @(negedge clk);
+    check(tas_tbl_ack && tas_tbl_status == WTS_TBL_BAD_OP, "gate list lookup answers BAD_OP");
     csr_tbl_valid = 1'b1;
     csr_tbl_id = WTS_TBL_METER;
     @(negedge clk);
@@ -769,7 +770,8 @@ module tb_wts_egress;
     end
     @(negedge clk);
     bm_enq_valid = 1'b0;
-    check(qm_init_done && tas_init_done, "init done right after reset");
+    check(qm_init_done, "queue init done right after reset");
+    while (!tas_init_done) @(negedge clk);
     directed_enq = 0;
     enq_percent  = saved;
   endtask
@@ -842,6 +844,7 @@ module tb_wts_egress;
     run(3);
     rst_n = 1'b1;
     run(2);
+    while (!tas_init_done) run(1);
 
     $display("egress: registers");
     register_checks();

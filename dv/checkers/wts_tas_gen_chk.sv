@@ -1,0 +1,60 @@
+// Gate event generator checker
+
+module wts_tas_gen_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic [2:0] gen_state_q,
+    input logic [3:0] slot_valid_q,
+    input logic [1:0] slot_tail_q,
+    input logic [1:0] slot_last,
+    input logic [77:0] gen_event_time_q,
+    input logic [77:0] last_time,
+    input logic [2:0] pop_count,
+    input logic [3:0] due,
+    input logic [1:0] slot_head_q,
+    input logic pop_change
+);
+
+  localparam logic [2:0] G_DATA = 3'd2;
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Slots
+  a_write_free_slot :
+  assert property (gen_state_q == G_DATA && !flush |-> !slot_valid_q[slot_tail_q])
+  else $error("wts_tas_gen: event written over a waiting one");
+
+  a_time_order :
+  assert property (gen_state_q == G_DATA && !flush && slot_valid_q[slot_last] |->
+                   gen_event_time_q >= last_time)
+  else $error("wts_tas_gen: event earlier than the one before it");
+
+  // Due events leave from the head in order
+  a_pop_in_order :
+  assert property (pop_count != 0 |-> due[slot_head_q])
+  else $error("wts_tas_gen: pop without a due head");
+
+  a_change_alone :
+  assert property (pop_change |=> !pop_change)
+  else $error("wts_tas_gen: two switchovers in consecutive cycles");
+
+endmodule
+
+bind wts_tas_gen wts_tas_gen_chk u_wts_tas_gen_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .flush(flush),
+    .gen_state_q(gen_state_q),
+    .slot_valid_q(slot_valid_q),
+    .slot_tail_q(slot_tail_q),
+    .slot_last(slot_last),
+    .gen_event_time_q(gen_event_time_q),
+    .last_time(slot_time_q[slot_last]),
+    .pop_count(pop_count),
+    .due(due),
+    .slot_head_q(slot_head_q),
+    .pop_change(pop_change)
+);

@@ -1,0 +1,25 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 30
+
+[engines]
+prove: abc pdr
+bmc: smtbmc yices
+
+[script]
+read_slang -I. wts_ram_1rw.v wts_tas_gen.v wts_tas_gcl.v wts_tas_gcl_fv.sv --top wts_tas_gcl_fv
+prep -top wts_tas_gcl_fv
+
+[files]
+../../../rtl/include/wts_defs.vh
+../../../rtl/include/wts_regs.vh
+../../../rtl/include/wts_tas.vh
+../../../rtl/common/wts_ram_1rw.v
+../../../rtl/tas/wts_tas_gen.v
+../../../rtl/tas/wts_tas_gcl.v
+wts_tas_gcl_fv.sv

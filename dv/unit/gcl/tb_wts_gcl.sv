@@ -1,0 +1,808 @@
+// Gate sequencer testbench
+
+module tb_wts_gcl;
+
+  parameter int NUM_PORTS = 4;
+
+  `include "wts_defs.vh"
+  `include "wts_regs.vh"
+  `include "wts_tas.vh"
+
+  localparam int NUM_STREAMS = 2 * NUM_PORTS;
+  localparam int NUM_QUEUES = NUM_PORTS * WTS_NUM_TC;
+  localparam longint NS = 1000000000;
+  localparam longint SETUP = 2000;
+  localparam longint MIN_STEP = 64;
+  localparam int LEAD = WTS_PTP_LEAD;
+  // Register write to gate_state when no list runs
+  localparam int ADMIN_LATENCY = 6;
+  localparam longint NOMINAL = 64'h2_AAAA_AAAB;
+
+  typedef struct {
+    bit [7:0] gates;
+    bit [1:0] op;
+    longint   interval;
+  } entry_t;
+
+  typedef struct {
+    int len;
+    longint cycle;
+    longint ext;
+    longint base;
+    entry_t list[256];
+  } sched_t;
+
+  // Clock, reset and counters
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   passed;
+  int   failed;
+  int   seed;
+
+  always #1 clk = !clk;
+
+  // Time base model: lead counter and its delayed copy
+  longint lead_ns;
+  longint lead_frac;
+  longint addend;
+  longint time_hist_ns[LEAD+1];
+  longint time_hist_frac[LEAD+1];
+  bit step_hist[LEAD+1];
+  bit step_pending;
+  longint step_amount;
+
+  // Unit ports
+  logic csr_reg_valid;
+  logic csr_reg_write;
+  logic [WTS_AXI_ADDR_W-1:0] csr_reg_addr;
+  logic [WTS_AXI_DATA_W-1:0] csr_reg_wdata;
+  logic csr_tbl_valid;
+  logic [WTS_TBL_ID_W-1:0] csr_tbl_id;
+  logic [WTS_TBL_OP_W-1:0] csr_tbl_op;
+  logic [WTS_TBL_INDEX_W-1:0] csr_tbl_index;
+  logic [WTS_TBL_DATA_W-1:0] csr_tbl_wdata;
+  logic [WTS_TIME_W-1:0] ptp_time;
+  logic [WTS_TIME_W-1:0] ptp_lead_time;
+  logic ptp_step;
+  wire tas_reg_ack;
+  wire [WTS_AXI_DATA_W-1:0] tas_reg_rdata;
+  wire tas_reg_err;
+  wire tas_tbl_ack;
+  wire [WTS_TBL_DATA_W-1:0] tas_tbl_rdata;
+  wire [WTS_TBL_STATUS_W-1:0] tas_tbl_status;
+  wire [NUM_STREAMS-1:0] tas_deq_req;
+  wire [NUM_STREAMS*WTS_TC_W-1:0] tas_deq_tc;
+  wire [NUM_STREAMS-1:0] tas_deq_drop;
+  wire [NUM_QUEUES-1:0] tas_gate_state;
+  wire [NUM_PORTS-1:0] tas_gate_hold;
+  wire tas_init_done;
+  wire tas_irq_change;
+  wire tas_irq_error;
+
+  wts_tas #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_tas (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_reg_valid(csr_reg_valid),
+      .csr_reg_write(csr_reg_write),
+      .csr_reg_addr(csr_reg_addr),
+      .csr_reg_wdata(csr_reg_wdata),
+      .csr_reg_sel(1'b1),
+      .csr_tbl_valid(csr_tbl_valid),
+      .csr_tbl_id(csr_tbl_id),
+      .csr_tbl_op(csr_tbl_op),
+      .csr_tbl_index(csr_tbl_index),
+      .csr_tbl_wdata(csr_tbl_wdata),
+      .ptp_time(ptp_time),
+      .ptp_lead_time(ptp_lead_time),
+      .ptp_step(ptp_step),
+      .qm_head_valid('0),
+      .qm_head_len('0),
+      .qm_head_ct('0),
+      .qm_deq_grant('0),
+      .bm_rd_ctx_free('1),
+      .tx_stream_busy('0),
+      .pre_tc_pmac('0),
+      .csr_class_max_sdu('0),
+      .csr_class_idle_slope('0),
+      .csr_port_speed('0),
+      .csr_port_hold_advance('0),
+      .csr_port_release_advance('0),
+      .csr_port_tx_en('1),
+      .csr_port_rst('0),
+      .tas_reg_ack(tas_reg_ack),
+      .tas_reg_rdata(tas_reg_rdata),
+      .tas_reg_err(tas_reg_err),
+      .tas_tbl_ack(tas_tbl_ack),
+      .tas_tbl_rdata(tas_tbl_rdata),
+      .tas_tbl_status(tas_tbl_status),
+      .tas_deq_req(tas_deq_req),
+      .tas_deq_tc(tas_deq_tc),
+      .tas_deq_drop(tas_deq_drop),
+      .tas_gate_state(tas_gate_state),
+      .tas_gate_hold(tas_gate_hold),
+      .tas_init_done(tas_init_done),
+      .tas_irq_change(tas_irq_change),
+      .tas_irq_error(tas_irq_error)
+  );
+
+  // Sequencer model, one per port, in the distributed time
+
+  sched_t admin[NUM_PORTS];
+  sched_t oper[NUM_PORTS];
+  sched_t pend[NUM_PORTS];
+  bit admin_enable[NUM_PORTS];
+  bit [7:0] admin_gates[NUM_PORTS];
+  bit oper_valid[NUM_PORTS];
+  bit pend_active[NUM_PORTS];
+  bit pend_swap[NUM_PORTS];
+  longint pend_change[NUM_PORTS];
+  longint pend_skip[NUM_PORTS];
+  bit hold[NUM_PORTS];
+  bit [7:0] gate[NUM_PORTS];
+  bit [7:0] gate_prev[NUM_PORTS];
+  longint cycle_start[NUM_PORTS];
+  longint cycle_end[NUM_PORTS];
+  int next_index[NUM_PORTS];
+  longint next_time[NUM_PORTS];
+  int idle_at[NUM_PORTS];
+  int model_irq_change;
+  int model_errors[NUM_PORTS];
+
+  // Statistics for the summary
+  int count_events;
+  int count_changes;
+  int count_steps;
+  int count_truncated;
+  int count_extended;
+  int count_gate_checks;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function automatic longint step_of(longint interval);
+    return (interval < MIN_STEP) ? MIN_STEP : interval;
+  endfunction
+
+  // First boundary of base + k * cycle at or after request plus setup
+  function automatic longint change_time_of(longint request, longint base, longint cycle_time);
+    automatic longint earliest = request + SETUP;
+    automatic longint distance;
+    if (base >= earliest) return base;
+    distance = (earliest - base) % cycle_time;
+    return (distance == 0) ? earliest : earliest + cycle_time - distance;
+  endfunction
+
+  function automatic longint max_of(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Start a list at a boundary
+  task automatic start_list(int p, longint at);
+    cycle_start[p] = at;
+    cycle_end[p] = at + oper[p].cycle;
+    gate[p] = oper[p].list[0].gates;
+    next_index[p] = 1;
+    next_time[p] = at + step_of(oper[p].list[0].interval);
+  endtask
+
+  // Apply every event due at time now
+  task automatic advance(int p, longint now);
+    forever begin
+      automatic bit entry_left;
+      automatic bit change_first;
+      automatic longint regular;
+      if (!oper_valid[p] || hold[p]) begin
+        if (pend_active[p] && pend_change[p] <= now) begin
+          if (pend_swap[p]) begin
+            oper[p] = pend[p];
+            model_irq_change++;
+          end
+          oper_valid[p] = 1;
+          pend_active[p] = 0;
+          hold[p] = 0;
+          start_list(p, pend_change[p]);
+          count_changes++;
+          continue;
+        end
+        return;
+      end
+      entry_left = next_index[p] < oper[p].len && next_time[p] < cycle_end[p];
+      regular = entry_left ? next_time[p] : cycle_end[p];
+      change_first = pend_active[p] &&
+          (entry_left ? next_time[p] >= pend_change[p] : cycle_end[p] >= pend_skip[p]);
+      if (change_first) begin
+        if (pend_change[p] > now) return;
+        if (pend_change[p] < cycle_end[p] && entry_left) count_truncated++;
+        if (!entry_left && pend_change[p] > cycle_end[p]) count_extended++;
+        if (pend_swap[p]) begin
+          oper[p] = pend[p];
+          model_irq_change++;
+        end
+        pend_active[p] = 0;
+        start_list(p, pend_change[p]);
+        count_changes++;
+        continue;
+      end
+      if (regular > now) return;
+      count_events++;
+      if (entry_left) begin
+        gate[p] = oper[p].list[next_index[p]].gates;
+        next_time[p] += step_of(oper[p].list[next_index[p]].interval);
+        next_index[p]++;
+      end else begin
+        start_list(p, cycle_end[p]);
+      end
+    end
+  endtask
+
+  // Time base helpers
+  function automatic logic [WTS_TIME_W-1:0] pack_time(longint ns, longint frac);
+    automatic logic [WTS_TIME_W-1:0] t;
+    t[WTS_TIME_SEC_LSB+:48] = 48'(ns / NS);
+    t[WTS_TIME_NS_LSB+:32] = 32'(ns % NS);
+    t[31:0] = 32'(frac);
+    return t;
+  endfunction
+
+  function automatic longint lead_after(int cycles);
+    automatic longint total = lead_frac + longint'(cycles) * addend;
+    return lead_ns + (total >> 32);
+  endfunction
+
+  // Drive the time base at the negative edge
+  task automatic tick_time();
+    automatic longint total;
+    for (int i = LEAD; i > 0; i--) begin
+      time_hist_ns[i] = time_hist_ns[i-1];
+      time_hist_frac[i] = time_hist_frac[i-1];
+      step_hist[i] = step_hist[i-1];
+    end
+    total = lead_frac + addend;
+    lead_ns += total >> 32;
+    lead_frac = total & 64'hFFFF_FFFF;
+    step_hist[0] = 0;
+    if (step_pending) begin
+      lead_ns += step_amount;
+      if (lead_ns < NS) lead_ns = NS;
+      step_hist[0] = 1;
+      step_pending = 0;
+    end
+    time_hist_ns[0] = lead_ns;
+    time_hist_frac[0] = lead_frac;
+    ptp_lead_time = pack_time(lead_ns, lead_frac);
+    ptp_time = pack_time(time_hist_ns[LEAD], time_hist_frac[LEAD]);
+    ptp_step = step_hist[LEAD];
+  endtask
+
+  always @(negedge clk) begin
+    if (rst_n) tick_time();
+  end
+
+  // Compare gates and interrupts with the model every cycle
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && tas_init_done) begin
+      automatic longint now = time_hist_ns[LEAD];
+      model_irq_change = 0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (idle_at[p] == cycle) begin
+          oper_valid[p] = 0;
+          pend_active[p] = 0;
+          hold[p] = 0;
+        end
+        if (ptp_step && admin_enable[p] && (oper_valid[p] || pend_active[p])) begin
+          // Request time is the lead value of the step cycle
+          automatic longint request = time_hist_ns[0];
+          count_steps++;
+          hold[p] = 1;
+          gate[p] = gate_prev[p];
+          if (!pend_active[p]) begin
+            pend[p] = oper[p];
+            pend_active[p] = 1;
+            pend_swap[p] = 0;
+          end
+          pend_change[p] = change_time_of(request, pend[p].base, pend[p].cycle);
+          pend_skip[p] = max_of(pend_change[p] - (pend_swap[p] ? pend[p].ext : 0), request + SETUP);
+        end
+        if (!admin_enable_out(p)) begin
+          gate[p] = admin_gates_out(p);
+        end else if (!oper_valid[p] && !hold[p]) begin
+          gate[p] = admin_gates_out(p);
+          advance(p, now);
+        end else begin
+          advance(p, now);
+        end
+        check(tas_gate_state[p*8+:8] == gate[p], $sformatf(
+              "port %0d gates %h, model %h (time %0d)", p, tas_gate_state[p*8+:8], gate[p], now));
+        count_gate_checks++;
+        gate_prev[p] = gate[p];
+      end
+      check(tas_irq_change == (model_irq_change != 0), $sformatf(
+            "change interrupt %0b, model %0d", tas_irq_change, model_irq_change));
+    end
+  end
+
+  // Admin enable and gates as they reach gate_state
+  bit enable_out[NUM_PORTS];
+  bit [7:0] gates_out[NUM_PORTS];
+  int enable_due[NUM_PORTS][$];
+  bit enable_due_value[NUM_PORTS][$];
+  int gates_due[NUM_PORTS][$];
+  bit [7:0] gates_due_value[NUM_PORTS][$];
+
+  function automatic bit admin_enable_out(int p);
+    while (enable_due[p].size() != 0 && enable_due[p][0] <= cycle) begin
+      enable_out[p] = enable_due_value[p][0];
+      void'(enable_due[p].pop_front());
+      void'(enable_due_value[p].pop_front());
+    end
+    return enable_out[p];
+  endfunction
+
+  function automatic bit [7:0] admin_gates_out(int p);
+    while (gates_due[p].size() != 0 && gates_due[p][0] <= cycle) begin
+      gates_out[p] = gates_due_value[p][0];
+      void'(gates_due[p].pop_front());
+      void'(gates_due_value[p].pop_front());
+    end
+    return gates_out[p];
+  endfunction
+
+  // Register and table access
+
+  int write_cycle;
+
+  task automatic reg_access(bit write, int port, int offset, int wdata, output int rdata,
+                            output bit err);
+    automatic int waited = 0;
+    @(negedge clk);
+    csr_reg_valid = 1'b1;
+    csr_reg_write = write;
+    csr_reg_addr  = WTS_AXI_ADDR_W'(WTS_WIN_TAS + port * WTS_TAS_PORT_STRIDE + offset);
+    csr_reg_wdata = wdata;
+    write_cycle   = cycle + 1;
+    @(negedge clk);
+    csr_reg_valid = 1'b0;
+    while (!tas_reg_ack && waited < 10) begin
+      @(negedge clk);
+      waited++;
+    end
+    rdata = int'(tas_reg_rdata);
+    err   = tas_reg_err;
+  endtask
+
+  task automatic reg_write(int port, int offset, int wdata);
+    automatic int rdata;
+    automatic bit err;
+    reg_access(1, port, offset, wdata, rdata, err);
+    check(!err, $sformatf("write of offset %h accepted", offset));
+  endtask
+
+  function automatic int reg_read_value(int port, int offset);
+    return 0;
+  endfunction
+
+  task automatic reg_read(int port, int offset, output int rdata);
+    automatic bit err;
+    reg_access(0, port, offset, 0, rdata, err);
+    check(!err, $sformatf("read of offset %h accepted", offset));
+  endtask
+
+  task automatic tbl_access(bit write, int index, entry_t e, output entry_t r,
+                            output logic [3:0] status, output int waited);
+    waited = 0;
+    @(negedge clk);
+    csr_tbl_valid = 1'b1;
+    csr_tbl_id = WTS_TBL_GATE_LIST;
+    csr_tbl_op = write ? WTS_TBL_OP_WRITE : WTS_TBL_OP_READ;
+    csr_tbl_index = 16'(index);
+    csr_tbl_wdata = '0;
+    csr_tbl_wdata[7:0] = e.gates;
+    csr_tbl_wdata[9:8] = e.op;
+    csr_tbl_wdata[63:32] = 32'(e.interval);
+    @(negedge clk);
+    csr_tbl_valid = 1'b0;
+    while (!tas_tbl_ack && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(tas_tbl_ack, $sformatf("table access %h answered", index));
+    r.gates = tas_tbl_rdata[7:0];
+    r.op = tas_tbl_rdata[9:8];
+    r.interval = longint'(tas_tbl_rdata[63:32]);
+    status = tas_tbl_status;
+  endtask
+
+  task automatic write_entry(int p, int i, entry_t e);
+    automatic entry_t r;
+    automatic logic [3:0] status;
+    automatic int waited;
+    tbl_access(1, p * 256 + i, e, r, status, waited);
+    check(status == WTS_TBL_OK, $sformatf("port %0d entry %0d written, status %0d", p, i, status));
+    admin[p].list[i] = e;
+  endtask
+
+  // Program a random admin list
+  task automatic random_list(int p, int len, longint min_interval, longint max_interval,
+                             longint cycle_time, longint ext);
+    for (int i = 0; i < len; i++) begin
+      automatic entry_t e;
+      e.gates = 8'($urandom());
+      e.op = 2'($urandom_range(2));
+      e.interval = longint'($urandom_range(int'(max_interval), int'(min_interval)));
+      write_entry(p, i, e);
+    end
+    admin[p].len   = len;
+    admin[p].cycle = cycle_time;
+    admin[p].ext   = ext;
+    reg_write(p, int'(WTS_TAS_REG_ADMIN_LIST_LEN), len);
+    reg_write(p, int'(WTS_TAS_REG_ADMIN_CYCLE_TIME), int'(cycle_time));
+    reg_write(p, int'(WTS_TAS_REG_ADMIN_CYCLE_EXT), int'(ext));
+  endtask
+
+  task automatic set_base(int p, longint base);
+    admin[p].base = base;
+    reg_write(p, int'(WTS_TAS_REG_ADMIN_BASE_NS), int'(base % NS));
+    reg_write(p, int'(WTS_TAS_REG_ADMIN_BASE_SEC_LO), int'(base / NS));
+  endtask
+
+  // Request a change, and model it from the lead value of the write cycle
+  task automatic config_change(int p, output longint change_at, output longint request);
+    automatic bit refused = pend_active[p];
+    automatic int w;
+    @(negedge clk);
+    csr_reg_valid = 1'b1;
+    csr_reg_write = 1'b1;
+    csr_reg_addr = WTS_AXI_ADDR_W'(WTS_WIN_TAS + p * WTS_TAS_PORT_STRIDE + WTS_TAS_REG_GATE_CTRL);
+    csr_reg_wdata = 32'h3;
+    w = cycle + 1;
+    @(posedge clk);
+    request = time_hist_ns[0];
+    admin_enable[p] = 1;
+    change_at = change_time_of(request, admin[p].base, admin[p].cycle);
+    if (!refused) begin
+      pend[p] = admin[p];
+      pend_active[p] = 1;
+      pend_swap[p] = 1;
+      pend_change[p] = change_at;
+      pend_skip[p] = max_of(change_at - admin[p].ext, request + SETUP);
+      if (oper_valid[p] && admin[p].base < request + SETUP) model_errors[p]++;
+    end else begin
+      model_errors[p]++;
+    end
+    enable_due[p].push_back(w + ADMIN_LATENCY);
+    enable_due_value[p].push_back(1);
+    @(negedge clk);
+    csr_reg_valid = 1'b0;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic disable_port(int p);
+    reg_write(p, int'(WTS_TAS_REG_GATE_CTRL), 0);
+    admin_enable[p] = 0;
+    idle_at[p] = write_cycle + ADMIN_LATENCY;
+    enable_due[p].push_back(write_cycle + ADMIN_LATENCY);
+    enable_due_value[p].push_back(0);
+  endtask
+
+  task automatic set_admin_gates(int p, bit [7:0] g);
+    reg_write(p, int'(WTS_TAS_REG_ADMIN_GATE_STATES), int'(g));
+    gates_due[p].push_back(write_cycle + ADMIN_LATENCY);
+    gates_due_value[p].push_back(g);
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic run_until(longint ns_time);
+    while (time_hist_ns[LEAD] < ns_time) @(negedge clk);
+  endtask
+
+  task automatic wait_idle(int p);
+    automatic int status;
+    automatic int waited = 0;
+    do begin
+      reg_read(p, int'(WTS_TAS_REG_STATUS), status);
+      run(20);
+      waited++;
+    end while ((status & 5) != 0 && waited < 2000);
+    check((status & 5) == 0, $sformatf("port %0d change and copy-back finish", p));
+  endtask
+
+  // Read back the admin list and compare
+  task automatic check_admin_readback(int p, int len, string what);
+    automatic int bad = 0;
+    for (int i = 0; i < len; i++) begin
+      automatic entry_t r;
+      automatic logic [3:0] status;
+      automatic int waited;
+      tbl_access(0, p * 256 + i, admin[p].list[0], r, status, waited);
+      if (r.gates != admin[p].list[i].gates || r.op != admin[p].list[i].op ||
+          r.interval != admin[p].list[i].interval)
+        bad++;
+    end
+    check(bad == 0, $sformatf("%s: %0d admin entries differ on port %0d", what, bad, p));
+  endtask
+
+  task automatic check_oper_readback(int p, int len, string what);
+    automatic int bad = 0;
+    for (int i = 0; i < len; i++) begin
+      automatic entry_t r;
+      automatic logic [3:0] status;
+      automatic int waited;
+      tbl_access(0, 16'h8000 + p * 256 + i, admin[p].list[0], r, status, waited);
+      if (r.gates != oper[p].list[i].gates || r.interval != oper[p].list[i].interval) bad++;
+    end
+    check(bad == 0, $sformatf("%s: %0d operational entries differ on port %0d", what, bad, p));
+  endtask
+
+  task automatic time_step(longint amount);
+    @(negedge clk);
+    step_amount  = amount;
+    step_pending = 1;
+  endtask
+
+  task automatic check_errors(int p, string what);
+    automatic int rdata;
+    reg_read(p, int'(WTS_TAS_REG_CHANGE_ERRORS), rdata);
+    check(rdata == model_errors[p], $sformatf(
+          "%s: port %0d change errors %0d, model %0d", what, p, rdata, model_errors[p]));
+  endtask
+
+  initial begin
+    automatic longint change_at;
+    automatic longint request;
+    automatic int rdata;
+    automatic bit err;
+    clk = 1'b0;
+    rst_n = 1'b0;
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    seed = 1;
+    csr_reg_valid = 1'b0;
+    csr_reg_write = 1'b0;
+    csr_reg_addr = '0;
+    csr_reg_wdata = '0;
+    csr_tbl_valid = 1'b0;
+    csr_tbl_id = '0;
+    csr_tbl_op = '0;
+    csr_tbl_index = '0;
+    csr_tbl_wdata = '0;
+    lead_ns = 5 * NS + 123;
+    lead_frac = 0;
+    addend = NOMINAL;
+    step_pending = 0;
+    for (int i = 0; i <= LEAD; i++) begin
+      time_hist_ns[i] = lead_ns;
+      time_hist_frac[i] = 0;
+      step_hist[i] = 0;
+    end
+    ptp_lead_time = pack_time(lead_ns, 0);
+    ptp_time = pack_time(lead_ns, 0);
+    ptp_step = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      admin_enable[p] = 0;
+      admin_gates[p] = 8'hFF;
+      enable_out[p] = 0;
+      gates_out[p] = 8'hFF;
+      oper_valid[p] = 0;
+      pend_active[p] = 0;
+      hold[p] = 0;
+      gate[p] = 8'hFF;
+      gate_prev[p] = 8'hFF;
+      idle_at[p] = -1;
+      model_errors[p] = 0;
+      admin[p].len = 0;
+      admin[p].cycle = 0;
+      admin[p].ext = 0;
+      admin[p].base = 0;
+      for (int i = 0; i < 256; i++) admin[p].list[i] = '{8'h00, 2'd0, 0};
+    end
+    count_events = 0;
+    count_changes = 0;
+    count_steps = 0;
+    count_truncated = 0;
+    count_extended = 0;
+    count_gate_checks = 0;
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed);
+    $display("gcl: seed %0d, %0d ports", seed, NUM_PORTS);
+    run(3);
+    rst_n = 1'b1;
+
+    $display("gcl: init sweep and reset values");
+    while (!tas_init_done) run(1);
+    reg_read(0, int'(WTS_TAS_REG_ADMIN_GATE_STATES), rdata);
+    check(rdata == 32'hFF, $sformatf("admin gate states reset value %h", rdata));
+    reg_read(1, int'(WTS_TAS_REG_STATUS), rdata);
+    check(rdata == 0, $sformatf("status reset value %h", rdata));
+    reg_access(0, 0, 12'h800, 0, rdata, err);
+    check(err, "unmapped offset answers SLVERR");
+    check(tas_gate_state == '1, "gates open after reset");
+    begin
+      automatic entry_t r;
+      automatic logic [3:0] status;
+      automatic int waited;
+      tbl_access(0, 3 * 256 + 17, admin[0].list[0], r, status, waited);
+      check(status == WTS_TBL_OK && r.gates == 0 && r.interval == 0, "cleared entry reads zero");
+      tbl_access(1, 16'h8000 + 5, admin[0].list[0], r, status, waited);
+      check(status == WTS_TBL_BAD_OP, "operational list is read-only");
+      tbl_access(0, NUM_PORTS * 256, admin[0].list[0], r, status, waited);
+      check(status == WTS_TBL_BAD_INDEX, $sformatf("port beyond the build, status %0d", status));
+    end
+
+    $display("gcl: admin gate states while no list runs");
+    set_admin_gates(2, 8'h5A);
+    run(20);
+
+    $display("gcl: first lists on every port, base in the future");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      random_list(p, 3 + p * 2, 64, 3000, 0, 0);
+      begin
+        automatic longint sum = 0;
+        for (int i = 0; i < admin[p].len; i++) sum += step_of(admin[p].list[i].interval);
+        admin[p].cycle = sum - ((p == 1) ? 500 : 0) + ((p == 2) ? 700 : 0);
+        reg_write(p, int'(WTS_TAS_REG_ADMIN_CYCLE_TIME), int'(admin[p].cycle));
+      end
+      set_base(p, lead_ns + 20000 + p * 777);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) config_change(p, change_at, request);
+    run(30000);
+    check(count_changes >= NUM_PORTS, "every port switched");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      reg_read(p, int'(WTS_TAS_REG_STATUS), rdata);
+      check((rdata & 2) != 0, $sformatf("port %0d operational", p));
+    end
+
+    $display("gcl: admin list reads back after the switchover");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wait_idle(p);
+      check_admin_readback(p, admin[p].len, "after first switch");
+      check_oper_readback(p, oper[p].len, "after first switch");
+    end
+
+    $display("gcl: change with the base time in the past, mid-cycle");
+    random_list(0, 6, 100, 2000, 7000, 0);
+    set_base(0, 2 * NS + 333);
+    config_change(0, change_at, request);
+    run_until(change_at + 20000);
+    wait_idle(0);
+    check_errors(0, "past base");
+
+    $display("gcl: past base times on every port at once, divider queue full");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wait_idle(p);
+      set_base(p, NS + 4321 * p);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) config_change(p, change_at, request);
+    for (int p = 0; p < NUM_PORTS; p++) run_until(pend_change[p] + 3000);
+    for (int p = 0; p < NUM_PORTS; p++) wait_idle(p);
+
+    $display("gcl: base just inside and just outside the setup time");
+    for (int k = 0; k < 2; k++) begin
+      automatic longint predicted;
+      random_list(1, 4, 200, 900, 3000, 0);
+      // Base and change writes take five cycles from here
+      @(posedge clk);
+      predicted = lead_after(5);
+      set_base(1, predicted + SETUP - 1 + k);
+      config_change(1, change_at, request);
+      check(request == predicted, $sformatf("request time %0d, predicted %0d", request, predicted));
+      check(change_at == request + SETUP + ((k == 0) ? 2999 : 0), $sformatf(
+            "setup case %0d changes at %0d after the request", k, change_at - request));
+      run_until(change_at + 10000);
+      wait_idle(1);
+    end
+
+    $display("gcl: cycle time extension");
+    random_list(2, 3, 300, 600, 5000, 4000);
+    set_base(2, oper[2].base + 7 * oper[2].cycle + 500);
+    config_change(2, change_at, request);
+    run_until(change_at + 20000);
+    wait_idle(2);
+
+    $display("gcl: change with only the base time moved");
+    set_base(3, admin[3].base + 10 * admin[3].cycle + 1234);
+    config_change(3, change_at, request);
+    run_until(change_at + 5000);
+    wait_idle(3);
+    check_admin_readback(3, admin[3].len, "base moved");
+    check_oper_readback(3, admin[3].len, "base moved");
+
+    $display("gcl: admin write during the copy-back");
+    begin
+      automatic entry_t e = '{8'hA5, 2'd1, 4321};
+      automatic entry_t r;
+      automatic logic [3:0] status;
+      automatic int waited;
+      automatic int copy_seen = 0;
+      random_list(0, 250, 64, 200, 30000, 0);
+      set_base(0, lead_ns + 10000);
+      config_change(0, change_at, request);
+      run_until(change_at + 2);
+      run(60);
+      reg_read(0, int'(WTS_TAS_REG_STATUS), rdata);
+      copy_seen = (rdata >> 2) & 1;
+      check(copy_seen == 1, "copy-back running at the write");
+      tbl_access(1, 200, e, r, status, waited);
+      check(status == WTS_TBL_OK && waited > 50, $sformatf(
+            "write held until the copy-back ends, %0d cycles", waited));
+      admin[0].list[200] = e;
+      reg_read(0, int'(WTS_TAS_REG_STATUS), rdata);
+      check((rdata & 4) == 0, "copy-back over at the answer");
+      tbl_access(0, 200, e, r, status, waited);
+      check(r.gates == e.gates && r.interval == e.interval, "entry 200 keeps the software value");
+      check_admin_readback(0, 250, "after copy-back");
+    end
+
+    $display("gcl: refused change while pending");
+    random_list(1, 3, 500, 900, 2500, 0);
+    set_base(1, lead_ns + 50000);
+    config_change(1, change_at, request);
+    config_change(1, change_at, request);
+    check_errors(1, "refused change");
+    run_until(pend_change[1] + 3000);
+    wait_idle(1);
+
+    $display("gcl: random changes under rate adjustment and time steps");
+    for (int round = 0; round < 12; round++) begin
+      automatic int p = $urandom_range(NUM_PORTS - 1);
+      automatic int len = $urandom_range(8, 1);
+      automatic longint sum = 0;
+      addend = NOMINAL + (longint'($urandom_range(2000)) - 1000) * NOMINAL / 5000000;
+      wait_idle(p);
+      random_list(p, len, 64, 1500, 0, 0);
+      for (int i = 0; i < len; i++) sum += step_of(admin[p].list[i].interval);
+      admin[p].cycle = sum + longint'($urandom_range(600)) - 300;
+      if (admin[p].cycle < 64) admin[p].cycle = 64;
+      admin[p].ext = $urandom_range(1) ? longint'($urandom_range(int'(admin[p].cycle))) : 0;
+      reg_write(p, int'(WTS_TAS_REG_ADMIN_CYCLE_TIME), int'(admin[p].cycle));
+      reg_write(p, int'(WTS_TAS_REG_ADMIN_CYCLE_EXT), int'(admin[p].ext));
+      set_base(p, lead_ns + longint'($urandom_range(20000)) - 10000);
+      config_change(p, change_at, request);
+      run($urandom_range(3000, 500));
+      if (round % 3 == 1) begin
+        time_step(longint'($urandom_range(40000)) - 20000);
+        run($urandom_range(3000, 1500));
+      end
+      run_until(change_at + 2000);
+      run(200);
+    end
+    addend = NOMINAL;
+
+    $display("gcl: backward step while a gate is open");
+    time_step(-300000);
+    run(4000);
+    time_step(150000);
+    run(4000);
+
+    $display("gcl: disable and admin gates");
+    disable_port(3);
+    run(50);
+    set_admin_gates(3, 8'h0F);
+    run(50);
+    check_errors(0, "end");
+
+    $display(
+        "gcl: %0d gate checks, %0d events, %0d changes, %0d steps, %0d truncated, %0d extended",
+        count_gate_checks, count_events, count_changes, count_steps, count_truncated,
+        count_extended);
+    check(count_truncated != 0, "a cycle was truncated by a change");
+    check(count_extended != 0, "a cycle was extended to a change");
+    check(count_steps != 0, "steps re-anchored the lists");
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

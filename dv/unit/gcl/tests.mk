@@ -1,0 +1,17 @@
+GCL_SRCS := rtl/common/wts_rr_arb.v rtl/common/wts_ram_1rw.v \
+  rtl/tas/wts_tas.v rtl/tas/wts_tas_sel.v rtl/tas/wts_tas_cbs.v rtl/tas/wts_tas_regs.v \
+  rtl/tas/wts_tas_gcl.v rtl/tas/wts_tas_gen.v rtl/tas/wts_tas_div.v \
+  dv/checkers/wts_rr_arb_chk.sv dv/checkers/wts_ram_1rw_chk.sv dv/checkers/wts_tas_sel_chk.sv \
+  dv/checkers/wts_tas_gcl_chk.sv dv/checkers/wts_tas_gen_chk.sv \
+  dv/unit/gcl/tb_wts_gcl.sv
+
+WTS_TESTS += tas_gcl
+tas_gcl_TOP := tb_wts_gcl
+tas_gcl_SRCS := $(GCL_SRCS)
+tas_gcl_ARGS := +seed=1
+
+WTS_TESTS += tas_gcl_full
+tas_gcl_full_TOP := tb_wts_gcl
+tas_gcl_full_SRCS := $(GCL_SRCS)
+tas_gcl_full_FLAGS := -GNUM_PORTS=12
+tas_gcl_full_ARGS := +seed=2

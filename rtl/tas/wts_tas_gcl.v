@@ -1,0 +1,546 @@
+// Gate control list of one port
+
+module wts_tas_gcl (
+    clk,
+    rst_n,
+    lead_time,
+    ptp_step,
+    admin_enable,
+    admin_gates,
+    admin_len,
+    admin_cycle,
+    admin_ext,
+    admin_base,
+    change_req,
+    job_req,
+    job_request,
+    job_base,
+    job_cycle,
+    job_ext,
+    job_taken,
+    result_valid,
+    result_change,
+    result_skip,
+    result_past,
+    tbl_valid,
+    tbl_write,
+    tbl_oper,
+    tbl_entry,
+    tbl_wdata,
+    tbl_done,
+    tbl_rdata,
+    tbl_status,
+    gate_state,
+    irq_change,
+    irq_error,
+    status,
+    oper_len,
+    oper_cycle,
+    oper_ext,
+    oper_base,
+    change_time,
+    change_errors,
+    init_done
+);
+
+  parameter integer LIST_DEPTH = 256;
+
+  `include "wts_defs.vh"
+  `include "wts_regs.vh"
+  `include "wts_tas.vh"
+
+  localparam integer INDEX_W = (LIST_DEPTH > 1) ? $clog2(LIST_DEPTH) : 1;
+  localparam integer RAM_DEPTH = 2 * LIST_DEPTH;
+  localparam integer ADDR_W = INDEX_W + 1;
+  localparam [INDEX_W-1:0] LAST_INDEX = LIST_DEPTH[INDEX_W-1:0] - 1'b1;
+  localparam [ADDR_W-1:0] LAST_ADDR = RAM_DEPTH[ADDR_W-1:0] - 1'b1;
+  localparam [WTS_TAS_LIST_LEN_W-1:0] MAX_LEN = LIST_DEPTH[WTS_TAS_LIST_LEN_W-1:0];
+  localparam integer DELAY = WTS_TAS_OUT_DELAY;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [WTS_TAS_TIME_W-1:0] lead_time;
+  input wire ptp_step;
+  input wire admin_enable;
+  input wire [WTS_NUM_TC-1:0] admin_gates;
+  input wire [WTS_TAS_LIST_LEN_W-1:0] admin_len;
+  input wire [WTS_TAS_INTERVAL_W-1:0] admin_cycle;
+  input wire [WTS_TAS_INTERVAL_W-1:0] admin_ext;
+  input wire [WTS_TAS_TIME_W-1:0] admin_base;
+  input wire change_req;
+  output wire job_req;
+  output wire [WTS_TAS_TIME_W-1:0] job_request;
+  output wire [WTS_TAS_TIME_W-1:0] job_base;
+  output wire [WTS_TAS_INTERVAL_W-1:0] job_cycle;
+  output wire [WTS_TAS_INTERVAL_W-1:0] job_ext;
+  input wire job_taken;
+  input wire result_valid;
+  input wire [WTS_TAS_TIME_W-1:0] result_change;
+  input wire [WTS_TAS_TIME_W-1:0] result_skip;
+  input wire result_past;
+  input wire tbl_valid;
+  input wire tbl_write;
+  input wire tbl_oper;
+  input wire [WTS_TAS_ENTRY_INDEX_W-1:0] tbl_entry;
+  input wire [WTS_TAS_WORD_W-1:0] tbl_wdata;
+  output wire tbl_done;
+  output wire [WTS_TAS_WORD_W-1:0] tbl_rdata;
+  output wire [WTS_TBL_STATUS_W-1:0] tbl_status;
+  output wire [WTS_NUM_TC-1:0] gate_state;
+  output wire irq_change;
+  output wire irq_error;
+  output wire [WTS_TAS_STATUS_W-1:0] status;
+  output wire [WTS_TAS_LIST_LEN_W-1:0] oper_len;
+  output wire [WTS_TAS_INTERVAL_W-1:0] oper_cycle;
+  output wire [WTS_TAS_INTERVAL_W-1:0] oper_ext;
+  output wire [WTS_TAS_TIME_W-1:0] oper_base;
+  output wire [WTS_TAS_TIME_W-1:0] change_time;
+  output wire [WTS_TAS_COUNT_W-1:0] change_errors;
+  output wire init_done;
+
+  // Init sweep
+  reg gcl_init_done_q;
+  reg [ADDR_W-1:0] gcl_init_addr_q;
+
+  // Pending change or re-anchor
+  reg pend_active_q;
+  reg pend_known_q;
+  reg pend_swap_q;
+  reg pend_bank_q;
+  reg [WTS_TAS_LIST_LEN_W-1:0] pend_len_q;
+  reg [WTS_TAS_INTERVAL_W-1:0] pend_cycle_q;
+  reg [WTS_TAS_INTERVAL_W-1:0] pend_ext_q;
+  reg [WTS_TAS_TIME_W-1:0] pend_base_q;
+  reg [WTS_TAS_TIME_W-1:0] pend_request_q;
+  reg [WTS_TAS_TIME_W-1:0] pend_change_q;
+  reg [WTS_TAS_TIME_W-1:0] pend_skip_q;
+  reg job_req_q;
+  reg job_busy_q;
+  reg job_stale_q;
+  reg change_arm_q;
+  reg step_q;
+
+  // Operational schedule
+  reg oper_valid_q;
+  reg oper_bank_q;
+  reg [WTS_TAS_LIST_LEN_W-1:0] oper_len_q;
+  reg [WTS_TAS_INTERVAL_W-1:0] oper_cycle_q;
+  reg [WTS_TAS_INTERVAL_W-1:0] oper_ext_q;
+  reg [WTS_TAS_TIME_W-1:0] oper_base_q;
+  reg [WTS_TAS_COUNT_W-1:0] error_count_q;
+  reg irq_error_q;
+  reg enable_q;
+
+  // Copy-back of the new operational list into the admin bank
+  reg copy_active_q;
+  reg copy_have_q;
+  reg [INDEX_W-1:0] copy_index_q;
+  reg [WTS_TAS_WORD_W-1:0] copy_word_q;
+
+  // Table access
+  reg tbl_pending_q;
+  reg tbl_write_q;
+  reg tbl_oper_q;
+  reg [INDEX_W-1:0] tbl_entry_q;
+  reg [WTS_TAS_WORD_W-1:0] tbl_wdata_q;
+  reg tbl_done_q;
+  reg [WTS_TBL_STATUS_W-1:0] tbl_status_q;
+  reg [WTS_TAS_WORD_W-1:0] tbl_rdata_q;
+
+  // RAM read owners of the previous cycle
+  reg read_table_q;
+  reg read_copy_q;
+
+  // Lead-domain gates and the delay to the distributed time
+  reg lead_run_q;
+  reg [WTS_NUM_TC-1:0] lead_gates_q;
+  reg lead_change_q;
+  reg lead_idle_q;
+  reg [DELAY*WTS_NUM_TC-1:0] delay_gates_q;
+  reg [DELAY-1:0] delay_change_q;
+  reg [DELAY-1:0] delay_idle_q;
+  reg [WTS_NUM_TC-1:0] out_gates_q;
+  reg out_change_q;
+  reg out_idle_q;
+  reg out_hold_q;
+  reg [WTS_NUM_TC-1:0] out_held_q;
+
+  wire gen_rd_req;
+  wire [WTS_TAS_RAM_ADDR_W-1:0] gen_rd_addr;
+  wire [WTS_TAS_WORD_W-1:0] ram_rdata;
+  wire pop_valid;
+  wire [WTS_NUM_TC-1:0] pop_gates;
+  wire pop_change;
+
+  // Request checks
+  wire enable_fall = enable_q && !admin_enable;
+  wire schedule = oper_valid_q || pend_active_q;
+  wire step_now = ptp_step && admin_enable && schedule;
+  wire admin_ok = (admin_len != {WTS_TAS_LIST_LEN_W{1'b0}}) && (admin_len <= MAX_LEN) &&
+      (admin_cycle >= WTS_TAS_MIN_INTERVAL) &&
+      (admin_base[WTS_TAS_NS_W-1:0] < WTS_TAS_NS_PER_SEC);
+  wire change_start = change_req && admin_enable && !pend_active_q && !copy_active_q && admin_ok;
+  wire change_refused = change_req && admin_enable && !change_start;
+  wire switch_now = out_change_q && !ptp_step && admin_enable && pend_active_q;
+  wire result_use = result_valid && !job_stale_q && pend_active_q && !step_q;
+  wire past_error = result_use && result_past && pend_swap_q && oper_valid_q;
+
+  // Table service, refused or waiting
+  wire tbl_refuse = tbl_write_q && (tbl_oper_q || pend_active_q);
+  wire tbl_blocked = !tbl_oper_q && copy_active_q;
+  wire tbl_serve = tbl_pending_q && gcl_init_done_q && !tbl_refuse && !tbl_blocked && !gen_rd_req;
+  wire tbl_bank = tbl_oper_q ? oper_bank_q : !oper_bank_q;
+
+  // Copy-back takes the idle cycles
+  wire copy_read = copy_active_q && !copy_have_q && !read_copy_q && !gen_rd_req && !tbl_serve;
+  wire copy_write = copy_active_q && copy_have_q && !gen_rd_req && !tbl_serve;
+
+  // RAM port
+  reg ram_en;
+  reg ram_we;
+  reg [ADDR_W-1:0] ram_addr;
+  reg [WTS_TAS_WORD_W-1:0] ram_wdata;
+
+  always @(*) begin
+    ram_en = 1'b0;
+    ram_we = 1'b0;
+    ram_addr = {ADDR_W{1'b0}};
+    ram_wdata = {WTS_TAS_WORD_W{1'b0}};
+    if (!gcl_init_done_q) begin
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
+      ram_addr = gcl_init_addr_q;
+    end else if (gen_rd_req) begin
+      ram_en   = 1'b1;
+      ram_addr = {gen_rd_addr[WTS_TAS_RAM_ADDR_W-1], gen_rd_addr[INDEX_W-1:0]};
+    end else if (tbl_serve) begin
+      ram_en = 1'b1;
+      ram_we = tbl_write_q;
+      ram_addr = {tbl_bank, tbl_entry_q};
+      ram_wdata = tbl_wdata_q;
+    end else if (copy_read) begin
+      ram_en   = 1'b1;
+      ram_addr = {oper_bank_q, copy_index_q};
+    end else if (copy_write) begin
+      ram_en = 1'b1;
+      ram_we = 1'b1;
+      ram_addr = {!oper_bank_q, copy_index_q};
+      ram_wdata = copy_word_q;
+    end
+  end
+
+  wts_ram_1rw #(
+      .WIDTH(WTS_TAS_WORD_W),
+      .DEPTH(RAM_DEPTH)
+  ) u_ram (
+      .clk(clk),
+      .en(ram_en),
+      .we(ram_we),
+      .addr(ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  wts_tas_gen u_gen (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lead_time(lead_time),
+      .flush(step_now || enable_fall),
+      .change_arm(change_arm_q),
+      .change_time(pend_change_q),
+      .change_skip(pend_skip_q),
+      .change_bank(pend_bank_q),
+      .change_len(pend_len_q),
+      .change_cycle(pend_cycle_q),
+      .ram_rd_req(gen_rd_req),
+      .ram_rd_addr(gen_rd_addr),
+      .ram_rd_data(ram_rdata),
+      .pop_valid(pop_valid),
+      .pop_gates(pop_gates),
+      .pop_change(pop_change)
+  );
+
+  // Clear both banks after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gcl_init_done_q <= 1'b0;
+      gcl_init_addr_q <= {ADDR_W{1'b0}};
+    end else if (!gcl_init_done_q) begin
+      gcl_init_addr_q <= gcl_init_addr_q + 1'b1;
+      if (gcl_init_addr_q == LAST_ADDR) begin
+        gcl_init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // Change requests, divider jobs and the switchover
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_active_q <= 1'b0;
+      pend_known_q <= 1'b0;
+      pend_swap_q <= 1'b0;
+      pend_bank_q <= 1'b0;
+      job_req_q <= 1'b0;
+      job_busy_q <= 1'b0;
+      job_stale_q <= 1'b0;
+      change_arm_q <= 1'b0;
+      step_q <= 1'b0;
+      oper_valid_q <= 1'b0;
+      oper_bank_q <= 1'b0;
+      oper_len_q <= {WTS_TAS_LIST_LEN_W{1'b0}};
+      oper_cycle_q <= {WTS_TAS_INTERVAL_W{1'b0}};
+      oper_ext_q <= {WTS_TAS_INTERVAL_W{1'b0}};
+      oper_base_q <= {WTS_TAS_TIME_W{1'b0}};
+      error_count_q <= {WTS_TAS_COUNT_W{1'b0}};
+      irq_error_q <= 1'b0;
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= admin_enable;
+      change_arm_q <= 1'b0;
+      irq_error_q <= change_refused || past_error;
+      step_q <= step_now;
+      if (change_refused || past_error) begin
+        error_count_q <= error_count_q + 1'b1;
+      end
+
+      // Divider queue
+      if (job_taken) begin
+        job_req_q  <= 1'b0;
+        job_busy_q <= 1'b1;
+      end
+      if (result_valid) begin
+        job_busy_q  <= 1'b0;
+        job_stale_q <= 1'b0;
+        if (job_stale_q && pend_active_q) begin
+          job_req_q <= 1'b1;
+        end
+      end
+      if (result_use) begin
+        pend_known_q <= 1'b1;
+        change_arm_q <= 1'b1;
+      end
+
+      // New configuration from the admin registers
+      if (change_start) begin
+        pend_active_q <= 1'b1;
+        pend_known_q <= 1'b0;
+        pend_swap_q <= 1'b1;
+        pend_bank_q <= !oper_bank_q;
+        job_req_q <= 1'b1;
+      end
+
+      // A step re-anchors the running list or recomputes the pending change
+      if (step_q && pend_active_q) begin
+        pend_known_q <= 1'b0;
+        if (job_busy_q && !result_valid) begin
+          job_stale_q <= 1'b1;
+        end else begin
+          job_req_q <= 1'b1;
+        end
+      end else if (step_q && oper_valid_q) begin
+        pend_active_q <= 1'b1;
+        pend_known_q <= 1'b0;
+        pend_swap_q <= 1'b0;
+        pend_bank_q <= oper_bank_q;
+        job_req_q <= 1'b1;
+      end
+
+      // Switch at the distributed time
+      if (switch_now) begin
+        pend_active_q <= 1'b0;
+        pend_known_q <= 1'b0;
+        oper_valid_q <= 1'b1;
+        oper_len_q <= pend_len_q;
+        oper_cycle_q <= pend_cycle_q;
+        oper_ext_q <= pend_ext_q;
+        oper_base_q <= pend_base_q;
+        if (pend_swap_q) begin
+          oper_bank_q <= pend_bank_q;
+        end
+      end
+
+      // Disable drops the list and any pending change
+      if (enable_fall) begin
+        pend_active_q <= 1'b0;
+        pend_known_q <= 1'b0;
+        oper_valid_q <= 1'b0;
+        job_req_q <= 1'b0;
+        job_stale_q <= job_busy_q && !result_valid;
+      end
+    end
+  end
+
+  // Pending parameters
+  always @(posedge clk) begin
+    if (change_start) begin
+      pend_len_q <= admin_len;
+      pend_cycle_q <= admin_cycle;
+      pend_ext_q <= admin_ext;
+      pend_base_q <= admin_base;
+      pend_request_q <= lead_time;
+    end else if (step_q && (pend_active_q || oper_valid_q)) begin
+      pend_request_q <= lead_time;
+      if (!pend_active_q) begin
+        pend_len_q   <= oper_len_q;
+        pend_cycle_q <= oper_cycle_q;
+        pend_ext_q   <= oper_ext_q;
+        pend_base_q  <= oper_base_q;
+      end
+    end
+    if (result_use) begin
+      pend_change_q <= result_change;
+      pend_skip_q   <= result_skip;
+    end
+  end
+
+  // Copy-back after a swap
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_active_q <= 1'b0;
+      copy_have_q   <= 1'b0;
+      copy_index_q  <= {INDEX_W{1'b0}};
+      read_copy_q   <= 1'b0;
+    end else begin
+      read_copy_q <= copy_read;
+      if (switch_now && pend_swap_q) begin
+        copy_active_q <= 1'b1;
+        copy_have_q   <= 1'b0;
+        copy_index_q  <= {INDEX_W{1'b0}};
+      end else begin
+        if (read_copy_q) begin
+          copy_have_q <= 1'b1;
+        end
+        if (copy_write) begin
+          copy_have_q  <= 1'b0;
+          copy_index_q <= copy_index_q + 1'b1;
+          if (copy_index_q == LAST_INDEX) begin
+            copy_active_q <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_copy_q) begin
+      copy_word_q <= ram_rdata;
+    end
+  end
+
+  // Table requests, one at a time
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_pending_q <= 1'b0;
+      tbl_write_q <= 1'b0;
+      tbl_oper_q <= 1'b0;
+      tbl_entry_q <= {INDEX_W{1'b0}};
+      tbl_done_q <= 1'b0;
+      tbl_status_q <= WTS_TBL_OK;
+      read_table_q <= 1'b0;
+    end else begin
+      tbl_done_q   <= 1'b0;
+      read_table_q <= tbl_serve && !tbl_write_q;
+      if (tbl_valid) begin
+        tbl_pending_q <= 1'b1;
+        tbl_write_q <= tbl_write;
+        tbl_oper_q <= tbl_oper;
+        tbl_entry_q <= tbl_entry[INDEX_W-1:0];
+      end else if (tbl_pending_q && gcl_init_done_q && tbl_refuse) begin
+        tbl_pending_q <= 1'b0;
+        tbl_done_q <= 1'b1;
+        tbl_status_q <= WTS_TBL_BAD_OP;
+      end else if (tbl_serve) begin
+        tbl_pending_q <= 1'b0;
+        tbl_done_q <= tbl_write_q;
+        tbl_status_q <= WTS_TBL_OK;
+      end else if (read_table_q) begin
+        tbl_done_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tbl_valid) begin
+      tbl_wdata_q <= tbl_wdata;
+    end
+    if (read_table_q) begin
+      tbl_rdata_q <= ram_rdata;
+    end else if (tbl_serve) begin
+      tbl_rdata_q <= {WTS_TAS_WORD_W{1'b0}};
+    end
+  end
+
+  // Gates in the lead domain
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_run_q <= 1'b0;
+      lead_gates_q <= WTS_TAS_GATES_OPEN;
+      lead_change_q <= 1'b0;
+      lead_idle_q <= 1'b1;
+    end else begin
+      lead_change_q <= pop_change && admin_enable && !step_now;
+      lead_idle_q   <= !admin_enable;
+      if (!admin_enable) begin
+        lead_run_q   <= 1'b0;
+        lead_gates_q <= admin_gates;
+      end else if (pop_valid) begin
+        lead_run_q   <= lead_run_q || pop_change;
+        lead_gates_q <= pop_gates;
+      end else if (!lead_run_q) begin
+        lead_gates_q <= admin_gates;
+      end
+    end
+  end
+
+  // Delay to the cycle whose distributed time matches
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_gates_q <= {DELAY{WTS_TAS_GATES_OPEN}};
+      delay_change_q <= {DELAY{1'b0}};
+      delay_idle_q <= {DELAY{1'b1}};
+      out_gates_q <= WTS_TAS_GATES_OPEN;
+      out_change_q <= 1'b0;
+      out_idle_q <= 1'b1;
+      out_hold_q <= 1'b0;
+      out_held_q <= WTS_TAS_GATES_OPEN;
+    end else begin
+      delay_gates_q <= {delay_gates_q[(DELAY-1)*WTS_NUM_TC-1:0], lead_gates_q};
+      delay_change_q <= {delay_change_q[DELAY-2:0], lead_change_q} & {DELAY{!step_now}};
+      delay_idle_q <= {delay_idle_q[DELAY-2:0], lead_idle_q};
+      out_gates_q <= delay_gates_q[(DELAY-1)*WTS_NUM_TC+:WTS_NUM_TC];
+      out_change_q <= delay_change_q[DELAY-1] && !step_now;
+      out_idle_q <= delay_idle_q[DELAY-1];
+      out_held_q <= gate_state;
+      if (step_now) begin
+        out_hold_q <= 1'b1;
+      end else if (out_change_q || out_idle_q) begin
+        out_hold_q <= 1'b0;
+      end
+    end
+  end
+
+  wire hold_now = step_now || (out_hold_q && !out_change_q && !out_idle_q);
+
+  assign gate_state = hold_now ? out_held_q : out_gates_q;
+  assign irq_change = switch_now && pend_swap_q;
+  assign irq_error = irq_error_q;
+  assign job_req = job_req_q;
+  assign job_request = pend_request_q;
+  assign job_base = pend_base_q;
+  assign job_cycle = pend_cycle_q;
+  assign job_ext = pend_swap_q ? pend_ext_q : {WTS_TAS_INTERVAL_W{1'b0}};
+  assign tbl_done = tbl_done_q;
+  assign tbl_rdata = tbl_rdata_q;
+  assign tbl_status = tbl_status_q;
+  assign status = {
+    out_hold_q, pend_known_q, copy_active_q, oper_valid_q, pend_active_q || copy_active_q
+  };
+  assign oper_len = oper_len_q;
+  assign oper_cycle = oper_cycle_q;
+  assign oper_ext = oper_ext_q;
+  assign oper_base = oper_base_q;
+  assign change_time = pend_change_q;
+  assign change_errors = error_count_q;
+  assign init_done = gcl_init_done_q;
+
+endmodule

@@ -1,0 +1,358 @@
+// Gate event generator and lookahead of one port
+
+module wts_tas_gen (
+    clk,
+    rst_n,
+    lead_time,
+    flush,
+    change_arm,
+    change_time,
+    change_skip,
+    change_bank,
+    change_len,
+    change_cycle,
+    ram_rd_req,
+    ram_rd_addr,
+    ram_rd_data,
+    pop_valid,
+    pop_gates,
+    pop_change
+);
+
+  `include "wts_defs.vh"
+  `include "wts_tas.vh"
+
+  localparam integer INDEX_W = WTS_TAS_ENTRY_INDEX_W;
+  localparam integer STATE_W = 3;
+  localparam [2:0] G_COMPARE = 3'd0;
+  localparam [2:0] G_DECIDE = 3'd1;
+  localparam [2:0] G_DATA = 3'd2;
+  localparam [2:0] G_ADD = 3'd3;
+  localparam [2:0] G_NORM = 3'd4;
+  localparam [2:0] G_TRIM = 3'd5;
+  localparam integer NS_SUM_W = 34;
+  localparam integer SEC_LSB = WTS_TAS_NS_W;
+  localparam [NS_SUM_W-1:0] NS_PER_SEC = 34'd1000000000;
+  localparam integer SLOTS = WTS_TAS_SLOTS;
+  localparam integer SLOT_W = WTS_TAS_SLOT_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [WTS_TAS_TIME_W-1:0] lead_time;
+  input wire flush;
+  input wire change_arm;
+  input wire [WTS_TAS_TIME_W-1:0] change_time;
+  input wire [WTS_TAS_TIME_W-1:0] change_skip;
+  input wire change_bank;
+  input wire [WTS_TAS_LIST_LEN_W-1:0] change_len;
+  input wire [WTS_TAS_INTERVAL_W-1:0] change_cycle;
+  output wire ram_rd_req;
+  output wire [WTS_TAS_RAM_ADDR_W-1:0] ram_rd_addr;
+  // The entry operation is not used until hold and release are timed here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [WTS_TAS_WORD_W-1:0] ram_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire pop_valid;
+  output wire [WTS_NUM_TC-1:0] pop_gates;
+  output wire pop_change;
+
+  // Running schedule
+  reg [STATE_W-1:0] gen_state_q;
+  reg gen_run_q;
+  reg gen_armed_q;
+  reg gen_trim_q;
+  reg gen_bank_q;
+  reg [WTS_TAS_LIST_LEN_W-1:0] gen_len_q;
+  reg [WTS_TAS_INTERVAL_W-1:0] gen_cycle_q;
+  reg [WTS_TAS_LIST_LEN_W-1:0] gen_index_q;
+  reg [WTS_TAS_TIME_W-1:0] gen_time_q;
+  reg [WTS_TAS_TIME_W-1:0] gen_end_q;
+
+  // Event under construction
+  reg [1:0] gen_kind_q;
+  reg [WTS_TAS_TIME_W-1:0] gen_event_time_q;
+  reg gen_entry_before_end_q;
+  reg gen_entry_at_change_q;
+  reg gen_end_at_skip_q;
+  reg [NS_SUM_W-1:0] gen_next_sum_q;
+  reg [NS_SUM_W-1:0] gen_end_sum_q;
+
+  // Lookahead slots, kept in time order from the head
+  reg [SLOTS-1:0] slot_valid_q;
+  reg [SLOTS-1:0] slot_written_q;
+  reg [WTS_TAS_TIME_W-1:0] slot_time_q[0:SLOTS-1];
+  reg [WTS_NUM_TC-1:0] slot_gates_q[0:SLOTS-1];
+  reg [1:0] slot_kind_q[0:SLOTS-1];
+  reg [WTS_TAS_LIST_LEN_W-1:0] slot_index_q[0:SLOTS-1];
+  reg [WTS_TAS_TIME_W-1:0] slot_end_q[0:SLOTS-1];
+  reg [SLOT_W-1:0] slot_head_q;
+  reg [SLOT_W-1:0] slot_tail_q;
+
+  // Due compare, first stage
+  reg [SLOTS-1:0] due_sec_gt_q;
+  reg [SLOTS-1:0] due_sec_eq_q;
+  reg [SLOTS-1:0] due_ns_ge_q;
+
+  // Pop result
+  reg pop_valid_q;
+  reg [WTS_NUM_TC-1:0] pop_gates_q;
+  reg pop_change_q;
+
+  reg [SLOTS-1:0] due;
+  reg [SLOT_W:0] pop_count;
+  reg [SLOT_W-1:0] pop_last;
+  reg pop_any_change;
+  integer k;
+
+  function [2:0] sec_carry;
+    input [NS_SUM_W-1:0] ns_sum;
+    begin
+      if (ns_sum >= 5 * NS_PER_SEC) sec_carry = 3'd5;
+      else if (ns_sum >= 4 * NS_PER_SEC) sec_carry = 3'd4;
+      else if (ns_sum >= 3 * NS_PER_SEC) sec_carry = 3'd3;
+      else if (ns_sum >= 2 * NS_PER_SEC) sec_carry = 3'd2;
+      else if (ns_sum >= NS_PER_SEC) sec_carry = 3'd1;
+      else sec_carry = 3'd0;
+    end
+  endfunction
+
+  // Normalized time from seconds and a nanosecond sum
+  function [WTS_TAS_TIME_W-1:0] time_norm;
+    input [WTS_TAS_SEC_W-1:0] sec;
+    input [NS_SUM_W-1:0] ns_sum;
+    reg [2:0] carry;
+    reg [NS_SUM_W-1:0] whole;
+    // The normalized rest is below 10^9, so its top bits are zero
+    /* verilator lint_off UNUSEDSIGNAL */
+    reg [NS_SUM_W-1:0] rest;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      carry = sec_carry(ns_sum);
+      case (carry)
+        3'd1: whole = NS_PER_SEC;
+        3'd2: whole = 2 * NS_PER_SEC;
+        3'd3: whole = 3 * NS_PER_SEC;
+        3'd4: whole = 4 * NS_PER_SEC;
+        3'd5: whole = 5 * NS_PER_SEC;
+        default: whole = {NS_SUM_W{1'b0}};
+      endcase
+      rest = ns_sum - whole;
+      time_norm = {sec + {45'd0, carry}, rest[WTS_TAS_NS_W-1:0]};
+    end
+  endfunction
+
+  // Entry fields
+  wire [WTS_NUM_TC-1:0] data_gates = ram_rd_data[WTS_TAS_WORD_GATES_LSB+:WTS_NUM_TC];
+  wire [WTS_TAS_INTERVAL_W-1:0] data_interval =
+      ram_rd_data[WTS_TAS_WORD_INTERVAL_LSB+:WTS_TAS_INTERVAL_W];
+  wire [WTS_TAS_INTERVAL_W-1:0] data_step =
+      (data_interval < WTS_TAS_MIN_INTERVAL) ? WTS_TAS_MIN_INTERVAL : data_interval;
+
+  wire [SLOT_W-1:0] slot_last = slot_tail_q - 1'b1;
+  wire slot_free = !slot_valid_q[slot_tail_q];
+  wire trim_tail = slot_valid_q[slot_last] && (slot_time_q[slot_last] >= change_skip);
+  wire entry_left = (gen_index_q < gen_len_q) && gen_entry_before_end_q;
+  wire take_change = gen_armed_q && (!gen_run_q ||
+      (entry_left ? gen_entry_at_change_q : gen_end_at_skip_q));
+  wire want_event = gen_armed_q || gen_run_q;
+  wire trim_request = gen_trim_q || change_arm;
+  wire trim_step = (gen_state_q == G_TRIM) && gen_run_q && trim_tail && !change_arm && !flush;
+  wire issue = (gen_state_q == G_DECIDE) && slot_free && want_event && !trim_request && !flush;
+  wire [1:0] issue_kind = take_change ? WTS_TAS_EVENT_CHANGE :
+      entry_left ? WTS_TAS_EVENT_ENTRY : WTS_TAS_EVENT_CYCLE;
+  wire issue_bank = take_change ? change_bank : gen_bank_q;
+  wire [INDEX_W-1:0] issue_index =
+      (issue_kind == WTS_TAS_EVENT_ENTRY) ? gen_index_q[INDEX_W-1:0] : {INDEX_W{1'b0}};
+
+  // Generator steps
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_state_q <= G_COMPARE;
+      gen_run_q   <= 1'b0;
+      gen_armed_q <= 1'b0;
+      gen_trim_q  <= 1'b0;
+      gen_bank_q  <= 1'b0;
+      gen_len_q   <= {WTS_TAS_LIST_LEN_W{1'b0}};
+      gen_cycle_q <= {WTS_TAS_INTERVAL_W{1'b0}};
+      gen_index_q <= {WTS_TAS_LIST_LEN_W{1'b0}};
+      gen_kind_q  <= WTS_TAS_EVENT_ENTRY;
+    end else if (flush) begin
+      gen_state_q <= G_COMPARE;
+      gen_run_q   <= 1'b0;
+      gen_armed_q <= 1'b0;
+      gen_trim_q  <= 1'b0;
+    end else begin
+      if (change_arm) begin
+        gen_armed_q <= 1'b1;
+        gen_trim_q  <= 1'b1;
+      end
+      case (gen_state_q)
+        G_COMPARE: gen_state_q <= trim_request ? G_TRIM : G_DECIDE;
+        G_DECIDE: begin
+          if (trim_request) begin
+            gen_state_q <= G_TRIM;
+          end else if (issue) begin
+            gen_kind_q  <= issue_kind;
+            gen_state_q <= G_DATA;
+          end
+        end
+        G_DATA: gen_state_q <= G_ADD;
+        G_ADD: gen_state_q <= G_NORM;
+        G_NORM: begin
+          if (gen_kind_q == WTS_TAS_EVENT_CHANGE) begin
+            gen_run_q   <= 1'b1;
+            gen_armed_q <= change_arm;
+            gen_bank_q  <= change_bank;
+            gen_len_q   <= change_len;
+            gen_cycle_q <= change_cycle;
+          end
+          gen_index_q <= (gen_kind_q == WTS_TAS_EVENT_ENTRY) ?
+              gen_index_q + 1'b1 : {{(WTS_TAS_LIST_LEN_W - 1) {1'b0}}, 1'b1};
+          gen_state_q <= trim_request ? G_TRIM : G_COMPARE;
+        end
+
+        // Drop events at or after the skip point and step back to the first
+        G_TRIM: begin
+          if (trim_step) begin
+            if (slot_kind_q[slot_last] == WTS_TAS_EVENT_CYCLE) begin
+              gen_index_q <= gen_len_q;
+            end else begin
+              gen_index_q <= slot_index_q[slot_last];
+            end
+          end else if (!change_arm) begin
+            gen_trim_q  <= 1'b0;
+            gen_state_q <= G_COMPARE;
+          end
+        end
+        default: gen_state_q <= G_COMPARE;
+      endcase
+    end
+  end
+
+  // Generator datapath
+  always @(posedge clk) begin
+    case (gen_state_q)
+      G_COMPARE: begin
+        gen_entry_before_end_q <= gen_time_q < gen_end_q;
+        gen_entry_at_change_q <= gen_time_q >= change_time;
+        gen_end_at_skip_q <= gen_end_q >= change_skip;
+      end
+      G_DECIDE: begin
+        gen_event_time_q <= take_change ? change_time : entry_left ? gen_time_q : gen_end_q;
+      end
+      G_DATA: begin
+        gen_next_sum_q <= {4'd0, gen_event_time_q[WTS_TAS_NS_W-1:0]} + {2'd0, data_step};
+        gen_end_sum_q <= {4'd0, gen_event_time_q[WTS_TAS_NS_W-1:0]} + {2'd0,
+            (gen_kind_q == WTS_TAS_EVENT_CHANGE) ? change_cycle : gen_cycle_q};
+      end
+      G_ADD: begin
+        gen_time_q <= time_norm(gen_event_time_q[SEC_LSB+:WTS_TAS_SEC_W], gen_next_sum_q);
+        if (gen_kind_q != WTS_TAS_EVENT_ENTRY) begin
+          gen_end_q <= time_norm(gen_event_time_q[SEC_LSB+:WTS_TAS_SEC_W], gen_end_sum_q);
+        end
+      end
+      G_TRIM: begin
+        if (trim_step) begin
+          gen_time_q <= slot_time_q[slot_last];
+          gen_end_q  <= (slot_kind_q[slot_last] == WTS_TAS_EVENT_CYCLE) ?
+              slot_time_q[slot_last] : slot_end_q[slot_last];
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Compare every slot with the lead time
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_sec_gt_q <= {SLOTS{1'b0}};
+      due_sec_eq_q <= {SLOTS{1'b0}};
+      due_ns_ge_q  <= {SLOTS{1'b0}};
+    end else begin
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        due_sec_gt_q[k] <= lead_time[SEC_LSB+:WTS_TAS_SEC_W] >
+            slot_time_q[k][SEC_LSB+:WTS_TAS_SEC_W];
+        due_sec_eq_q[k] <= lead_time[SEC_LSB+:WTS_TAS_SEC_W] ==
+            slot_time_q[k][SEC_LSB+:WTS_TAS_SEC_W];
+        due_ns_ge_q[k] <= lead_time[WTS_TAS_NS_W-1:0] >= slot_time_q[k][WTS_TAS_NS_W-1:0];
+      end
+    end
+  end
+
+  // Pop the due events from the head
+  always @(*) begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      due[k] = slot_valid_q[k] && !slot_written_q[k] &&
+          (due_sec_gt_q[k] || (due_sec_eq_q[k] && due_ns_ge_q[k]));
+    end
+    pop_count = {(SLOT_W + 1) {1'b0}};
+    pop_last = slot_head_q;
+    pop_any_change = 1'b0;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (pop_count == k[SLOT_W:0] && due[slot_head_q+k[SLOT_W-1:0]]) begin
+        pop_count = pop_count + 1'b1;
+        pop_last  = slot_head_q + k[SLOT_W-1:0];
+        if (slot_kind_q[slot_head_q+k[SLOT_W-1:0]] == WTS_TAS_EVENT_CHANGE) begin
+          pop_any_change = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Slot bookkeeping
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= {SLOTS{1'b0}};
+      slot_written_q <= {SLOTS{1'b0}};
+      slot_head_q <= {SLOT_W{1'b0}};
+      slot_tail_q <= {SLOT_W{1'b0}};
+      pop_valid_q <= 1'b0;
+      pop_gates_q <= {WTS_NUM_TC{1'b0}};
+      pop_change_q <= 1'b0;
+    end else begin
+      slot_written_q <= {SLOTS{1'b0}};
+      pop_valid_q <= !flush && (pop_count != {(SLOT_W + 1) {1'b0}});
+      pop_gates_q <= slot_gates_q[pop_last];
+      pop_change_q <= !flush && pop_any_change;
+      if (flush) begin
+        slot_valid_q <= {SLOTS{1'b0}};
+        slot_head_q  <= {SLOT_W{1'b0}};
+        slot_tail_q  <= {SLOT_W{1'b0}};
+      end else begin
+        for (k = 0; k < SLOTS; k = k + 1) begin
+          if (k[SLOT_W:0] < pop_count) begin
+            slot_valid_q[slot_head_q+k[SLOT_W-1:0]] <= 1'b0;
+          end
+        end
+        slot_head_q <= slot_head_q + pop_count[SLOT_W-1:0];
+        if (gen_state_q == G_DATA) begin
+          slot_valid_q[slot_tail_q] <= 1'b1;
+          slot_written_q[slot_tail_q] <= 1'b1;
+          slot_tail_q <= slot_tail_q + 1'b1;
+        end else if (trim_step) begin
+          slot_valid_q[slot_last] <= 1'b0;
+          slot_tail_q <= slot_last;
+        end
+      end
+    end
+  end
+
+  // Slot contents, written before they become valid
+  always @(posedge clk) begin
+    if (gen_state_q == G_DATA && !flush) begin
+      slot_time_q[slot_tail_q]  <= gen_event_time_q;
+      slot_gates_q[slot_tail_q] <= data_gates;
+      slot_kind_q[slot_tail_q]  <= gen_kind_q;
+      slot_index_q[slot_tail_q] <= gen_index_q;
+      slot_end_q[slot_tail_q]   <= gen_end_q;
+    end
+  end
+
+  assign ram_rd_req  = issue;
+  assign ram_rd_addr = {issue_bank, issue_index};
+  assign pop_valid   = pop_valid_q;
+  assign pop_gates   = pop_gates_q;
+  assign pop_change  = pop_change_q;
+
+endmodule
