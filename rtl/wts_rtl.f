@@ -37,6 +37,9 @@ rtl/bm/wts_bm_write.v
 rtl/qm/wts_qm.v
 rtl/tas/wts_tas.v
 rtl/tas/wts_tas_cbs.v
+rtl/tas/wts_tas_div.v
+rtl/tas/wts_tas_gcl.v
+rtl/tas/wts_tas_gen.v
 rtl/tas/wts_tas_regs.v
 rtl/tas/wts_tas_sel.v
 rtl/pre/wts_pre.v
