@@ -1,0 +1,148 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had not
+taken part in it and read only the requirements and the plan. They worked
+concrete cases through it step by step and reported only faults they could
+show. A second review of the plan later added the cases R1 to R4. The table
+keeps every finding with its failing case, its severity, the fix and the test
+or run that covers it. A test named here as not written yet is listed in
+``doc/known_issues.rst`` as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - Twelve ports each send a preemptable frame and class 7 opens on all of
+       them in one cycle. One read port and one dequeue per cycle put port
+       k's first express word at cycle 4 + k.
+     - high
+     - The first beat of each port's next express frame is prefetched ahead
+       of the gate event, chosen with the lead time and the coming entry's
+       gates, and fetched again when the queue head or the choice changes.
+       Eligibility only raises valid.
+     - Not written yet: ``top_express_all_ports`` (gate sequencer and
+       prefetch are not built).
+   * - 2
+     - Twelve aligned express frames reach byte 64 together. One header per
+       two-cycle slot makes the last one wait 22 cycles, 74 cycles in all.
+     - high
+     - Express header tokens beat preemptable ones, the header pipeline takes
+       14 cycles, commit and enqueue 6, and the slot wait has its own budget
+       line.
+     - ``rx_unit`` (twelve express frames at byte 64 in one cycle, every
+       header token within 11 slots). The end-to-end cut-through check is not
+       written yet: ``top_ct_aligned``.
+   * - 3
+     - A 10 Gb/s frame has about 266 bytes, three cells, in the buffer before
+       its decision, more than the planned headroom.
+     - high
+     - Headroom of three cells per stream.
+     - ``bm_admission`` (headroom, scheduled reserves and settle).
+   * - 4
+     - 64-byte bulk broadcasts behind closed gates take 12% of the cells but
+       every descriptor, so scheduled frames find no descriptor or a full
+       replication FIFO.
+     - high
+     - Admission counts descriptors like cells with a reserved pool for
+       scheduled classes. Scheduled and bulk copies have separate replication
+       FIFOs, and the enqueue port serves cut-through and scheduled copies
+       first.
+     - ``bm_admission`` (scheduled cell and descriptor reserves). The
+       top-level case is not written yet: ``top_sched_vs_bulk``.
+   * - 5
+     - Class 0 has a maximum SDU of 256 on a cut-through port. A 1,500-byte
+       frame starts 0.2 us before its gate closes and runs 1 us into the next
+       window.
+     - high
+     - A frame is cut through only if the maximum SDU of its class on every
+       destination is at least the ingress port's maximum frame length.
+     - Not written yet: ``top_ct_small_sdu``.
+   * - 6
+     - The correction field of an untagged Sync leaves in the third word, two
+       cycles after the first word is accepted, but the egress time
+       arithmetic takes several stages.
+     - high
+     - The constant part is formed when the frame info is read, and a
+       pipeline fed by the lead value adds each coming cycle's time, so
+       acceptance only freezes the value.
+     - Not written yet: ``top_one_step`` (one-step correction is not built).
+   * - 7
+     - A per-port reset while ``tready`` is low either drops valid before the
+       handshake or keeps offering a word in reset. After the reset the MAC
+       joins the next words to the old frame.
+     - high
+     - A per-port reset first ends the frame with an error-marked word held
+       until accepted. The MAC wrappers share ``rst_n`` and discard open
+       frames on it.
+     - ``tx_port_reset``. Top-level cases not written yet:
+       ``top_port_reset``, ``top_core_reset``.
+   * - 8
+     - Four ways of the stream identification table in one single-port RAM
+       need eight reads per header against two per slot.
+     - high
+     - The ways sit side by side in one wide word. The null key is read in
+       the slot's first cycle and the source-MAC key in its second.
+     - ``hdr_sid`` (a lookup in every slot with 1,024 streams installed).
+   * - 9
+     - With a past base time and 100 ns left in the cycle, a radix-2 divide
+       of an 80-bit time finishes after the boundary.
+     - high
+     - The change takes effect at the first boundary at or after the request
+       plus a fixed setup time of 2,000 ns, and the divider is at least
+       radix 4.
+     - ``tas_gcl`` (change time in the past, mid-cycle, 1 ns inside and
+       exactly at the setup time, all 12 ports queued on the divider in
+       ``tas_gcl_full``).
+   * - 10
+     - After a switchover the admin bank holds the previous operational
+       list, so a later change of only the base time reinstalls the old list.
+     - medium
+     - The new operational list is copied back into the admin bank in idle
+       RAM cycles.
+     - ``tas_gcl`` (admin list read back after a switchover, then a change
+       with only the base time moved).
+   * - R1
+     - A Sync arrives at 100.000000 s and waits 10 us. Meanwhile the time
+       base is stepped back by 1 s. Subtracting the ingress timestamp from
+       the egress time adds -0.999990 s to the correction field.
+     - high
+     - Residence is measured with a free-running counter that uses the same
+       increments but is never stepped. Its ingress value travels in the
+       frame info. Reported timestamps still use the stepped time.
+     - ``ptp_unit`` checks that steps never reach the residence counter. Not
+       written yet: ``top_one_step_step``.
+   * - R2
+     - Software writes entry 200 of the admin list while the copy-back after
+       a switchover is at entry 50. The copy later overwrites it with the old
+       value.
+     - high
+     - A table access to the admin list of a port stays busy until its
+       copy-back has finished, and no configuration change starts before
+       then.
+     - ``tas_gcl`` (a write to entry 200 during the copy-back is held and
+       keeps its value) and the proof ``dv/formal/tas/wts_tas_gcl.sby``.
+   * - R3
+     - 1,024 streams in 512 sets of four ways overflow about 5% of the sets,
+       so about 38 streams cannot be installed.
+     - high
+     - The table is two halves of 512 sets by two ways with independent
+       hashes, read in parallel, and software can move an entry between its
+       two places.
+     - ``hdr_sid`` (1,024 random streams, every one placed and found).
+   * - R4
+     - The last of twelve aligned headers is a cut-through multicast to
+       eleven idle ports. One enqueue per cycle makes the eleventh copy leave
+       at 70 cycles, and earlier multicast copies can stand ahead of it.
+     - high
+     - Cut-through copies are enqueued ahead of all others, and the header
+       pipeline takes 14 cycles, so the eleventh copy is within 60 cycles.
+     - ``bm_ct_r4`` (the eleventh copy is enqueued 10 cycles after the
+       first and 14 after the decision, with no stored copy between them).
+       The end-to-end check is not written yet: ``top_ct_multicast``.
