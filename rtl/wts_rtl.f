@@ -26,6 +26,9 @@ rtl/psfp/wts_psfp_filter.v
 rtl/frer/wts_frer.v
 rtl/frer/wts_frer_dec.v
 rtl/frer/wts_frer_gen.v
+rtl/frer/wts_frer_rcv.v
+rtl/frer/wts_frer_rcv_alg.v
+rtl/frer/wts_frer_stat.v
 rtl/bm/wts_bm.v
 rtl/bm/wts_bm_admit.v
 rtl/bm/wts_bm_drop.v

@@ -6,8 +6,8 @@ forwarding result of every frame into the decision record ``frer_dec``,
 exactly 8 cycles after ``prs_ph``. On the way it applies sequence generation
 and splitting from the generation table. It completes every end record and
 issues ``frer_end`` exactly 4 cycles after ``psfp_end`` (8 cycles after
-``prs_end``). Recovery functions are not built yet. A frame whose generation
-entry has recovery enabled only loses cut-through eligibility.
+``prs_end``). On the way it runs the 256 recovery functions of IEEE 802.1CB,
+clause 7.4.3, on the end records of frames that carry recovery.
 
 Decision
 ^^^^^^^^
@@ -72,9 +72,187 @@ the counter is written back before the next slot reads it.
 End record
 ^^^^^^^^^^
 
-``good`` is 1 when the end token has no receive error flag and ``psfp_end``
-is good. ``reason`` is ``RX_ERROR`` for a receive error, else the reason of
-``psfp_end``, else ``NONE``. All other fields are passed on unchanged.
+``good`` is 1 when the end token has no receive error flag, ``psfp_end`` is
+good and recovery, if it runs, passes the frame. ``reason`` is ``RX_ERROR``
+for a receive error, else the reason of ``psfp_end``, else ``FRER_DISCARD``
+when recovery discards the frame, else ``NONE``. All other fields are passed
+on unchanged.
+
+Recovery
+^^^^^^^^
+
+A frame is offered to recovery function ``i`` when all of these hold:
+
+* the frame has a stream handle and its generation entry has ``rcv_en`` set
+  and ``rcv_index`` equal to ``i``, both as read at ``prs_ph``
+* the decision record of the frame does not drop it
+* the end token has no receive error and ``psfp_end`` is good
+* function ``i`` is enabled
+
+Any other frame leaves recovery untouched, so a corrupted or filtered copy
+never consumes the sequence number of a good one. The function works on the
+R-TAG sequence number ``rtag_seq`` of the received frame. Frames are
+processed in the order of their end tokens, and each one sees the state left
+by the previous frame of any stream.
+
+Every function holds the last accepted number ``seq``, a history bitmap
+``history`` (bit ``k`` stands for ``seq - k``), a take-any flag and the time
+of the last accepted frame. Let ``d = (rtag_seq - seq) mod 2^16`` and
+``b = (seq - rtag_seq) mod 2^16``, and let ``L`` be the history length. The
+steps below run once per frame, in this order.
+
+1. Reset timer. When take-any is clear, the timeout is not 0 and the frame
+   arrives at least ``timeout`` microseconds after the last accepted frame,
+   the function is reset first: take-any is set, the history is cleared and
+   a ``RESET`` event is sent.
+2. A frame without R-TAG is tagless. It passes when ``take_no_seq`` is set
+   and is discarded otherwise. It sends ``TAGLESS`` and changes no state.
+3. With take-any set, the frame passes, ``seq`` becomes ``rtag_seq``, the
+   history becomes all ones in its ``L`` bits and take-any is cleared.
+4. Vector recovery, with take-any clear:
+
+   * ``0 < d < L`` and ``d < 2^15``: the frame passes. The history moves up
+     by ``d`` bits, bit 0 is set, bits from ``L`` upwards are cleared and
+     ``seq`` becomes ``rtag_seq``. One ``LOST`` event is sent for every 0
+     bit that leaves the ``L`` bits. ``OUT_OF_ORDER`` is sent when ``d`` is
+     not 1.
+   * otherwise ``b < L``: the frame passes when history bit ``b`` is 0, sets
+     that bit and sends ``OUT_OF_ORDER``. When the bit is 1 the frame is a
+     duplicate and is discarded.
+   * otherwise the frame is rogue and is discarded.
+
+5. Match recovery, with take-any clear: the frame is a duplicate and is
+   discarded when ``d`` is 0. Otherwise it passes, ``seq`` becomes
+   ``rtag_seq`` and ``OUT_OF_ORDER`` is sent when ``d`` is not 1.
+
+A frame with an R-TAG sends exactly one of ``PASSED``, ``DISCARDED`` (a
+duplicate) or ``ROGUE``. A frame that passes restarts the reset timer. A
+discarded frame leaves with reason ``FRER_DISCARD``.
+
+The history length is 2 to 32. A written value of 0 or 1 is stored as 2,
+because with one bit no frame after the first could advance the function,
+and a value above 32 is stored as 32. With ``L`` bits of history, no
+function ever delivers a number twice while that number lies within ``L``
+of the newest accepted one, unless a reset comes between the two copies.
+
+Timer and background scan
+'''''''''''''''''''''''''
+
+Time is a free-running microsecond count of the core clock, one tick every
+384 cycles (1 us at the nominal 384 MHz), started at ``rst_n``. It is
+independent of the time base, so a step of ``ptp_time`` never resets a
+function. When no frame arrives, a background scan visits one function in
+every slot that carries no recovery frame and no table request, and applies
+step 1 and the latent error test. A timer that expires on an idle function
+therefore sends its ``RESET`` within about 256 free slots of its expiry. The
+scan keeps every stored time within reach of the 24-bit count.
+
+Latent error detection
+''''''''''''''''''''''
+
+Each function keeps a signed difference counter (16 bits, saturating). A
+passed frame with R-TAG adds ``paths - 1``, and a discarded duplicate
+subtracts 1, so two healthy paths keep it near 0. When ``latent_en`` is set
+and ``period`` is not 0, the background scan tests the counter once
+``period`` microseconds have passed since the last test (or the table
+write). A counter above ``limit`` sends ``LATENT_ERROR`` and pulses
+``frer_irq_latent`` for one cycle. Every test clears the counter.
+
+This is a reduced form of IEEE 802.1CB, clause 7.4.4. The test period and
+the reset period are one period, the counter is cleared instead of keeping a
+base difference, only a positive difference is tested, and the test runs at
+the scan, so its exact time within a slot is not specified.
+
+Statistics
+''''''''''
+
+Recovery events carry ``recovery`` 1 and ``index`` set to the function
+number. The events of one frame leave in the order ``RESET``, then
+``PASSED``, ``DISCARDED``, ``ROGUE`` or ``TAGLESS``, then ``OUT_OF_ORDER``,
+then the ``LOST`` events. The events of one function keep the order of its
+frames. They share ``frer_stat`` with the generation events through a queue
+of 16 frames and use the cycles that generation leaves free, so they can
+lag the end record by some cycles. The queue drains one event per free
+cycle. A long run of frames that each lose many numbers in every slot can
+outrun it, and the bound checker flags that case.
+
+Table RECOVERY
+^^^^^^^^^^^^^^
+
+The table id is ``WTS_TBL_RECOVERY`` (8). Indexes run from 0 to 255, one
+entry per recovery function.
+
+.. list-table:: Recovery entry
+   :header-rows: 1
+
+   * - Bits of TBL_DATA
+     - Field
+     - Meaning
+   * - 0 (DATA0)
+     - ``en``
+     - Function enabled
+   * - 1 (DATA0)
+     - ``match``
+     - 1 for match recovery, 0 for vector recovery
+   * - 2 (DATA0)
+     - ``take_no_seq``
+     - Pass frames without R-TAG
+   * - 3 (DATA0)
+     - ``latent_en``
+     - Latent error test enabled
+   * - 7:4 (DATA0)
+     - ``paths``
+     - Number of member streams for the latent error counter
+   * - 13:8 (DATA0)
+     - ``hist_len``
+     - History length, 2 to 32
+   * - 15 (DATA0)
+     - ``take_any``
+     - Read only, take-any flag
+   * - 31:16 (DATA0)
+     - ``seq``
+     - Read only, last accepted sequence number
+   * - 51:32 (DATA1 19:0)
+     - ``timeout``
+     - Reset timeout in microseconds, 0 for no timer
+   * - 63:52 (DATA1 31:20)
+     - ``limit``
+     - Latent error limit
+   * - 83:64 (DATA2 19:0)
+     - ``period``
+     - Latent error test period in microseconds, 0 for no test
+   * - 127:96 (DATA3)
+     - ``history``
+     - Read only, history bitmap
+
+All other bits read as 0 and are ignored on write. ``WRITE`` replaces the
+configuration and restarts the function: take-any is set, ``seq``, the
+history and the difference counter are cleared, and the timers start from
+the write. ``READ`` returns the entry as stored, so a timer that has expired
+but has not yet been seen by a frame or the scan still reads take-any 0.
+Other operations answer ``BAD_OP``, and an index above 255 answers
+``BAD_INDEX``.
+
+Timing
+''''''
+
+The function state sits in a two-port RAM that is read 5 cycles after
+``prs_end`` and written back 7 cycles after it. Frames, scans and table
+requests all use the first cycle of a slot, so two operations on one
+function are always 2 cycles apart and the second one gets the written
+entry by forwarding. A table request waits for a slot without a recovery
+frame and answers 3 cycles after it starts. A frame reads the entry as
+left by the table write when its read comes after the write, and the old
+entry otherwise.
+
+The handle to function mapping (``rcv_en`` and ``rcv_index``) is a copy of
+the generation table read at ``prs_ph``. A frame whose ``prs_ph`` comes
+after the cycle of a generation write sees the new mapping. The decision
+record still takes ``ct_ok`` from the entry read 6 cycles after ``prs_ph``.
+
+After ``rst_n`` the unit clears every recovery entry in 256 cycles, in
+parallel with the generation table, so ``frer_init_done`` still rises after
+1,024 cycles.
 
 Table GEN
 ^^^^^^^^^
@@ -96,7 +274,7 @@ per stream handle.
      - Recovery enable
    * - 15:8 (DATA0)
      - ``rcv_index``
-     - Recovery function, stored only
+     - Recovery function of the handle
    * - 31:16 (DATA0)
      - ``seq``
      - Sequence number of the next generated frame
@@ -109,8 +287,7 @@ per stream handle.
 
 All other bits read as 0 and are ignored on write. ``READ`` returns the entry
 with the present counter, ``WRITE`` replaces it (counter included), and other
-operations answer ``BAD_OP``. An index above 1,023 answers ``BAD_INDEX``. The
-table ``RECOVERY`` answers ``BAD_OP`` to every operation.
+operations answer ``BAD_OP``. An index above 1,023 answers ``BAD_INDEX``.
 
 A header reads its entry 6 cycles after ``prs_ph`` and a generated frame
 writes the counter back in the next cycle. A table write uses a cycle without
@@ -125,6 +302,6 @@ After ``rst_n`` the unit clears every entry in 1,024 cycles and then raises
 Registers
 ^^^^^^^^^
 
-The window at 0x30000 holds no register yet. Every read and write in it
-answers ``SLVERR`` one cycle after the request, and a read returns 0.
-``frer_irq_latent`` stays 0.
+The window at 0x30000 holds no register. Every read and write in it answers
+``SLVERR`` one cycle after the request, and a read returns 0.
+``frer_irq_latent`` pulses for one cycle per latent error.

@@ -83,7 +83,7 @@ module wts_frer (
 
   `include "wts_frer.vh"
 
-  // Register window, nothing mapped yet
+  // Register window, nothing mapped
   reg reg_ack_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -94,12 +94,11 @@ module wts_frer (
     end
   end
 
-  assign frer_reg_ack = reg_ack_q;
+  assign frer_reg_ack   = reg_ack_q;
   assign frer_reg_rdata = {WTS_AXI_DATA_W{1'b0}};
-  assign frer_reg_err = reg_ack_q;
-  assign frer_irq_latent = 1'b0;
+  assign frer_reg_err   = reg_ack_q;
 
-  wire unused_inputs = &{1'b0, csr_reg_write, csr_reg_addr, csr_reg_wdata, rx_slot_first, ptp_time};
+  wire unused_inputs = &{1'b0, csr_reg_write, csr_reg_addr, csr_reg_wdata, ptp_time};
 
   // Generation table
   wire gen_tbl_valid = csr_tbl_valid && (csr_tbl_id == WTS_TBL_GEN);
@@ -112,6 +111,8 @@ module wts_frer (
   wire gen_wb_valid;
   wire [WTS_HANDLE_W-1:0] gen_wb_handle;
   wire [WTS_GEN_E_W-1:0] gen_wb_entry;
+  wire [WTS_RCV_MAP_W-1:0] map_entry;
+  wire gen_init_done;
 
   wts_frer_gen u_gen (
       .clk(clk),
@@ -122,6 +123,9 @@ module wts_frer (
       .gen_wb_valid(gen_wb_valid),
       .gen_wb_handle(gen_wb_handle),
       .gen_wb_entry(gen_wb_entry),
+      .map_rd_valid(prs_ph_valid),
+      .map_rd_handle(prs_ph[WTS_PH_HANDLE_LSB+:WTS_HANDLE_W]),
+      .map_entry(map_entry),
       .gen_tbl_valid(gen_tbl_valid),
       .csr_tbl_op(csr_tbl_op),
       .csr_tbl_index(csr_tbl_index),
@@ -129,10 +133,17 @@ module wts_frer (
       .gen_tbl_ack(gen_tbl_ack),
       .gen_tbl_rdata(gen_tbl_rdata),
       .gen_tbl_status(gen_tbl_status),
-      .frer_init_done(frer_init_done)
+      .gen_init_done(gen_init_done)
   );
 
-  // Decision and end records
+  // Decision record
+  wire dec_valid;
+  wire [WTS_STREAM_W-1:0] dec_stream;
+  wire [WTS_FRAME_TAG_W-1:0] dec_tag;
+  wire dec_drop;
+  wire gen_stat_valid;
+  wire [WTS_FRERS_W-1:0] gen_stat;
+
   wts_frer_dec #(
       .NUM_PORTS(NUM_PORTS)
   ) u_dec (
@@ -144,8 +155,6 @@ module wts_frer (
       .psfp_sf(psfp_sf),
       .fdb_fr_valid(fdb_fr_valid),
       .fdb_fr(fdb_fr),
-      .psfp_end_valid(psfp_end_valid),
-      .psfp_end(psfp_end),
       .gen_rd_valid(gen_rd_valid),
       .gen_rd_handle(gen_rd_handle),
       .gen_entry(gen_entry),
@@ -154,33 +163,68 @@ module wts_frer (
       .gen_wb_entry(gen_wb_entry),
       .frer_dec_valid(frer_dec_valid),
       .frer_dec(frer_dec),
+      .dec_valid(dec_valid),
+      .dec_stream(dec_stream),
+      .dec_tag(dec_tag),
+      .dec_drop(dec_drop),
+      .gen_stat_valid(gen_stat_valid),
+      .gen_stat(gen_stat)
+  );
+
+  // Recovery functions and the end record
+  wire rcv_tbl_valid = csr_tbl_valid && (csr_tbl_id == WTS_TBL_RECOVERY);
+  wire rcv_tbl_ack;
+  wire [WTS_TBL_DATA_W-1:0] rcv_tbl_rdata;
+  wire [WTS_TBL_STATUS_W-1:0] rcv_tbl_status;
+  wire rcv_event_valid;
+  wire [WTS_RCV_EV_W-1:0] rcv_event;
+  wire rcv_init_done;
+
+  wts_frer_rcv u_rcv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_slot_first(rx_slot_first),
+      .prs_ph_valid(prs_ph_valid),
+      .prs_ph(prs_ph),
+      .map_entry(map_entry),
+      .dec_valid(dec_valid),
+      .dec_stream(dec_stream),
+      .dec_tag(dec_tag),
+      .dec_drop(dec_drop),
+      .psfp_end_valid(psfp_end_valid),
+      .psfp_end(psfp_end),
+      .rcv_tbl_valid(rcv_tbl_valid),
+      .csr_tbl_op(csr_tbl_op),
+      .csr_tbl_index(csr_tbl_index),
+      .csr_tbl_wdata(csr_tbl_wdata),
+      .rcv_tbl_ack(rcv_tbl_ack),
+      .rcv_tbl_rdata(rcv_tbl_rdata),
+      .rcv_tbl_status(rcv_tbl_status),
       .frer_end_valid(frer_end_valid),
       .frer_end(frer_end),
+      .rcv_event_valid(rcv_event_valid),
+      .rcv_event(rcv_event),
+      .rcv_irq_latent(frer_irq_latent),
+      .rcv_init_done(rcv_init_done)
+  );
+
+  assign frer_init_done = gen_init_done && rcv_init_done;
+
+  // Statistics events
+  wts_frer_stat u_stat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gen_stat_valid(gen_stat_valid),
+      .gen_stat(gen_stat),
+      .rcv_event_valid(rcv_event_valid),
+      .rcv_event(rcv_event),
       .frer_stat_valid(frer_stat_valid),
       .frer_stat(frer_stat)
   );
 
-  // Recovery table answers BAD_OP until built
-  wire recovery_request = csr_tbl_valid && (csr_tbl_id == WTS_TBL_RECOVERY);
-  reg  recovery_pending;
-  reg  recovery_ack_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      recovery_pending <= 1'b0;
-      recovery_ack_q   <= 1'b0;
-    end else begin
-      recovery_ack_q <= recovery_pending && frer_init_done;
-      if (recovery_request) begin
-        recovery_pending <= 1'b1;
-      end else if (frer_init_done) begin
-        recovery_pending <= 1'b0;
-      end
-    end
-  end
-
-  assign frer_tbl_ack = gen_tbl_ack || recovery_ack_q;
-  assign frer_tbl_rdata = gen_tbl_ack ? gen_tbl_rdata : {WTS_TBL_DATA_W{1'b0}};
-  assign frer_tbl_status = recovery_ack_q ? WTS_TBL_BAD_OP : gen_tbl_status;
+  // Table answers
+  assign frer_tbl_ack = gen_tbl_ack || rcv_tbl_ack;
+  assign frer_tbl_rdata = gen_tbl_ack ? gen_tbl_rdata : rcv_tbl_rdata;
+  assign frer_tbl_status = gen_tbl_ack ? gen_tbl_status : rcv_tbl_status;
 
 endmodule

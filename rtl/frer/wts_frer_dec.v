@@ -9,8 +9,6 @@ module wts_frer_dec (
     psfp_sf,
     fdb_fr_valid,
     fdb_fr,
-    psfp_end_valid,
-    psfp_end,
     gen_rd_valid,
     gen_rd_handle,
     gen_entry,
@@ -19,10 +17,12 @@ module wts_frer_dec (
     gen_wb_entry,
     frer_dec_valid,
     frer_dec,
-    frer_end_valid,
-    frer_end,
-    frer_stat_valid,
-    frer_stat
+    dec_valid,
+    dec_stream,
+    dec_tag,
+    dec_drop,
+    gen_stat_valid,
+    gen_stat
 );
 
   parameter integer NUM_PORTS = 12;
@@ -38,7 +38,6 @@ module wts_frer_dec (
   localparam integer EARLY_TAG_LSB = EARLY_STREAM_LSB + WTS_STREAM_W;
   localparam integer EARLY_DROP_LSB = EARLY_TAG_LSB + WTS_FRAME_TAG_W;
   localparam integer EARLY_W = EARLY_DROP_LSB + 1;
-  localparam integer END_DELAY = WTS_FRER_LATENCY - WTS_PSFP_LATENCY;
   localparam integer MASK_W = WTS_MAX_PORTS;
   localparam [MASK_W-1:0] PORT_MASK = {MASK_W{1'b1}} >> (MASK_W - NUM_PORTS);
 
@@ -50,8 +49,6 @@ module wts_frer_dec (
   input wire [WTS_SF_W-1:0] psfp_sf;
   input wire fdb_fr_valid;
   input wire [WTS_FR_W-1:0] fdb_fr;
-  input wire psfp_end_valid;
-  input wire [WTS_END_W-1:0] psfp_end;
   output wire gen_rd_valid;
   output wire [WTS_HANDLE_W-1:0] gen_rd_handle;
   input wire [WTS_GEN_E_W-1:0] gen_entry;
@@ -60,10 +57,12 @@ module wts_frer_dec (
   output reg [WTS_GEN_E_W-1:0] gen_wb_entry;
   output reg frer_dec_valid;
   output reg [WTS_DEC_W-1:0] frer_dec;
-  output reg frer_end_valid;
-  output reg [WTS_END_W-1:0] frer_end;
-  output reg frer_stat_valid;
-  output reg [WTS_FRERS_W-1:0] frer_stat;
+  output wire dec_valid;
+  output wire [WTS_STREAM_W-1:0] dec_stream;
+  output wire [WTS_FRAME_TAG_W-1:0] dec_tag;
+  output wire dec_drop;
+  output wire gen_stat_valid;
+  output reg [WTS_FRERS_W-1:0] gen_stat;
 
   // Frame info from the parsed header
   reg [WTS_FI_W-1:0] fi_in;
@@ -217,69 +216,27 @@ module wts_frer_dec (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frer_dec_valid  <= 1'b0;
-      frer_stat_valid <= 1'b0;
+      frer_dec_valid <= 1'b0;
     end else begin
-      frer_dec_valid  <= valid_d7;
-      frer_stat_valid <= generate_d7;
+      frer_dec_valid <= valid_d7;
     end
   end
 
   always @(posedge clk) begin
     frer_dec <= dec_d7;
-    frer_stat <= {WTS_FRERS_W{1'b0}};
-    frer_stat[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] <= handle_d7;
-    frer_stat[WTS_FRERS_KIND_LSB+:4] <= WTS_FRER_GEN_FRAME;
   end
 
-  // End record: complete good and reason
-  reg end_valid_e1;
-  reg [WTS_END_W-1:0] end_e1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_valid_e1 <= 1'b0;
-    end else begin
-      end_valid_e1 <= psfp_end_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    end_e1 <= psfp_end;
-  end
-
-  wire rx_error_e1 = end_e1[WTS_END_FCS_LSB] || end_e1[WTS_END_OVERSIZE_LSB] ||
-      end_e1[WTS_END_MACERR_LSB] || end_e1[WTS_END_OVERFLOW_LSB];
-  wire psfp_good_e1 = end_e1[WTS_END_GOOD_LSB];
-  reg [WTS_END_W-1:0] end_done_e1;
+  // Header verdict for recovery, and the generation event
+  assign dec_valid = valid_d7;
+  assign dec_stream = stream_d7;
+  assign dec_tag = tag_d7;
+  assign dec_drop = drop_d7;
+  assign gen_stat_valid = generate_d7;
 
   always @(*) begin
-    end_done_e1 = end_e1;
-    end_done_e1[WTS_END_GOOD_LSB] = !rx_error_e1 && psfp_good_e1;
-    end_done_e1[WTS_END_REASON_LSB+:WTS_REASON_W] = rx_error_e1 ? WTS_DROP_RX_ERROR :
-        psfp_good_e1 ? WTS_DROP_NONE : end_e1[WTS_END_REASON_LSB+:WTS_REASON_W];
-  end
-
-  // Delay to the fixed latency
-  reg [END_DELAY-1:2] end_valid_pipe;
-  reg [WTS_END_W-1:0] end_pipe[2:END_DELAY-1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_valid_pipe <= {(END_DELAY - 2) {1'b0}};
-      frer_end_valid <= 1'b0;
-    end else begin
-      end_valid_pipe <= {end_valid_pipe[END_DELAY-2:2], end_valid_e1};
-      frer_end_valid <= end_valid_pipe[END_DELAY-1];
-    end
-  end
-
-  always @(posedge clk) begin
-    end_pipe[2] <= end_done_e1;
-    for (i = 3; i < END_DELAY; i = i + 1) begin
-      end_pipe[i] <= end_pipe[i-1];
-    end
-    frer_end <= end_pipe[END_DELAY-1];
+    gen_stat = {WTS_FRERS_W{1'b0}};
+    gen_stat[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] = handle_d7;
+    gen_stat[WTS_FRERS_KIND_LSB+:4] = WTS_FRER_GEN_FRAME;
   end
 
   wire unused_valids = &{1'b0, psfp_sf_valid, fdb_fr_valid};

@@ -9,6 +9,9 @@ module wts_frer_gen (
     gen_wb_valid,
     gen_wb_handle,
     gen_wb_entry,
+    map_rd_valid,
+    map_rd_handle,
+    map_entry,
     gen_tbl_valid,
     csr_tbl_op,
     csr_tbl_index,
@@ -16,7 +19,7 @@ module wts_frer_gen (
     gen_tbl_ack,
     gen_tbl_rdata,
     gen_tbl_status,
-    frer_init_done
+    gen_init_done
 );
 
   `include "wts_defs.vh"
@@ -40,6 +43,9 @@ module wts_frer_gen (
   input wire gen_wb_valid;
   input wire [WTS_HANDLE_W-1:0] gen_wb_handle;
   input wire [WTS_GEN_E_W-1:0] gen_wb_entry;
+  input wire map_rd_valid;
+  input wire [WTS_HANDLE_W-1:0] map_rd_handle;
+  output wire [WTS_RCV_MAP_W-1:0] map_entry;
   input wire gen_tbl_valid;
   input wire [WTS_TBL_OP_W-1:0] csr_tbl_op;
   input wire [WTS_TBL_INDEX_W-1:0] csr_tbl_index;
@@ -47,7 +53,7 @@ module wts_frer_gen (
   output reg gen_tbl_ack;
   output reg [WTS_TBL_DATA_W-1:0] gen_tbl_rdata;
   output reg [WTS_TBL_STATUS_W-1:0] gen_tbl_status;
-  output reg frer_init_done;
+  output reg gen_init_done;
 
   reg [1:0] mgmt_state;
   reg [WTS_TBL_OP_W-1:0] mgmt_op;
@@ -56,7 +62,7 @@ module wts_frer_gen (
   reg [WTS_GEN_E_W-1:0] mgmt_entry;
   reg [WTS_HANDLE_W-1:0] sweep_index;
 
-  wire sweep = !frer_init_done;
+  wire sweep = !gen_init_done;
   wire mgmt_access = (mgmt_state == MGMT_ACCESS);
   wire mgmt_is_write = (mgmt_op == WTS_TBL_OP_WRITE);
   wire mgmt_read_go = mgmt_access && !mgmt_is_write && !gen_rd_valid;
@@ -94,6 +100,25 @@ module wts_frer_gen (
       .wr_data(ram_wr_data)
   );
 
+  // Copy of the recovery fields for the header contexts, read at prs_ph
+  wire map_wr_en = sweep || mgmt_write_go;
+  wire [WTS_RCV_MAP_W-1:0] map_wr_data = sweep ? {WTS_RCV_MAP_W{1'b0}} : {
+    mgmt_entry[WTS_GEN_E_RCV_INDEX_LSB+:WTS_RECOVERY_W], mgmt_entry[WTS_GEN_E_RCV_EN_LSB]
+  };
+
+  wts_ram_1r1w #(
+      .WIDTH(WTS_RCV_MAP_W),
+      .DEPTH(WTS_NUM_GENERATORS)
+  ) u_map (
+      .clk(clk),
+      .rd_en(map_rd_valid),
+      .rd_addr(map_rd_handle),
+      .rd_data(map_entry),
+      .wr_en(map_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(map_wr_data)
+  );
+
   // Forward a write that meets a read of the same entry in one cycle
   reg lookup_forward_q;
   reg mgmt_forward_q;
@@ -119,12 +144,12 @@ module wts_frer_gen (
   // Init sweep
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_index <= {WTS_HANDLE_W{1'b0}};
-      frer_init_done <= 1'b0;
+      sweep_index   <= {WTS_HANDLE_W{1'b0}};
+      gen_init_done <= 1'b0;
     end else if (sweep) begin
       sweep_index <= sweep_index + 1'b1;
       if (sweep_index == LAST_ENTRY) begin
-        frer_init_done <= 1'b1;
+        gen_init_done <= 1'b1;
       end
     end
   end
@@ -146,7 +171,7 @@ module wts_frer_gen (
           end
         end
         MGMT_CHECK: begin
-          if (frer_init_done) begin
+          if (gen_init_done) begin
             if (!mgmt_op_known) begin
               gen_tbl_ack <= 1'b1;
               gen_tbl_status <= WTS_TBL_BAD_OP;

@@ -20,3 +20,64 @@ localparam integer WTS_GEN_T_RCV_INDEX_LSB = 8;
 localparam integer WTS_GEN_T_SEQ_LSB = 16;
 localparam integer WTS_GEN_T_SPLIT_LSB = 32;
 localparam integer WTS_GEN_T_STRIP_LSB = 48;
+
+// Recovery geometry
+localparam integer WTS_RCV_HIST_MAX = 32;
+localparam integer WTS_RCV_HIST_LEN_W = 6;
+localparam integer WTS_RCV_PATHS_W = 4;
+localparam integer WTS_RCV_PERIOD_W = 20;
+localparam integer WTS_RCV_LIMIT_W = 12;
+localparam integer WTS_RCV_TIME_W = 24;
+localparam integer WTS_RCV_DIFF_W = 16;
+localparam integer WTS_RCV_LOST_W = 6;
+// Cycles per microsecond tick at 384 MHz nominal
+localparam integer WTS_RCV_TICK_CYCLES = 384;
+localparam integer WTS_RCV_TICK_W = 9;
+
+// Handle to recovery function map, a copy of two generation fields
+localparam integer WTS_RCV_MAP_EN_LSB = 0;
+localparam integer WTS_RCV_MAP_INDEX_LSB = 1;
+localparam integer WTS_RCV_MAP_W = 1 + WTS_RECOVERY_W;
+
+// Recovery entry as stored: configuration, then state
+localparam integer WTS_RCV_E_EN_LSB = 0;
+localparam integer WTS_RCV_E_MATCH_LSB = 1;
+localparam integer WTS_RCV_E_TAKE_NO_SEQ_LSB = 2;
+localparam integer WTS_RCV_E_LATENT_EN_LSB = 3;
+localparam integer WTS_RCV_E_PATHS_LSB = 4;
+localparam integer WTS_RCV_E_HIST_LEN_LSB = 8;
+localparam integer WTS_RCV_E_TIMEOUT_LSB = 14;
+localparam integer WTS_RCV_E_LIMIT_LSB = 34;
+localparam integer WTS_RCV_E_PERIOD_LSB = 46;
+localparam integer WTS_RCV_E_CONFIG_W = 66;
+localparam integer WTS_RCV_E_SEQ_LSB = 66;
+localparam integer WTS_RCV_E_HISTORY_LSB = 82;
+localparam integer WTS_RCV_E_TAKE_ANY_LSB = 114;
+localparam integer WTS_RCV_E_PASS_TIME_LSB = 115;
+localparam integer WTS_RCV_E_LATENT_TIME_LSB = 139;
+localparam integer WTS_RCV_E_DIFF_LSB = 163;
+localparam integer WTS_RCV_E_W = 179;
+
+// Recovery entry in TBL_DATA0..3
+localparam integer WTS_RCV_T_EN_LSB = 0;
+localparam integer WTS_RCV_T_MATCH_LSB = 1;
+localparam integer WTS_RCV_T_TAKE_NO_SEQ_LSB = 2;
+localparam integer WTS_RCV_T_LATENT_EN_LSB = 3;
+localparam integer WTS_RCV_T_PATHS_LSB = 4;
+localparam integer WTS_RCV_T_HIST_LEN_LSB = 8;
+localparam integer WTS_RCV_T_TAKE_ANY_LSB = 15;
+localparam integer WTS_RCV_T_SEQ_LSB = 16;
+localparam integer WTS_RCV_T_TIMEOUT_LSB = 32;
+localparam integer WTS_RCV_T_LIMIT_LSB = 52;
+localparam integer WTS_RCV_T_PERIOD_LSB = 64;
+localparam integer WTS_RCV_T_HISTORY_LSB = 96;
+
+// Recovery event record towards the statistics merge
+localparam integer WTS_RCV_EV_INDEX_LSB = 0;
+localparam integer WTS_RCV_EV_RESET_LSB = 8;
+localparam integer WTS_RCV_EV_KIND_LSB = 9;
+localparam integer WTS_RCV_EV_OOO_LSB = 13;
+localparam integer WTS_RCV_EV_LOST_LSB = 14;
+localparam integer WTS_RCV_EV_LATENT_LSB = 20;
+localparam integer WTS_RCV_EV_W = 21;
+localparam integer WTS_RCV_EV_DEPTH = 16;

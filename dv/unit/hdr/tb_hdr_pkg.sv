@@ -28,6 +28,20 @@ package tb_hdr_pkg;
   localparam int GEN_SEQ_LSB = 16;
   localparam int GEN_SPLIT_LSB = 32;
   localparam int GEN_STRIP_LSB = 48;
+  localparam int RCV_EN = 0;
+  localparam int RCV_MATCH = 1;
+  localparam int RCV_TAKE_NO_SEQ = 2;
+  localparam int RCV_LATENT_EN = 3;
+  localparam int RCV_PATHS_LSB = 4;
+  localparam int RCV_HIST_LEN_LSB = 8;
+  localparam int RCV_TAKE_ANY = 15;
+  localparam int RCV_SEQ_LSB = 16;
+  localparam int RCV_TIMEOUT_LSB = 32;
+  localparam int RCV_LIMIT_LSB = 52;
+  localparam int RCV_PERIOD_LSB = 64;
+  localparam int RCV_HISTORY_LSB = 96;
+  localparam int NUM_RECOVERY = 256;
+  localparam int CYCLES_PER_US = 384;
 
   typedef struct {
     int stream;
@@ -69,6 +83,23 @@ package tb_hdr_pkg;
     bit [11:0] split;
     bit [11:0] strip;
   } gen_t;
+
+  // Recovery function: configuration and the state a model keeps
+  typedef struct {
+    bit en;
+    bit match;
+    bit take_no_seq;
+    bit latent_en;
+    bit [3:0] paths;
+    int hist_len;
+    int timeout;
+    int limit;
+    int period;
+    bit [15:0] seq;
+    bit [31:0] history;
+    bit take_any;
+    longint pass_time;
+  } rcv_t;
 
   function automatic bit [15:0] be16(const ref bit [7:0] b[64], input int pos);
     return {b[pos], b[pos+1]};
@@ -126,6 +157,20 @@ package tb_hdr_pkg;
     d[GEN_SEQ_LSB+:16] = g.seq;
     d[GEN_SPLIT_LSB+:12] = g.split;
     d[GEN_STRIP_LSB+:12] = g.strip;
+    return d;
+  endfunction
+
+  function automatic bit [127:0] rcv_data(rcv_t r);
+    bit [127:0] d = '0;
+    d[RCV_EN] = r.en;
+    d[RCV_MATCH] = r.match;
+    d[RCV_TAKE_NO_SEQ] = r.take_no_seq;
+    d[RCV_LATENT_EN] = r.latent_en;
+    d[RCV_PATHS_LSB+:4] = r.paths;
+    d[RCV_HIST_LEN_LSB+:6] = 6'(r.hist_len);
+    d[RCV_TIMEOUT_LSB+:20] = 20'(r.timeout);
+    d[RCV_LIMIT_LSB+:12] = 12'(r.limit);
+    d[RCV_PERIOD_LSB+:20] = 20'(r.period);
     return d;
   endfunction
 

@@ -236,6 +236,20 @@ module tb_wts_hdr;
   } context_t;
   context_t contexts[NUM_STREAMS];
 
+  typedef struct {
+    bit applies;
+    int index;
+    bit rtag;
+    bit [15:0] seq;
+    bit drop;
+  } rcv_context_t;
+  rcv_context_t rcv_contexts[NUM_STREAMS];
+  rcv_t rcvs[NUM_RECOVERY];
+  bit [3:0] exp_rcv[NUM_RECOVERY][$];
+  bit [3:0] got_rcv[NUM_RECOVERY][$];
+  int latent_events;
+  int latent_irqs;
+
   localparam int RECORD_W = (WTS_PH_W > WTS_DEC_W) ? WTS_PH_W : WTS_DEC_W;
 
   typedef struct {
@@ -395,6 +409,13 @@ module tb_wts_hdr;
     else drop = 0;
     if (drop) dest = 0;
     generate_seq = g.gen_en && !rtag && !drop;
+    rcv_contexts[f.stream] = '{
+        hit && g.rcv_en,
+        g.rcv_index,
+        rtag,
+        ph[WTS_PH_RTAG_SEQ_LSB+:16],
+        drop
+    };
 
     fi[WTS_FI_VID_LSB+:12] = ph[WTS_PH_VID_LSB+:12];
     fi[WTS_FI_PCP_LSB+:3] = pcp;
@@ -428,11 +449,62 @@ module tb_wts_hdr;
     if (generate_seq) begin
       bit [WTS_FRERS_W-1:0] st = '0;
       st[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] = h;
-      st[WTS_FRERS_KIND_LSB+:4]  = WTS_FRER_GEN_FRAME;
+      st[WTS_FRERS_KIND_LSB+:4] = WTS_FRER_GEN_FRAME;
       exp_frer_stat.push_back(st);
       gens[h].seq = g.seq + 1;
     end
   endtask
+
+  // One recovery step, vector or match, with the reset timer
+  function automatic bit rcv_step(int index, bit rtag, bit [15:0] seq, longint now);
+    rcv_t r = rcvs[index];
+    bit pass = 1;
+    bit ooo = 0;
+    int lost = 0;
+    bit [3:0] kind;
+    bit [31:0] window = (r.hist_len >= 32) ? 32'hFFFF_FFFF : (32'd1 << r.hist_len) - 1;
+    bit [15:0] delta = seq - r.seq;
+    bit [15:0] back = r.seq - seq;
+    if (!r.take_any && r.timeout != 0 && now - r.pass_time >= r.timeout) begin
+      exp_rcv[index].push_back(WTS_FRER_RESET);
+      r.take_any = 1;
+      r.history  = 0;
+    end
+    if (!rtag) begin
+      pass = r.take_no_seq;
+      kind = WTS_FRER_TAGLESS;
+    end else if (r.take_any) begin
+      r.take_any = 0;
+      r.seq = seq;
+      r.history = window;
+      kind = WTS_FRER_PASSED;
+    end else if (r.match) begin
+      pass = (delta != 0);
+      kind = pass ? WTS_FRER_PASSED : WTS_FRER_DISCARDED;
+      ooo  = pass && delta != 1;
+      if (pass) r.seq = seq;
+    end else if (delta != 0 && delta < 16'h8000 && delta < r.hist_len) begin
+      for (int i = 0; i < r.hist_len; i++) if (i + delta >= r.hist_len && !r.history[i]) lost++;
+      r.history = ((r.history << delta) | 32'd1) & window;
+      r.seq = seq;
+      kind = WTS_FRER_PASSED;
+      ooo = delta != 1;
+    end else if (back < r.hist_len) begin
+      pass = !r.history[back];
+      kind = pass ? WTS_FRER_PASSED : WTS_FRER_DISCARDED;
+      ooo = pass;
+      r.history[back] = 1;
+    end else begin
+      pass = 0;
+      kind = WTS_FRER_ROGUE;
+    end
+    if (rtag && pass) r.pass_time = now;
+    exp_rcv[index].push_back(kind);
+    if (ooo) exp_rcv[index].push_back(WTS_FRER_OUT_OF_ORDER);
+    repeat (lost) exp_rcv[index].push_back(WTS_FRER_LOST);
+    rcvs[index] = r;
+    return pass;
+  endfunction
 
   // End token: expected end records, statistics and interrupt
   task automatic model_end(frame_t f, bit [WTS_END_W-1:0] token, longint unsigned at);
@@ -450,6 +522,15 @@ module tb_wts_hdr;
     exp_psfp_end.push_back('{at + 10, RECORD_W'(psfp_rec)});
     frer_rec[WTS_END_GOOD_LSB] = good && !rx_error;
     frer_rec[WTS_END_REASON_LSB+:5] = rx_error ? WTS_DROP_RX_ERROR : reason;
+    if (frer_rec[WTS_END_GOOD_LSB]) begin
+      rcv_context_t rc = rcv_contexts[f.stream];
+      if (rc.applies && !rc.drop && rcvs[rc.index].en && !rcv_step(
+              rc.index, rc.rtag, rc.seq, (at + 12) / CYCLES_PER_US
+          )) begin
+        frer_rec[WTS_END_GOOD_LSB] = 0;
+        frer_rec[WTS_END_REASON_LSB+:5] = WTS_DROP_FRER_DISCARD;
+      end
+    end
     exp_frer_end.push_back('{at + 14, RECORD_W'(frer_rec)});
     if (c.applies) begin
       bit [WTS_PSFPS_W-1:0] st = '0;
@@ -495,10 +576,16 @@ module tb_wts_hdr;
         if (exp_psfp_stat.size() == 0) check(0, "psfp_stat: unexpected event");
         else check(exp_psfp_stat.pop_front() == psfp_stat, "psfp_stat: wrong event");
       end
-      if (frer_stat_valid) begin
+      if (frer_stat_valid && frer_stat[WTS_FRERS_RECOVERY_LSB]) begin
+        if (frer_stat[WTS_FRERS_KIND_LSB+:4] == WTS_FRER_LATENT_ERROR) latent_events++;
+        else got_rcv[frer_stat[WTS_FRERS_INDEX_LSB+:8]].push_back(frer_stat[WTS_FRERS_KIND_LSB+:4]);
+        check(frer_stat[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] < NUM_RECOVERY,
+              "frer_stat: recovery index in range");
+      end else if (frer_stat_valid) begin
         if (exp_frer_stat.size() == 0) check(0, "frer_stat: unexpected event");
         else check(exp_frer_stat.pop_front() == frer_stat, "frer_stat: wrong event");
       end
+      if (frer_irq_latent) latent_irqs++;
     end
   end
 
@@ -1201,9 +1288,303 @@ module tb_wts_hdr;
     $display("frer: reserved table and register window");
     tbl_status(WTS_TBL_GEN, WTS_TBL_OP_READ, 1024, WTS_TBL_BAD_INDEX);
     tbl_status(WTS_TBL_GEN, WTS_TBL_OP_FLUSH, 1, WTS_TBL_BAD_OP);
-    tbl_status(WTS_TBL_RECOVERY, WTS_TBL_OP_READ, 0, WTS_TBL_BAD_OP);
+    tbl_status(WTS_TBL_RECOVERY, WTS_TBL_OP_FLUSH, 0, WTS_TBL_BAD_OP);
+    tbl_status(WTS_TBL_RECOVERY, WTS_TBL_OP_READ, 256, WTS_TBL_BAD_INDEX);
     reg_access(WTS_REG_SEL_FRER, 0, 20'h30010);
     reg_access(WTS_REG_SEL_FRER, 1, 20'h30000);
+  endtask
+
+  // Recovery helpers
+  task automatic rcv_install(int index, rcv_t r);
+    tbl_write(WTS_TBL_RECOVERY, index, rcv_data(r));
+    r.hist_len = r.hist_len < 2 ? 2 : r.hist_len > 32 ? 32 : r.hist_len;
+    r.seq = 0;
+    r.history = 0;
+    r.take_any = 1;
+    r.pass_time = cycle / CYCLES_PER_US;
+    rcvs[index] = r;
+  endtask
+
+  // Null stream identification of one DA and VID to a handle with recovery
+  task automatic rcv_stream(bit [47:0] da, bit [11:0] vid, int handle, int index);
+    sid_install(sid_set(0, 0, vid, da) * 2, '{1, 0, da, vid, 10'(handle)});
+    gen_install(handle, '{0, 1, 8'(index), 16'd0, 12'd0, 12'd0});
+  endtask
+
+  // Expire the reset timer of an idle function in the model
+  function automatic void rcv_expire(int i, longint now);
+    if (rcvs[i].en && !rcvs[i].take_any && rcvs[i].timeout != 0 &&
+        now - rcvs[i].pass_time >= rcvs[i].timeout) begin
+      exp_rcv[i].push_back(WTS_FRER_RESET);
+      rcvs[i].take_any = 1;
+      rcvs[i].history  = 0;
+    end
+  endfunction
+
+  // Wait past every timer, let the model expire them, then compare the events of every function
+  task automatic rcv_settle(int wait_us);
+    repeat (wait_us * CYCLES_PER_US) @(negedge clk);
+    for (int i = 0; i < NUM_RECOVERY; i++) rcv_expire(i, cycle / CYCLES_PER_US);
+    repeat (2000) @(negedge clk);
+    for (int i = 0; i < NUM_RECOVERY; i++) begin
+      if (exp_rcv[i].size() != 0) begin
+        int counts[16];
+        foreach (exp_rcv[i][e]) counts[exp_rcv[i][e]]++;
+        $display(
+            "  recovery %0d: %0d events (passed %0d, discarded %0d, out of order %0d, rogue %0d, lost %0d, tagless %0d, reset %0d)",
+            i, exp_rcv[i].size(), counts[WTS_FRER_PASSED], counts[WTS_FRER_DISCARDED],
+            counts[WTS_FRER_OUT_OF_ORDER], counts[WTS_FRER_ROGUE], counts[WTS_FRER_LOST],
+            counts[WTS_FRER_TAGLESS], counts[WTS_FRER_RESET]);
+      end
+      check(got_rcv[i] == exp_rcv[i], $sformatf(
+            "recovery %0d events: got %p expected %p", i, got_rcv[i], exp_rcv[i]));
+      exp_rcv[i].delete();
+      got_rcv[i].delete();
+    end
+  endtask
+
+  // Read a function back and compare its state with the model
+  task automatic rcv_compare(int index);
+    bit [127:0] rdata;
+    bit [31:0] window;
+    longint idle = cycle / CYCLES_PER_US - rcvs[index].pass_time;
+    if (rcvs[index].timeout != 0 && !rcvs[index].take_any && idle >= rcvs[index].timeout - 1 &&
+        idle <= rcvs[index].timeout + 1) begin
+      $display("  recovery %0d: read-back skipped, its timer is within 1 us of expiry", index);
+      return;
+    end
+    rcv_expire(index, cycle / CYCLES_PER_US);
+    tbl_read(WTS_TBL_RECOVERY, index, rdata);
+    window = (rcvs[index].hist_len >= 32) ? 32'hFFFF_FFFF : (32'd1 << rcvs[index].hist_len) - 1;
+    check(rdata[RCV_HIST_LEN_LSB+:6] == rcvs[index].hist_len, "recovery history length reads back");
+    check(rdata[RCV_TAKE_ANY] == rcvs[index].take_any, $sformatf(
+          "recovery %0d take-any %0d", index, rdata[RCV_TAKE_ANY]));
+    if (!rcvs[index].take_any) begin
+      check(rdata[RCV_SEQ_LSB+:16] == rcvs[index].seq, $sformatf(
+            "recovery %0d sequence %h expected %h", index, rdata[RCV_SEQ_LSB+:16], rcvs[index].seq
+            ));
+      check((rdata[RCV_HISTORY_LSB+:32] & window) == rcvs[index].history, $sformatf(
+            "recovery %0d history %h expected %h",
+            index,
+            rdata[RCV_HISTORY_LSB+:32],
+            rcvs[index].history
+            ));
+    end
+  endtask
+
+  typedef struct {
+    int key;
+    frame_t f;
+  } arrival_t;
+
+  // Two member streams of one sequence, with loss, duplicates, reordering, rogues and errors.
+  // Each copy gets an arrival key: its number, a path delay of up to 3 numbers for the
+  // second member, and sometimes a jitter of up to 4, and the copies are merged by key.
+  task automatic rcv_members(int stream_a, int stream_b, bit [47:0] da, bit [11:0] vid,
+                             bit [15:0] start, int count, int loss, int dup, int swap, int rogue,
+                             int tagless, int error);
+    arrival_t arrivals[$];
+    int streams[2] = '{stream_a, stream_b};
+    int delay = $urandom_range(3);
+    for (int m = 0; m < 2; m++) begin
+      for (int n = 0; n < count; n++) begin
+        arrival_t a;
+        bit [15:0] seq = start + 16'(n);
+        bit rtag = $urandom_range(99) >= tagless;
+        if ($urandom_range(99) < loss) continue;
+        if ($urandom_range(99) < rogue) seq = 16'($urandom);
+        a.f = tagged_frame(
+            streams[m],
+            da,
+            random_mac(),
+            1,
+            0,
+            vid,
+            3'($urandom),
+            rtag,
+            seq,
+            $urandom_range(
+                1500, 60)
+        );
+        a.f.fcs = $urandom_range(99) < error;
+        a.key = 8 * (n + (m == 1 ? delay : 0)) + 2 * m;
+        if ($urandom_range(99) < swap) a.key += 8 * $urandom_range(4, 1);
+        arrivals.push_back(a);
+        if ($urandom_range(99) < dup) begin
+          a.key += 1;
+          arrivals.push_back(a);
+        end
+      end
+    end
+    arrivals.sort(x) with (x.key);
+    foreach (arrivals[i]) pending.push_back(arrivals[i].f);
+  endtask
+
+  // Vector and match recovery under random loss, duplication and reordering
+  task automatic test_frer_rcv();
+    int lengths[6] = '{1, 2, 4, 8, 32, 0};
+    lengths[0] = $urandom_range(1) ? 0 : 1;
+    $display("frer_rcv: recovery functions and their streams");
+    random_port_config();
+    csr_port_stag = '0;
+    lengths[5] = $urandom_range(31, 3);
+    for (int k = 0; k < 8; k++) begin
+      rcv_stream(48'h0200_0000_10F0 + 48'(k) * 48'h1_0000, 12'd40 + 12'(k), 600 + k, 30 + k);
+    end
+
+    foreach (lengths[k]) begin
+      rcv_t r = '{default: 0};
+      bit [15:0] start = 16'($urandom);
+      r.en = 1;
+      r.hist_len = lengths[k];
+      r.take_no_seq = $urandom_range(1);
+      r.timeout = $urandom_range(4, 1);
+      rcv_install(30 + k, r);
+      $display("frer_rcv: vector recovery, history %0d, reset after %0d us, from %h", lengths[k],
+               r.timeout, start);
+      rcv_members(2 * $urandom_range(5), 2 * $urandom_range(11, 6),
+                  48'h0200_0000_10F0 + 48'(k) * 48'h1_0000, 12'd40 + 12'(k), start, 300, 15, 8, 10,
+                  2, 3, 3);
+      drain();
+      rcv_compare(30 + k);
+      rcv_settle(6);
+      rcv_compare(30 + k);
+    end
+
+    begin
+      rcv_t r = '{default: 0};
+      r.en = 1;
+      r.match = 1;
+      r.hist_len = 4;
+      rcv_install(36, r);
+      $display("frer_rcv: match recovery");
+      rcv_members(4, 16, 48'h0200_0000_10F0 + 48'h6_0000, 12'd46, 16'($urandom), 300, 15, 8, 10, 2,
+                  3, 3);
+      drain();
+      rcv_settle(1);
+      rcv_compare(36);
+    end
+
+    $display("frer_rcv: two functions interleaved, back to back");
+    for (int k = 0; k < 2; k++) begin
+      rcv_t r = '{default: 0};
+      r.en = 1;
+      r.hist_len = 16;
+      r.match = (k == 1);
+      rcv_install(30 + k, r);
+    end
+    begin
+      frame_t first[$];
+      rcv_members(0, 10, 48'h0200_0000_10F0, 12'd40, 16'hFF00, 200, 10, 10, 10, 1, 2, 2);
+      first = pending;
+      pending.delete();
+      rcv_members(2, 12, 48'h0200_0000_10F0 + 48'h1_0000, 12'd41, 16'h1234, 200, 10, 10, 10, 1, 2,
+                  2);
+      begin
+        frame_t second[$] = pending;
+        pending.delete();
+        while (first.size() != 0 || second.size() != 0) begin
+          if (second.size() == 0 || (first.size() != 0 && $urandom_range(1)))
+            pending.push_back(first.pop_front());
+          else pending.push_back(second.pop_front());
+        end
+      end
+    end
+    end_load = 70;
+    drain();
+    end_load = 100;
+    rcv_settle(1);
+    rcv_compare(30);
+    rcv_compare(31);
+
+    $display("frer_rcv: disabled function and table status");
+    rcvs[33].en = 0;
+    tbl_write(WTS_TBL_RECOVERY, 33, '0);
+    rcv_members(6, 14, 48'h0200_0000_10F0 + 48'h3_0000, 12'd43, 16'd0, 50, 0, 20, 0, 0, 0, 0);
+    drain();
+    rcv_settle(1);
+    tbl_status(WTS_TBL_RECOVERY, WTS_TBL_OP_INSERT, 3, WTS_TBL_BAD_OP);
+    tbl_status(WTS_TBL_RECOVERY, WTS_TBL_OP_WRITE, 300, WTS_TBL_BAD_INDEX);
+  endtask
+
+  // Sequence wrap with duplicates across a reset timeout, and latent errors
+  task automatic test_frer_wrap();
+    rcv_t r = '{default: 0};
+    int   earlier;
+    $display("frer_wrap: vector recovery with a 20 us reset timer");
+    random_port_config();
+    csr_port_stag = '0;
+    rcv_stream(48'h0200_0000_20F0, 12'd50, 700, 40);
+    rcv_stream(48'h0200_0000_30F0, 12'd51, 701, 41);
+    r.en = 1;
+    r.hist_len = 8;
+    r.timeout = 20;
+    rcv_install(40, r);
+
+    $display("frer_wrap: wrap with duplicates on both members");
+    rcv_members(2, 8, 48'h0200_0000_20F0, 12'd50, 16'hFFF4, 24, 0, 20, 20, 0, 0, 0);
+    drain();
+    rcv_settle(2);
+    rcv_compare(40);
+
+    $display("frer_wrap: idle past the timeout, the timer resets the function");
+    rcv_settle(60);
+    rcv_compare(40);
+    check(rcvs[40].take_any, "model took the reset");
+
+    $display("frer_wrap: numbers delivered before the reset come again across the wrap");
+    rcv_members(2, 8, 48'h0200_0000_20F0, 12'd50, 16'hFFF8, 16, 0, 20, 20, 0, 0, 0);
+    drain();
+    rcv_settle(5);
+    rcv_members(2, 8, 48'h0200_0000_20F0, 12'd50, 16'h0008, 12, 10, 20, 20, 0, 0, 0);
+    drain();
+    rcv_settle(2);
+    rcv_compare(40);
+
+    $display("frer_wrap: the timeout hits between duplicates of one number");
+    for (int n = 0; n < 6; n++) begin
+      frame_t f = tagged_frame(
+          2, 48'h0200_0000_20F0, random_mac(), 1, 0, 12'd50, 0, 1, 16'hFFFE + 16'(n), 100
+      );
+      pending.push_back(f);
+      drain();
+      repeat ((n % 2 == 0 ? 2 : 30) * CYCLES_PER_US) @(negedge clk);
+      f.stream = 8;
+      pending.push_back(f);
+      drain();
+    end
+    rcv_settle(40);
+    rcv_compare(40);
+
+    $display("frer_wrap: latent error on a function that loses one member");
+    r = '{default: 0};
+    r.en = 1;
+    r.hist_len = 8;
+    r.latent_en = 1;
+    r.paths = 2;
+    r.limit = 3;
+    r.period = 30;
+    rcv_install(41, r);
+    rcv_members(2, 8, 48'h0200_0000_30F0, 12'd51, 16'd100, 20, 0, 0, 0, 0, 0, 0);
+    pending = pending.find(x) with (x.stream == 2);
+    drain();
+    rcv_settle(70);
+    check(latent_events > 0, "latent error found");
+    check(latent_irqs == latent_events, "one latent interrupt per latent error");
+    earlier = latent_events;
+    $display("frer_wrap: both members healthy, no latent error");
+    for (int n = 0; n < 40; n++) begin
+      frame_t f = tagged_frame(
+          2, 48'h0200_0000_30F0, random_mac(), 1, 0, 12'd51, 0, 1, 16'd120 + 16'(n), 100
+      );
+      pending.push_back(f);
+      f.stream = 8;
+      pending.push_back(f);
+    end
+    drain();
+    rcv_settle(70);
+    check(latent_events == earlier, $sformatf(
+          "no latent error with both members, %0d new", latent_events - earlier));
   endtask
 
   // Reset in mid-traffic, then a request in the first cycle after reset
@@ -1250,6 +1631,10 @@ module tb_wts_hdr;
     foreach (blocked[i]) blocked[i] = 0;
     foreach (gens[i]) gens[i] = '{default: 0};
     foreach (contexts[i]) contexts[i] = '{default: 0};
+    foreach (rcv_contexts[i]) rcv_contexts[i] = '{default: 0};
+    foreach (rcvs[i]) rcvs[i] = '{default: 0};
+    foreach (exp_rcv[i]) exp_rcv[i].delete();
+    foreach (got_rcv[i]) got_rcv[i].delete();
     repeat (3) @(negedge clk);
 
     // Request a table read in the first cycle after reset
@@ -1303,6 +1688,9 @@ module tb_wts_hdr;
     foreach (sid_table[i]) sid_table[i] = '{default: 0};
     foreach (filters[i]) filters[i] = '{default: 0};
     foreach (gens[i]) gens[i] = '{default: 0};
+    foreach (rcvs[i]) rcvs[i] = '{default: 0};
+    latent_events = 0;
+    latent_irqs   = 0;
     repeat (5) @(negedge clk);
     rst_n <= 1'b1;
     wait (prs_init_done && psfp_init_done && frer_init_done);
@@ -1311,6 +1699,8 @@ module tb_wts_hdr;
     if (test_name == "sid" || test_name == "all") test_sid();
     if (test_name == "psfp" || test_name == "all") test_psfp();
     if (test_name == "frer" || test_name == "all") test_frer();
+    if (test_name == "frer_rcv" || test_name == "all") test_frer_rcv();
+    if (test_name == "frer_wrap" || test_name == "all") test_frer_wrap();
     if (test_name == "reset" || test_name == "all") test_reset();
     repeat (20) @(negedge clk);
     $display("%0d passed, %0d failed", passed, failed);

@@ -1,8 +1,10 @@
 HDR_SRCS := rtl/common/wts_ram_1rw.v rtl/common/wts_ram_1r1w.v \
   rtl/prs/wts_prs_hash.v rtl/prs/wts_prs_sid.v rtl/prs/wts_prs.v \
   rtl/psfp/wts_psfp_filter.v rtl/psfp/wts_psfp.v \
-  rtl/frer/wts_frer_gen.v rtl/frer/wts_frer_dec.v rtl/frer/wts_frer.v \
+  rtl/common/wts_fifo.v rtl/frer/wts_frer_gen.v rtl/frer/wts_frer_dec.v \
+  rtl/frer/wts_frer_rcv_alg.v rtl/frer/wts_frer_rcv.v rtl/frer/wts_frer_stat.v rtl/frer/wts_frer.v \
   dv/checkers/wts_prs_chk.sv dv/checkers/wts_psfp_chk.sv dv/checkers/wts_frer_chk.sv \
+  dv/checkers/wts_frer_rcv_chk.sv \
   dv/unit/hdr/tb_hdr_pkg.sv dv/unit/hdr/tb_hdr_fdb.sv dv/unit/hdr/tb_wts_hdr.sv
 HDR_FLAGS := --x-assign unique --x-initial unique
 
@@ -40,3 +42,17 @@ hdr_reset_SRCS := $(HDR_SRCS)
 hdr_reset_FLAGS := $(HDR_FLAGS)
 hdr_reset_BUILD := hdr
 hdr_reset_ARGS := +seed=5 +test=reset +verilator+rand+reset+2 +verilator+seed+5
+
+WTS_TESTS += hdr_frer_rcv
+hdr_frer_rcv_TOP := tb_wts_hdr
+hdr_frer_rcv_SRCS := $(HDR_SRCS)
+hdr_frer_rcv_FLAGS := $(HDR_FLAGS)
+hdr_frer_rcv_BUILD := hdr
+hdr_frer_rcv_ARGS := +seed=6 +test=frer_rcv +verilator+rand+reset+2 +verilator+seed+6
+
+WTS_TESTS += hdr_frer_wrap
+hdr_frer_wrap_TOP := tb_wts_hdr
+hdr_frer_wrap_SRCS := $(HDR_SRCS)
+hdr_frer_wrap_FLAGS := $(HDR_FLAGS)
+hdr_frer_wrap_BUILD := hdr
+hdr_frer_wrap_ARGS := +seed=7 +test=frer_wrap +verilator+rand+reset+2 +verilator+seed+7
