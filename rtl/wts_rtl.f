@@ -7,6 +7,7 @@ rtl/common/wts_reset_sync.v
 rtl/common/wts_rr_arb.v
 rtl/common/wts_sync.v
 rtl/ptp/wts_ptp.v
+rtl/ptp/wts_ptp_pps.v
 rtl/ptp/wts_ptp_time_add.v
 rtl/rx/wts_rx.v
 rtl/rx/wts_rx_arb.v
@@ -49,6 +50,7 @@ rtl/pre/wts_pre.v
 rtl/tx/wts_tx.v
 rtl/tx/wts_tx_edit.v
 rtl/tx/wts_tx_stream.v
+rtl/tx/wts_tx_ts.v
 rtl/csr/wts_csr.v
 rtl/csr/wts_csr_axil.v
 rtl/csr/wts_csr_bus.v

@@ -34,7 +34,8 @@ Unlisted offsets answer with an error.
      - CTRL
      - rw
      - 0
-     - bit 0 capture 0 enable, bit 1 capture 1 enable, bits 2 and 3 reserved
+     - bit 0 capture 0 enable, bit 1 capture 1 enable, bit 2 periodic output
+       enable (PPS_EN), bit 3 50% duty cycle (PPS_WAVE)
    * - 0x004
      - STATUS
      - r, w1c
@@ -95,11 +96,26 @@ Unlisted offsets answer with an error.
      - r
      - 0
      - time of the last capture 1 event
-   * - 0x0A0 to 0x0AC
-     - PPS_START_SEC_LO, PPS_START_SEC_HI, PPS_START_NS, PPS_PERIOD
-     - r
+   * - 0x0A0, 0x0A4
+     - PPS_START_SEC_LO, PPS_START_SEC_HI
+     - rw
      - 0
-     - reserved for the periodic output, which is not built
+     - seconds 31:0 and 47:32 of the first rising edge
+   * - 0x0A8
+     - PPS_START_NS
+     - rw
+     - 0
+     - nanoseconds of the first rising edge, below 10^9
+   * - 0x0AC
+     - PPS_PERIOD
+     - rw
+     - 0
+     - period in nanoseconds, 1 to 10^9
+   * - 0x0B0
+     - PPS_WIDTH
+     - rw
+     - 0
+     - high time in nanoseconds, below PPS_PERIOD, unused with PPS_WAVE
 
 Timing of changes
 -----------------
@@ -138,8 +154,28 @@ CTRL enable set, a rising edge seen in cycle ``e`` (two cycles after the input
 changes) stores ``ptp_time`` of cycle ``e``, sets the valid flag and pulses
 ``ptp_irq_capture``. A later event overwrites the stored time.
 
-Not built
----------
+Periodic output
+---------------
 
-The periodic output (``ptp_pps_out`` and ``ptp_irq_pps``) is held low, and its
-registers read as zero.
+``ptp_pps_out`` rises at the times ``S + k * P`` and falls at ``S + k * P +
+W``, where ``S`` is the start time, ``P`` is PPS_PERIOD and ``W`` is PPS_WIDTH
+(or ``floor(P / 2)`` with PPS_WAVE set), all with a zero fraction.
+``ptp_irq_pps`` pulses in the cycle of every rising edge.
+
+Each edge shows in the first cycle whose ``ptp_time`` (seconds and
+nanoseconds) is at or past its scheduled time, subject to two limits. If the
+write of CTRL that sets PPS_EN (from 0) reaches the unit in cycle ``w``, the
+first edge comes no earlier than cycle ``w + 10``, and every later edge comes
+at least 3 cycles after the one before. The edges are decided on
+``ptp_lead_time`` and delayed by 8 cycles, so steps and rate changes are seen
+exactly as on ``ptp_time``.
+
+The schedule is not re-anchored after a step. After a backward step the output
+holds its level until the time reaches the next edge again. After a forward
+step the edges that were skipped follow each other 3 cycles apart until the
+schedule has caught up, so you should restart the output with a new start time
+after a large forward step. A start time in the past behaves the same way.
+
+A write that clears PPS_EN in cycle ``w`` drops every pending edge, and the
+output is low from cycle ``w + 2``. You must change the start, period and
+width registers only while PPS_EN is clear.

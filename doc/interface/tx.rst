@@ -109,9 +109,8 @@ The output frame is, in order:
      - up to 60 bytes in all
      - the parts above are shorter than 60 bytes
 
-The new R-TAG holds the EtherType 0xF1C1, a reserved field of 16 zero bits
-and ``rtag_seq``. The unit has no input for ``RTAG_ETYPE`` yet, so it always
-uses 0xF1C1, the register's reset value.
+The new R-TAG holds the EtherType of ``RTAG_ETYPE`` (``csr_rtag_etype``), a
+reserved field of 16 zero bits and ``rtag_seq``.
 
 The edits change the length by -10 to +10 bytes. Because the stored frame has
 at least 60 bytes, padding adds at most 10 bytes and only to the second
@@ -123,7 +122,9 @@ Transmission
 
 A frame starts on the MAC interface when its last output beat is in the FIFO
 or when the FIFO holds 4 output beats (128 bytes) of it. A frame of up to 128
-bytes after its edits is therefore always sent whole from the FIFO. Once the
+bytes after its edits is therefore always sent whole from the FIFO. A PTP event
+frame must in addition have its timestamp record ready, as the next sections
+describe. Once the
 first word is valid, ``tvalid`` stays high until the last word is accepted,
 and every word but the last has all 8 bytes enabled.
 
@@ -165,6 +166,10 @@ neither stream has a frame open or a word valid. ``tvalid`` stays low while
 for a first beat, so the rest of a frame that was cut by the reset is
 discarded.
 
+The timestamp records of the port's streams are discarded while
+``csr_port_rst_req`` or ``csr_port_rst`` is high, and so is a strobe capture
+that has not yet reached the timestamp FIFO. Entries already in the FIFO stay.
+
 Statistics and status
 ^^^^^^^^^^^^^^^^^^^^^
 
@@ -193,32 +198,156 @@ Latency
      - 4
    * - Last word of a FIFO entry taken to its credit pulse
      - 1, later while earlier credits are queued
+   * - Beat on ``bm_rd`` that completes a one-step record to first word
+       valid, at the earliest
+     - 8
+   * - Strobe to two-step FIFO entry readable, at the earliest
+     - 8
 
-Registers
-^^^^^^^^^
+Timestamp records
+^^^^^^^^^^^^^^^^^
 
-The unit owns the window at 0x03000, reserved for the two-step timestamp
-FIFO. No register is mapped yet, so every read and write answers SLVERR one
-cycle after the request, and reads return zero.
+Every frame whose FI has ``ptp_event`` set gets a timestamp record when its
+first read beat passes the edit pipeline. The record is a one-step record when
+``csr_port_one_step`` of the egress port is set in that cycle, and a two-step
+record otherwise, so a change of ``PORT_CTRL.ONE_STEP`` applies to frames read
+after it. Each stream queues up to 4 records, which is enough because 8
+credits never hold more than 4 frames that have not started. The queue of a
+port is emptied while ``csr_port_rst_req`` or ``csr_port_rst`` is high.
+
+An event frame starts only when its own record is the oldest of its stream
+and, in addition:
+
+- for a one-step record, the record has been complete and unchanged for 4
+  cycles, which the correction pipeline needs (see below);
+- for a two-step record, the egress timestamp of the previous two-step event
+  frame of the stream has been taken into the timestamp FIFO.
+
+Frames without ``ptp_event`` are never held back.
 
 One-step correction
 ^^^^^^^^^^^^^^^^^^^
 
-The one-step correction, the egress timestamps and the two-step FIFO are not
-built yet, and PTP event frames leave unchanged. The correction will follow
-the formula of the section on time and timestamps, using these rules:
+A one-step event frame leaves with its correction field replaced by the value
+of the section on time and timestamps, where ``a`` is the cycle in which the
+MAC accepts the frame's first word. The correction field is the 8 bytes from
+output byte ``ptp_offset + 8 + d``, where ``d`` is the change of length made by
+the tag and R-TAG edits (-10 to +10 bytes). ``correction_in`` is read from the
+stored frame, and ``R_in`` is the FI ``resid`` field. No other byte changes, and
+no checksum is involved because the correction is only applied at layer 2.
 
-- It applies when ``PORT_CTRL.ONE_STEP`` of the egress port is set and the FI
-  marks a PTP event message (``ptp_event``).
-- The correction field lies at ``ptp_offset + 8`` of the stored frame and
-  moves with the frame edits.
-- The constant part ``correction_in`` together with
-  ``PORT_TX_LATENCY - R_in`` (the FI ``resid`` field) is formed when the
-  frame's first beat arrives.
-- A pipeline fed by ``ptp_resid_lead`` adds the residence counter value of
-  every coming cycle, and the value for the cycle in which the MAC accepts
-  the first word is frozen and written into the correction field. The field
-  leaves at the earliest in the third word.
+The record holds the constant part ``PORT_TX_LATENCY - R_in`` (formed from the
+FI of the first beat, two cycles after it arrives) and ``correction_in``
+(collected from output beats 0 and 1 as they are written). A pipeline per
+stream adds ``ptp_resid_lead`` to the constant part, shifts the sum and adds
+``correction_in``, so that in every cycle it holds the corrected value for that
+cycle. Acceptance of the first word only freezes that value, and the field can
+leave as early as the third word. The record is complete when the output beat
+that holds the last byte of the field has been written, and the frame can start
+4 cycles later at the earliest.
 
 The residence counter is never stepped, so a step of the time base while the
 frame waits in a queue does not change its correction.
+
+Two-step timestamps
+^^^^^^^^^^^^^^^^^^^
+
+A two-step event frame leaves unchanged. The MAC's start-of-frame strobe
+``tx_*_sof`` of the frame marks its egress time::
+
+   T_out = time(c) + ((o * addend(c)) >> 8)
+
+where ``c`` is the strobe cycle, ``o`` is ``tx_*_sof_offset`` and ``time(c)``
+and ``addend(c)`` are as for the ingress timestamp. ``PORT_TX_LATENCY`` is not
+added. The unit then writes an entry into the timestamp FIFO.
+
+Strobes are matched to frames in order, separately for each stream. The MAC
+must give one strobe per frame, in the cycle it accepts the frame's first word
+or later, and before it accepts the first word of the next frame of the
+stream. A strobe with no started frame waiting for it is ignored. If the next
+frame starts before the strobe of a two-step event frame has come, that frame
+gets no entry.
+
+Strobes of different streams are served round robin, one per cycle. An entry
+is written at the earliest 8 cycles after its strobe. The FIFO holds 16
+entries. An entry that finds it full is dropped and sets ``TS_STATUS.OVERFLOW``.
+``tx_irq_two_step`` pulses for one cycle in the cycle after an entry is written
+into the empty FIFO.
+
+Reading the FIFO
+^^^^^^^^^^^^^^^^
+
+You read ``TS_STATUS`` for the number of entries, then read ``TS_DATA0`` to
+``TS_DATA7`` once per entry. The words show the oldest entry, and the read of
+``TS_DATA7`` removes it, so read it last. While the FIFO is empty the data
+registers read zero and a read of ``TS_DATA7`` has no effect.
+
+The ingress timestamp carries only the low 16 bits of its seconds. You recover
+the full value from the egress seconds as
+``sec_out - ((sec_out - sec_in16) mod 2^16)``, which holds for residence times
+below 65,536 s when the time base was not stepped meanwhile.
+
+Registers
+^^^^^^^^^
+
+Offsets are from 0x03000. Every access is answered one cycle after the
+request, and other offsets answer with SLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - TS_STATUS
+     - r, w1c
+     - 0
+     - bits 4:0 number of entries (0 to 16), bit 8 OVERFLOW (an entry was
+       dropped, write 1 to clear)
+   * - 0x010
+     - TS_DATA0
+     - r
+     - 0
+     - bits 15:0 sequenceId, bits 23:16 domainNumber, bits 27:24 messageType
+   * - 0x014
+     - TS_DATA1
+     - r
+     - 0
+     - bits 4:0 egress stream (``2 * port + pmac``), bits 31:16 ingress
+       seconds 15:0
+   * - 0x018
+     - TS_DATA2
+     - r
+     - 0
+     - ingress nanoseconds
+   * - 0x01C
+     - TS_DATA3
+     - r
+     - 0
+     - ingress fraction
+   * - 0x020
+     - TS_DATA4
+     - r
+     - 0
+     - egress seconds 31:0
+   * - 0x024
+     - TS_DATA5
+     - r
+     - 0
+     - bits 15:0 egress seconds 47:32
+   * - 0x028
+     - TS_DATA6
+     - r
+     - 0
+     - egress nanoseconds
+   * - 0x02C
+     - TS_DATA7
+     - r
+     - 0
+     - egress fraction, the read removes the entry
+
+The ingress fields are the FI ``ts`` field, and ``messageType``,
+``domainNumber`` and ``sequenceId`` come from the FI as well.

@@ -12,7 +12,16 @@ module wts_tx_stream_chk (
     input logic out_valid,
     input logic out_last,
     input logic tready,
-    input logic [3:0] credit_pending
+    input logic [3:0] credit_pending,
+    input logic port_reset,
+    input logic ts_push,
+    input logic tsq_pop,
+    input logic [2:0] tsq_count,
+    input logic ts_capture,
+    input logic ts_captured,
+    input logic first_accept,
+    input logic out_event,
+    input logic tsq_valid
 );
 
   `include "wts_defs.vh"
@@ -44,6 +53,23 @@ module wts_tx_stream_chk (
   assert property (credit_pending <= WTS_TX_CREDITS)
   else $error("wts_tx_stream: %0d credits pending", credit_pending);
 
+  // Timestamp records
+  a_tsq_room :
+  assert property (ts_push && !port_reset |-> tsq_count < WTS_TX_TSQ_DEPTH)
+  else $error("wts_tx_stream: timestamp record pushed into a full queue");
+
+  a_tsq_count :
+  assert property (tsq_count <= WTS_TX_TSQ_DEPTH)
+  else $error("wts_tx_stream: %0d timestamp records", tsq_count);
+
+  a_event_has_record :
+  assert property (first_accept && out_event && !port_reset |-> tsq_valid)
+  else $error("wts_tx_stream: event frame started without its timestamp record");
+
+  a_capture_free :
+  assert property (ts_capture |-> !ts_captured)
+  else $error("wts_tx_stream: strobe captured over an unread capture");
+
 endmodule
 
 bind wts_tx_stream wts_tx_stream_chk u_wts_tx_stream_chk (
@@ -58,5 +84,14 @@ bind wts_tx_stream wts_tx_stream_chk u_wts_tx_stream_chk (
     .out_valid(out_valid),
     .out_last(out_last),
     .tready(tready),
-    .credit_pending(credit_pending)
+    .credit_pending(credit_pending),
+    .port_reset(port_reset),
+    .ts_push(ts_push),
+    .tsq_pop(tsq_pop),
+    .tsq_count(tsq_count),
+    .ts_capture(ts_capture),
+    .ts_captured(ts_captured),
+    .first_accept(first_accept),
+    .out_event(out_event),
+    .tsq_valid(tsq_valid)
 );

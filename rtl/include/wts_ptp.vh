@@ -30,6 +30,7 @@ localparam [11:0] WTS_PTP_REG_PPS_START_SEC_LO = 12'h0A0;
 localparam [11:0] WTS_PTP_REG_PPS_START_SEC_HI = 12'h0A4;
 localparam [11:0] WTS_PTP_REG_PPS_START_NS = 12'h0A8;
 localparam [11:0] WTS_PTP_REG_PPS_PERIOD = 12'h0AC;
+localparam [11:0] WTS_PTP_REG_PPS_WIDTH = 12'h0B0;
 
 // CTRL fields
 localparam integer WTS_PTP_CTRL_CAP0_EN = 0;
@@ -56,3 +57,8 @@ localparam integer WTS_PTP_STEP_DELAY = 4;
 
 // Pipeline depth of wts_ptp_time_add
 localparam integer WTS_PTP_TIME_ADD_LATENCY = 4;
+
+// Periodic output: edges are decided from the lead time and delayed to the
+// distributed time, and two cycles pass after an edge before the next
+localparam integer WTS_PPS_EDGE_DELAY = 6;
+localparam [1:0] WTS_PPS_HOLDOFF = 2'd2;

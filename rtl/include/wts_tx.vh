@@ -25,7 +25,8 @@ localparam integer WTS_TXQ_LAST_LSB = 263;
 localparam integer WTS_TXQ_ERR_LSB = 264;
 localparam integer WTS_TXQ_CREDITS_LSB = 265;
 localparam integer WTS_TXQ_CREDITS_W = 2;
-localparam integer WTS_TXQ_W = 267;
+localparam integer WTS_TXQ_EVENT_LSB = 267;
+localparam integer WTS_TXQ_W = 268;
 
 // Output FIFO sizing and the start rule, in output beats
 localparam integer WTS_TX_FIFO_DEPTH = 12;
@@ -53,3 +54,63 @@ localparam [3:0] WTS_TX_END_COUNT = 4'd1;
 // Transmit statistics queue per stream
 localparam integer WTS_TX_STATQ_DEPTH = 4;
 localparam integer WTS_TX_STATQ_W = WTS_LEN_W + 1;
+
+// Timestamp record of a PTP event frame, queued per stream until it is used.
+// One-step records hold the constant part and the incoming correction field,
+// two-step records the fields reported through the timestamp FIFO.
+localparam integer WTS_TXR_CONST_LSB = 0;
+localparam integer WTS_TXR_CORR_LSB = 64;
+localparam integer WTS_TXR_TS_LSB = 0;
+localparam integer WTS_TXR_MSGTYPE_LSB = 80;
+localparam integer WTS_TXR_DOMAIN_LSB = 84;
+localparam integer WTS_TXR_SEQ_LSB = 92;
+localparam integer WTS_TXR_REPORT_W = 108;
+localparam integer WTS_TXR_POS_LSB = 128;
+localparam integer WTS_TXR_ONE_STEP_LSB = 134;
+localparam integer WTS_TXR_W = 135;
+localparam integer WTS_TX_POS_W = 6;
+localparam integer WTS_TX_CORR_W = 64;
+localparam integer WTS_TX_CORR_BYTES = 8;
+
+// Timestamp records per stream: a record waits from the first beat of its
+// frame, and 8 credits hold at most 4 frames that have not started
+localparam integer WTS_TX_TSQ_DEPTH = 4;
+localparam integer WTS_TX_TSQ_COUNT_W = 3;
+
+// Cycles the correction pipeline needs after its constants change
+localparam integer WTS_TX_PRIME_CYCLES = 4;
+localparam integer WTS_TX_PRIME_W = 3;
+
+// Frame word counter of the gearbox, saturating
+localparam integer WTS_TX_FRAME_WORD_W = 4;
+
+// Strobe capture handed to the two-step FIFO: report fields, then the
+// distributed time, addend and sub-cycle offset of the strobe cycle
+localparam integer WTS_TXC_REPORT_LSB = 0;
+localparam integer WTS_TXC_TIME_LSB = 108;
+localparam integer WTS_TXC_ADDEND_LSB = 220;
+localparam integer WTS_TXC_OFFSET_LSB = 260;
+localparam integer WTS_TXC_W = 268;
+
+// Two-step FIFO entry
+localparam integer WTS_TSF_REPORT_LSB = 0;
+localparam integer WTS_TSF_STREAM_LSB = 108;
+localparam integer WTS_TSF_EGRESS_LSB = 113;
+localparam integer WTS_TSF_W = 225;
+localparam integer WTS_TX_TS_DEPTH = 16;
+localparam integer WTS_TX_TS_COUNT_W = 5;
+
+// Egress timestamp pipeline: two multiply stages, then wts_ptp_time_add
+localparam integer WTS_TX_STAMP_LATENCY = 6;
+
+// Register window
+localparam [11:0] WTS_TX_REG_TS_STATUS = 12'h000;
+localparam [11:0] WTS_TX_REG_TS_DATA0 = 12'h010;
+localparam [11:0] WTS_TX_REG_TS_DATA1 = 12'h014;
+localparam [11:0] WTS_TX_REG_TS_DATA2 = 12'h018;
+localparam [11:0] WTS_TX_REG_TS_DATA3 = 12'h01C;
+localparam [11:0] WTS_TX_REG_TS_DATA4 = 12'h020;
+localparam [11:0] WTS_TX_REG_TS_DATA5 = 12'h024;
+localparam [11:0] WTS_TX_REG_TS_DATA6 = 12'h028;
+localparam [11:0] WTS_TX_REG_TS_DATA7 = 12'h02C;
+localparam integer WTS_TX_TS_OVERFLOW_BIT = 8;

@@ -78,6 +78,10 @@ module wts_ptp (
   reg [31:0] ptp_slew_remaining;
   reg [NUM_CAPTURE-1:0] ptp_cap_valid;
   reg [WTS_TIME_W-1:0] ptp_cap_time[0:NUM_CAPTURE-1];
+  reg [SEC_W-1:0] ptp_pps_start_sec;
+  reg [NS_W-1:0] ptp_pps_start_ns;
+  reg [NS_W-1:0] ptp_pps_period;
+  reg [NS_W-1:0] ptp_pps_width;
 
   // Increment pipeline, entry 0 is added this cycle
   reg [WTS_ADDEND_W-1:0] ptp_inc[0:INC_DEPTH-1];
@@ -149,9 +153,11 @@ module wts_ptp (
       WTS_PTP_REG_CAP1_SEC_HI: reg_value = {16'h0, ptp_cap_time[1][WTS_TIME_SEC_LSB+32+:16]};
       WTS_PTP_REG_CAP1_NS: reg_value = ptp_cap_time[1][WTS_TIME_NS_LSB+:NS_W];
       WTS_PTP_REG_CAP1_FRAC: reg_value = ptp_cap_time[1][WTS_TIME_FRAC_LSB+:FRAC_W];
-      WTS_PTP_REG_PPS_START_SEC_LO, WTS_PTP_REG_PPS_START_SEC_HI, WTS_PTP_REG_PPS_START_NS,
-      WTS_PTP_REG_PPS_PERIOD:
-      reg_value = 32'h0;
+      WTS_PTP_REG_PPS_START_SEC_LO: reg_value = ptp_pps_start_sec[31:0];
+      WTS_PTP_REG_PPS_START_SEC_HI: reg_value = {16'h0, ptp_pps_start_sec[SEC_W-1:32]};
+      WTS_PTP_REG_PPS_START_NS: reg_value = ptp_pps_start_ns;
+      WTS_PTP_REG_PPS_PERIOD: reg_value = ptp_pps_period;
+      WTS_PTP_REG_PPS_WIDTH: reg_value = ptp_pps_width;
       default: reg_known = 1'b0;
     endcase
   end
@@ -221,6 +227,10 @@ module wts_ptp (
       ptp_step_value <= {WTS_TIME_W{1'b0}};
       ptp_slew_amount <= 32'h0;
       ptp_slew_remaining <= 32'h0;
+      ptp_pps_start_sec <= {SEC_W{1'b0}};
+      ptp_pps_start_ns <= {NS_W{1'b0}};
+      ptp_pps_period <= {NS_W{1'b0}};
+      ptp_pps_width <= {NS_W{1'b0}};
       step_cmd_s0 <= 2'b00;
     end else begin
       step_cmd_s0 <= 2'b00;
@@ -244,6 +254,11 @@ module wts_ptp (
           WTS_PTP_REG_STEP_CMD: step_cmd_s0 <= csr_reg_wdata[1:0];
           WTS_PTP_REG_SLEW_AMOUNT: ptp_slew_amount <= csr_reg_wdata;
           WTS_PTP_REG_SLEW_COUNT: ptp_slew_remaining <= csr_reg_wdata;
+          WTS_PTP_REG_PPS_START_SEC_LO: ptp_pps_start_sec[31:0] <= csr_reg_wdata;
+          WTS_PTP_REG_PPS_START_SEC_HI: ptp_pps_start_sec[SEC_W-1:32] <= csr_reg_wdata[15:0];
+          WTS_PTP_REG_PPS_START_NS: ptp_pps_start_ns <= csr_reg_wdata;
+          WTS_PTP_REG_PPS_PERIOD: ptp_pps_period <= csr_reg_wdata;
+          WTS_PTP_REG_PPS_WIDTH: ptp_pps_width <= csr_reg_wdata;
           default: ;
         endcase
       end
@@ -396,8 +411,23 @@ module wts_ptp (
   assign ptp_step = dly_step[WTS_PTP_LEAD-1];
   assign ptp_irq_capture = capture_irq;
 
-  // Periodic output is not built; its registers read as zero
-  assign ptp_pps_out = 1'b0;
-  assign ptp_irq_pps = 1'b0;
+  // Periodic output, restarted when its enable is written from 0 to 1
+  wire pps_load = reg_write && (reg_offset == WTS_PTP_REG_CTRL)
+      && csr_reg_wdata[WTS_PTP_CTRL_PPS_EN] && !ptp_ctrl[WTS_PTP_CTRL_PPS_EN];
+
+  wts_ptp_pps u_pps (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pps_enable(ptp_ctrl[WTS_PTP_CTRL_PPS_EN]),
+      .pps_load(pps_load),
+      .pps_wave(ptp_ctrl[WTS_PTP_CTRL_PPS_WAVE]),
+      .pps_start_sec(ptp_pps_start_sec),
+      .pps_start_ns(ptp_pps_start_ns),
+      .pps_period(ptp_pps_period),
+      .pps_width(ptp_pps_width),
+      .lead_time(lead_time),
+      .pps_out(ptp_pps_out),
+      .pps_irq(ptp_irq_pps)
+  );
 
 endmodule

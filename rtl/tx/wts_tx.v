@@ -57,12 +57,9 @@ module wts_tx (
   input wire clk;
   input wire rst_n;
   input wire csr_reg_valid;
-  // Every offset answers SLVERR until the timestamp registers exist.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire csr_reg_write;
   input wire [WTS_AXI_ADDR_W-1:0] csr_reg_addr;
   input wire [WTS_AXI_DATA_W-1:0] csr_reg_wdata;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire csr_reg_sel;
   input wire bm_rd_valid;
   input wire [WTS_RD_W-1:0] bm_rd;
@@ -72,32 +69,28 @@ module wts_tx (
   output wire [NUM_PORTS * WTS_WORD_KEEP_W-1:0] tx_e_tkeep;
   output wire [NUM_PORTS-1:0] tx_e_tlast;
   output wire [NUM_PORTS-1:0] tx_e_tuser;
-  // Egress timestamps and the one-step correction are not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [NUM_PORTS-1:0] tx_e_sof;
   input wire [NUM_PORTS * WTS_SUBCYCLE_W-1:0] tx_e_sof_offset;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire [NUM_PORTS-1:0] tx_p_tvalid;
   input wire [NUM_PORTS-1:0] tx_p_tready;
   output wire [NUM_PORTS * WTS_WORD_DATA_W-1:0] tx_p_tdata;
   output wire [NUM_PORTS * WTS_WORD_KEEP_W-1:0] tx_p_tkeep;
   output wire [NUM_PORTS-1:0] tx_p_tlast;
   output wire [NUM_PORTS-1:0] tx_p_tuser;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [NUM_PORTS-1:0] tx_p_sof;
   input wire [NUM_PORTS * WTS_SUBCYCLE_W-1:0] tx_p_sof_offset;
   input wire [WTS_TIME_W-1:0] ptp_time;
+  // The correction runs on the residence counter lead value alone
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [WTS_TIME_W-1:0] ptp_lead_time;
   input wire [WTS_RESID_W-1:0] ptp_resid;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [WTS_RESID_W-1:0] ptp_resid_lead;
   input wire [WTS_ADDEND_W-1:0] ptp_addend;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [NUM_PORTS-1:0] csr_port_stag;
   input wire [WTS_ETYPE_W-1:0] csr_rtag_etype;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [NUM_PORTS-1:0] csr_port_one_step;
   input wire [NUM_PORTS * 32-1:0] csr_port_tx_latency;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [NUM_PORTS-1:0] csr_port_rst_req;
   input wire [NUM_PORTS-1:0] csr_port_rst;
   output wire tx_reg_ack;
@@ -126,6 +119,10 @@ module wts_tx (
   wire [WTS_TXQ_W-1:0] edit_entry1;
   wire [CREDIT_W*NUM_STREAMS-1:0] edit_credit;
   wire [NUM_STREAMS-1:0] edit_busy;
+  wire edit_ts_push;
+  wire [WTS_TXR_W-1:0] edit_ts_record;
+  wire [WTS_TX_CORR_W-1:0] edit_field_data;
+  wire [WTS_TX_CORR_BYTES-1:0] edit_field_mask;
 
   wts_tx_edit #(
       .NUM_PORTS(NUM_PORTS)
@@ -136,6 +133,8 @@ module wts_tx (
       .bm_rd(bm_rd),
       .csr_port_stag(csr_port_stag),
       .csr_rtag_etype(csr_rtag_etype),
+      .csr_port_one_step(csr_port_one_step),
+      .csr_port_tx_latency(csr_port_tx_latency),
       .port_reset(port_reset),
       .edit_push0(edit_push0),
       .edit_push1(edit_push1),
@@ -143,8 +142,29 @@ module wts_tx (
       .edit_entry0(edit_entry0),
       .edit_entry1(edit_entry1),
       .edit_credit(edit_credit),
-      .edit_busy(edit_busy)
+      .edit_busy(edit_busy),
+      .edit_ts_push(edit_ts_push),
+      .edit_ts_record(edit_ts_record),
+      .edit_field_data(edit_field_data),
+      .edit_field_mask(edit_field_mask)
   );
+
+  // Delay the residence lead value to 4 cycles ahead of ptp_resid, and its
+  // high half to 3 cycles ahead
+  localparam integer AHEAD_DEPTH = WTS_PTP_LEAD - WTS_TX_PRIME_CYCLES;
+  reg [WTS_RESID_W-1:0] resid_ahead[0:AHEAD_DEPTH-1];
+  reg [31:0] resid_ahead3_hi;
+  integer d;
+
+  always @(posedge clk) begin
+    resid_ahead[0] <= ptp_resid_lead;
+    for (d = 1; d < AHEAD_DEPTH; d = d + 1) begin
+      resid_ahead[d] <= resid_ahead[d-1];
+    end
+    resid_ahead3_hi <= resid_ahead[AHEAD_DEPTH-1][WTS_RESID_W-1:32];
+  end
+
+  wire [31:0] resid_ahead4_lo = resid_ahead[AHEAD_DEPTH-1][31:0];
 
   // Per-stream FIFOs and gearboxes
   wire [NUM_STREAMS-1:0] stream_tvalid;
@@ -158,6 +178,11 @@ module wts_tx (
   wire [NUM_STREAMS-1:0] stat_valid;
   wire [NUM_STREAMS-1:0] stat_pop;
   wire [NUM_STREAMS*WTS_TX_STATQ_W-1:0] stat_record;
+  wire [NUM_STREAMS-1:0] stream_sof;
+  wire [NUM_STREAMS*WTS_SUBCYCLE_W-1:0] stream_sof_offset;
+  wire [NUM_STREAMS-1:0] capture_valid;
+  wire [NUM_STREAMS*WTS_TXC_W-1:0] capture;
+  wire [NUM_STREAMS-1:0] capture_pop;
 
   generate
     for (g = 0; g < NUM_STREAMS; g = g + 1) begin : g_stream
@@ -172,6 +197,19 @@ module wts_tx (
           .push_entry0(edit_entry0),
           .push_entry1(edit_entry1),
           .credit_direct(edit_credit[CREDIT_W*g+:CREDIT_W]),
+          .ts_push(edit_ts_push && stream_hit),
+          .ts_record(edit_ts_record),
+          .field_data(edit_field_data),
+          .field_mask(stream_hit ? edit_field_mask : {WTS_TX_CORR_BYTES{1'b0}}),
+          .resid_ahead4_lo(resid_ahead4_lo),
+          .resid_ahead3_hi(resid_ahead3_hi),
+          .ptp_time(ptp_time),
+          .ptp_addend(ptp_addend),
+          .sof(stream_sof[g]),
+          .sof_offset(stream_sof_offset[WTS_SUBCYCLE_W*g+:WTS_SUBCYCLE_W]),
+          .capture_valid(capture_valid[g]),
+          .capture(capture[WTS_TXC_W*g+:WTS_TXC_W]),
+          .capture_pop(capture_pop[g]),
           .tvalid(stream_tvalid[g]),
           .tready(stream_tready[g]),
           .tdata(stream_tdata[WTS_WORD_DATA_W*g+:WTS_WORD_DATA_W]),
@@ -209,6 +247,13 @@ module wts_tx (
       assign tx_p_tlast[g] = stream_tlast[PREEMPTABLE];
       assign tx_p_tuser[g] = stream_tuser[PREEMPTABLE];
       assign stream_tready[PREEMPTABLE] = tx_p_tready[g];
+
+      assign stream_sof[EXPRESS] = tx_e_sof[g];
+      assign stream_sof[PREEMPTABLE] = tx_p_sof[g];
+      assign stream_sof_offset[WTS_SUBCYCLE_W*EXPRESS+:WTS_SUBCYCLE_W] =
+          tx_e_sof_offset[WTS_SUBCYCLE_W*g+:WTS_SUBCYCLE_W];
+      assign stream_sof_offset[WTS_SUBCYCLE_W*PREEMPTABLE+:WTS_SUBCYCLE_W] =
+          tx_p_sof_offset[WTS_SUBCYCLE_W*g+:WTS_SUBCYCLE_W];
 
       assign tx_port_quiesced[g] = csr_port_rst_req[g] &&
           stream_quiesced[EXPRESS] && stream_quiesced[PREEMPTABLE];
@@ -269,20 +314,24 @@ module wts_tx (
   assign tx_stat_valid = stat_out_valid;
   assign tx_stat = stat_out;
 
-  // Answer every register access with SLVERR
-  reg reg_ack;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_ack <= 1'b0;
-    end else begin
-      reg_ack <= csr_reg_valid && csr_reg_sel;
-    end
-  end
-
-  assign tx_reg_ack = reg_ack;
-  assign tx_reg_rdata = {WTS_AXI_DATA_W{1'b0}};
-  assign tx_reg_err = 1'b1;
-  assign tx_irq_two_step = 1'b0;
+  // Two-step timestamp FIFO and the register window
+  wts_tx_ts #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_ts (
+      .clk(clk),
+      .rst_n(rst_n),
+      .capture_valid(capture_valid),
+      .capture(capture),
+      .capture_pop(capture_pop),
+      .csr_reg_valid(csr_reg_valid),
+      .csr_reg_write(csr_reg_write),
+      .csr_reg_addr(csr_reg_addr),
+      .csr_reg_wdata(csr_reg_wdata),
+      .csr_reg_sel(csr_reg_sel),
+      .tx_reg_ack(tx_reg_ack),
+      .tx_reg_rdata(tx_reg_rdata),
+      .tx_reg_err(tx_reg_err),
+      .tx_irq_two_step(tx_irq_two_step)
+  );
 
 endmodule

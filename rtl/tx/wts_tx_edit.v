@@ -7,6 +7,8 @@ module wts_tx_edit (
     bm_rd,
     csr_port_stag,
     csr_rtag_etype,
+    csr_port_one_step,
+    csr_port_tx_latency,
     port_reset,
     edit_push0,
     edit_push1,
@@ -14,7 +16,11 @@ module wts_tx_edit (
     edit_entry0,
     edit_entry1,
     edit_credit,
-    edit_busy
+    edit_busy,
+    edit_ts_push,
+    edit_ts_record,
+    edit_field_data,
+    edit_field_mask
 );
 
   parameter integer NUM_PORTS = 12;
@@ -31,13 +37,14 @@ module wts_tx_edit (
   input wire clk;
   input wire rst_n;
   input wire bm_rd_valid;
-  // The stored length and the timestamp fields of the frame info are not
-  // used by the edits.
+  // The stored length and a few frame info fields are not used here.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [WTS_RD_W-1:0] bm_rd;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [NUM_PORTS-1:0] csr_port_stag;
   input wire [WTS_ETYPE_W-1:0] csr_rtag_etype;
+  input wire [NUM_PORTS-1:0] csr_port_one_step;
+  input wire [NUM_PORTS*32-1:0] csr_port_tx_latency;
   input wire [NUM_PORTS-1:0] port_reset;
   output wire edit_push0;
   output wire edit_push1;
@@ -46,6 +53,10 @@ module wts_tx_edit (
   output wire [WTS_TXQ_W-1:0] edit_entry1;
   output wire [CREDIT_W*NUM_STREAMS-1:0] edit_credit;
   output wire [NUM_STREAMS-1:0] edit_busy;
+  output wire edit_ts_push;
+  output wire [WTS_TXR_W-1:0] edit_ts_record;
+  output wire [WTS_TX_CORR_W-1:0] edit_field_data;
+  output wire [WTS_TX_CORR_BYTES-1:0] edit_field_mask;
 
   integer i;
   integer s;
@@ -141,6 +152,15 @@ module wts_tx_edit (
   wire [WTS_NUM_TAGS_W-1:0] fi_num_tags_s0 = rd_fi_s0[WTS_FI_NUM_TAGS_LSB+:WTS_NUM_TAGS_W];
   wire fi_rtag_s0 = rd_fi_s0[WTS_FI_RTAG_LSB];
   wire [WTS_SEQ_W-1:0] fi_rtag_seq_s0 = rd_fi_s0[WTS_FI_RTAG_SEQ_LSB+:WTS_SEQ_W];
+  wire fi_ptp_event_s0 = rd_fi_s0[WTS_FI_PTP_EVENT_LSB];
+  wire [WTS_PTP_OFFSET_W-1:0] fi_ptp_offset_s0 = rd_fi_s0[WTS_FI_PTP_OFFSET_LSB+:WTS_PTP_OFFSET_W];
+  wire [WTS_RESID_W-1:0] fi_resid_s0 = rd_fi_s0[WTS_FI_RESID_LSB+:WTS_RESID_W];
+  wire [WTS_TXR_REPORT_W-1:0] fi_report_s0 = {
+    rd_fi_s0[WTS_FI_PTP_SEQ_LSB+:16],
+    rd_fi_s0[WTS_FI_PTP_DOMAIN_LSB+:8],
+    rd_fi_s0[WTS_FI_PTP_MSGTYPE_LSB+:4],
+    rd_fi_s0[WTS_FI_TS_LSB+:WTS_FI_TS_W]
+  };
 
   // Decide the tag and R-TAG operations
   wire untag_s0 = rd_edit_s0[WTS_EDIT_UNTAG];
@@ -160,6 +180,14 @@ module wts_tx_edit (
   wire [WTS_TX_DELTA_W-1:0] delta_s0 = tag_delta_s0 + rtag_delta_s0;
   wire [WTS_TX_EDGE_W-1:0] delta_wide_s0 = {delta_s0[WTS_TX_DELTA_W-1], delta_s0};
   wire [WTS_TX_EDGE_W-1:0] rtag_delta_wide_s0 = {rtag_delta_s0[WTS_TX_DELTA_W-1], rtag_delta_s0};
+
+  // Place the correction field in the output frame
+  wire one_step_s0 = csr_port_one_step[rd_port_s0];
+  wire [WTS_TX_POS_W-1:0] pos_s0 = fi_ptp_offset_s0 + 6'd8 + delta_s0;
+
+  // Start the constant part, PORT_TX_LATENCY - R_in, with its low half
+  wire [31:0] tx_latency_s0 = csr_port_tx_latency[32*rd_port_s0+:32];
+  wire [32:0] const_lo_s0 = {1'b0, tx_latency_s0[15:0], 16'h0000} - {1'b0, fi_resid_s0[31:0]};
 
   // Region edges of the first beat, in carry coordinates
   localparam [WTS_TX_EDGE_W-1:0] TAG_OFFSET = WTS_TX_TAG_OFFSET[WTS_TX_EDGE_W-1:0];
@@ -200,6 +228,14 @@ module wts_tx_edit (
   reg [WTS_TX_EDGE_W-1:0] edge_rtag_s1;
   reg [31:0] tag_bytes_s1;
   reg [63:0] rtag_bytes_s1;
+  reg event_s1;
+  reg one_step_s1;
+  reg [WTS_TX_POS_W-1:0] pos_s1;
+  reg [31:0] const_lo_s1;
+  reg const_borrow_s1;
+  reg [15:0] tx_latency_hi_s1;
+  reg [31:0] resid_hi_s1;
+  reg [WTS_TXR_REPORT_W-1:0] report_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,7 +261,18 @@ module wts_tx_edit (
     edge_rtag_s1 <= edge_rtag_s0;
     tag_bytes_s1 <= tag_bytes_s0;
     rtag_bytes_s1 <= rtag_bytes_s0;
+    event_s1 <= fi_ptp_event_s0;
+    one_step_s1 <= one_step_s0;
+    pos_s1 <= pos_s0;
+    const_lo_s1 <= const_lo_s0[31:0];
+    const_borrow_s1 <= const_lo_s0[32];
+    tx_latency_hi_s1 <= tx_latency_s0[31:16];
+    resid_hi_s1 <= fi_resid_s0[63:32];
+    report_s1 <= fi_report_s0;
   end
+
+  // Finish the constant part with its high half
+  wire [31:0] const_hi_s1 = {16'h0000, tx_latency_hi_s1} - resid_hi_s1 - {31'd0, const_borrow_s1};
 
   wire [WTS_TX_SHIFT_W-1:0] shift_s1 = delta_s1[WTS_TX_SHIFT_W-1:0];
   wire lagged_s1 = delta_s1[WTS_TX_DELTA_W-1];
@@ -301,6 +348,9 @@ module wts_tx_edit (
   reg [NUM_STREAMS-1:0] st_lagged;
   reg [WTS_TX_SHIFT_W*NUM_STREAMS-1:0] st_shift;
   reg [WTS_TX_INDEX_W*NUM_STREAMS-1:0] st_index;
+  reg [NUM_STREAMS-1:0] st_event;
+  reg [NUM_STREAMS-1:0] st_field;
+  reg [WTS_TX_POS_W*NUM_STREAMS-1:0] st_pos;
   reg [WTS_BEAT_DATA_W-1:0] st_carry[0:NUM_STREAMS-1];
 
   wire [NUM_STREAMS-1:0] stream_reset;
@@ -319,6 +369,9 @@ module wts_tx_edit (
   wire [WTS_TX_SHIFT_W-1:0] cur_shift_s1 = st_shift[index_s1*WTS_TX_SHIFT_W+:WTS_TX_SHIFT_W];
   wire [WTS_TX_INDEX_W-1:0] cur_index_s1 = st_index[index_s1*WTS_TX_INDEX_W+:WTS_TX_INDEX_W];
   wire [WTS_BEAT_DATA_W-1:0] cur_carry_s1 = st_carry[index_s1];
+  wire cur_event_s1 = st_event[index_s1];
+  wire cur_field_s1 = st_field[index_s1];
+  wire [WTS_TX_POS_W-1:0] cur_pos_s1 = st_pos[index_s1*WTS_TX_POS_W+:WTS_TX_POS_W];
 
   // Drop beats of a port in reset and beats outside a frame
   wire drop_s1 = valid_s1 && (stream_reset[index_s1] || (!first_s1 && !cur_in_frame_s1));
@@ -352,6 +405,9 @@ module wts_tx_edit (
           st_lagged[g] <= 1'b0;
           st_shift[WTS_TX_SHIFT_W*g+:WTS_TX_SHIFT_W] <= {WTS_TX_SHIFT_W{1'b0}};
           st_index[WTS_TX_INDEX_W*g+:WTS_TX_INDEX_W] <= {WTS_TX_INDEX_W{1'b0}};
+          st_event[g] <= 1'b0;
+          st_field[g] <= 1'b0;
+          st_pos[WTS_TX_POS_W*g+:WTS_TX_POS_W] <= {WTS_TX_POS_W{1'b0}};
         end else if (beat_hit) begin
           if (drop_s1) begin
             st_in_frame[g] <= 1'b0;
@@ -361,6 +417,9 @@ module wts_tx_edit (
               st_lagged[g] <= lagged_s1;
               st_shift[WTS_TX_SHIFT_W*g+:WTS_TX_SHIFT_W] <= shift_s1;
               st_index[WTS_TX_INDEX_W*g+:WTS_TX_INDEX_W] <= 2'd1;
+              st_event[g] <= event_s1;
+              st_field[g] <= event_s1 && one_step_s1;
+              st_pos[WTS_TX_POS_W*g+:WTS_TX_POS_W] <= pos_s1;
             end else if (cur_index_s1 != 2'd3) begin
               st_index[WTS_TX_INDEX_W*g+:WTS_TX_INDEX_W] <= cur_index_s1 + 2'd1;
             end
@@ -391,6 +450,12 @@ module wts_tx_edit (
   reg err_s2;
   reg [WTS_TX_INDEX_W-1:0] index_s2;
   reg [CREDIT_W*NUM_STREAMS-1:0] credit_s2;
+  reg event_s2;
+  reg field_s2;
+  reg [WTS_TX_POS_W-1:0] pos_s2;
+  reg one_step_s2;
+  reg [WTS_RESID_W-1:0] const_s2;
+  reg [WTS_TXR_REPORT_W-1:0] report_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,6 +478,12 @@ module wts_tx_edit (
     bytes_s2 <= bytes_s1;
     err_s2 <= err_s1;
     index_s2 <= first_s1 ? 2'd0 : cur_index_s1;
+    event_s2 <= first_s1 ? event_s1 : cur_event_s1;
+    field_s2 <= first_s1 ? (event_s1 && one_step_s1) : cur_field_s1;
+    pos_s2 <= first_s1 ? pos_s1 : cur_pos_s1;
+    one_step_s2 <= one_step_s1;
+    const_s2 <= {const_hi_s1, const_lo_s1};
+    report_s2 <= report_s1;
   end
 
   // Count the output bytes of the beat
@@ -455,6 +526,7 @@ module wts_tx_edit (
     main_entry_s2[WTS_TXQ_LAST_LSB] = main_last_s2;
     main_entry_s2[WTS_TXQ_ERR_LSB] = main_last_s2 && err_s2;
     main_entry_s2[WTS_TXQ_CREDITS_LSB+:WTS_TXQ_CREDITS_W] = main_credits_s2;
+    main_entry_s2[WTS_TXQ_EVENT_LSB] = main_first_s2 && event_s2;
 
     extra_entry_s2 = {WTS_TXQ_W{1'b0}};
     extra_entry_s2[WTS_TXQ_DATA_LSB+:WTS_BEAT_DATA_W] = mask_bytes(extra_data_s2, extra_bytes_s2);
@@ -464,11 +536,55 @@ module wts_tx_edit (
     extra_entry_s2[WTS_TXQ_LAST_LSB] = 1'b1;
     extra_entry_s2[WTS_TXQ_ERR_LSB] = err_s2;
     extra_entry_s2[WTS_TXQ_CREDITS_LSB+:WTS_TXQ_CREDITS_W] = 2'd1;
+    extra_entry_s2[WTS_TXQ_EVENT_LSB] = !main_en_s2 && event_s2;
   end
 
+  // Queue a timestamp record with the first beat of every event frame
+  reg [WTS_TXR_W-1:0] ts_record_s2;
+
+  always @(*) begin
+    ts_record_s2 = {WTS_TXR_W{1'b0}};
+    ts_record_s2[WTS_TXR_POS_LSB+:WTS_TX_POS_W] = pos_s2;
+    ts_record_s2[WTS_TXR_ONE_STEP_LSB] = one_step_s2;
+    if (one_step_s2) begin
+      ts_record_s2[WTS_TXR_CONST_LSB+:WTS_RESID_W] = const_s2;
+    end else begin
+      ts_record_s2[WTS_TXR_TS_LSB+:WTS_TXR_REPORT_W] = report_s2;
+    end
+  end
+
+  // Pick the correction field bytes out of output beats 0 and 1
+  // Hold the beat number at 3, the value that stands for every later beat
+  wire [WTS_TX_INDEX_W-1:0] extra_index_s2 =
+      (main_en_s2 && (main_index_s2 != 2'd3)) ? main_index_s2 + 2'd1 : main_index_s2;
+  reg [WTS_TX_CORR_W-1:0] field_data_s2;
+  reg [WTS_TX_CORR_BYTES-1:0] field_mask_s2;
+  reg [WTS_TX_POS_W-1:0] field_position_s2;
+  reg [WTS_TX_INDEX_W-1:0] field_beat_s2;
+
+  always @(*) begin
+    for (i = 0; i < WTS_TX_CORR_BYTES; i = i + 1) begin
+      field_position_s2 = pos_s2 + i[WTS_TX_POS_W-1:0];
+      field_beat_s2 = {1'b0, field_position_s2[WTS_TX_POS_W-1]};
+      field_mask_s2[i] = 1'b0;
+      field_data_s2[8*i+:8] = extra_data_s2[8*field_position_s2[4:0]+:8];
+      if (main_en_s2 && (main_index_s2 == field_beat_s2)) begin
+        field_mask_s2[i] = valid_s2 && field_s2;
+        field_data_s2[8*i+:8] = main_data_s2[8*field_position_s2[4:0]+:8];
+      end else if (extra_en_s2 && (extra_index_s2 == field_beat_s2)) begin
+        field_mask_s2[i] = valid_s2 && field_s2;
+      end
+    end
+  end
+
+  assign edit_ts_push = valid_s2 && first_s2 && event_s2;
+  assign edit_ts_record = ts_record_s2;
+  assign edit_field_data = field_data_s2;
+  assign edit_field_mask = field_mask_s2;
+
   // Write one or two entries into the stream's FIFO
-  assign edit_push0  = main_en_s2 || extra_en_s2;
-  assign edit_push1  = main_en_s2 && extra_en_s2;
+  assign edit_push0 = main_en_s2 || extra_en_s2;
+  assign edit_push1 = main_en_s2 && extra_en_s2;
   assign edit_stream = stream_s2;
   assign edit_entry0 = main_en_s2 ? main_entry_s2 : extra_entry_s2;
   assign edit_entry1 = extra_entry_s2;

@@ -9,6 +9,19 @@ module wts_tx_stream (
     push_entry0,
     push_entry1,
     credit_direct,
+    ts_push,
+    ts_record,
+    field_data,
+    field_mask,
+    resid_ahead4_lo,
+    resid_ahead3_hi,
+    ptp_time,
+    ptp_addend,
+    sof,
+    sof_offset,
+    capture_valid,
+    capture,
+    capture_pop,
     tvalid,
     tready,
     tdata,
@@ -37,6 +50,19 @@ module wts_tx_stream (
   input wire [WTS_TXQ_W-1:0] push_entry0;
   input wire [WTS_TXQ_W-1:0] push_entry1;
   input wire [1:0] credit_direct;
+  input wire ts_push;
+  input wire [WTS_TXR_W-1:0] ts_record;
+  input wire [WTS_TX_CORR_W-1:0] field_data;
+  input wire [WTS_TX_CORR_BYTES-1:0] field_mask;
+  input wire [31:0] resid_ahead4_lo;
+  input wire [31:0] resid_ahead3_hi;
+  input wire [WTS_TIME_W-1:0] ptp_time;
+  input wire [WTS_ADDEND_W-1:0] ptp_addend;
+  input wire sof;
+  input wire [WTS_SUBCYCLE_W-1:0] sof_offset;
+  output wire capture_valid;
+  output wire [WTS_TXC_W-1:0] capture;
+  input wire capture_pop;
   output wire tvalid;
   input wire tready;
   output wire [WTS_WORD_DATA_W-1:0] tdata;
@@ -76,6 +102,7 @@ module wts_tx_stream (
   wire head_first = head[WTS_TXQ_FIRST_LSB];
   wire head_last = head[WTS_TXQ_LAST_LSB];
   wire head_err = head[WTS_TXQ_ERR_LSB];
+  wire head_event = head[WTS_TXQ_EVENT_LSB];
   wire [WTS_TXQ_CREDITS_W-1:0] head_credits = head[WTS_TXQ_CREDITS_LSB+:WTS_TXQ_CREDITS_W];
 
   always @(posedge clk) begin
@@ -128,7 +155,8 @@ module wts_tx_stream (
   wire [WTS_TX_WORD_COUNT_W-1:0] word_count = word_entry_end ? {1'b0, word_tail} + 1'b1 : 4'd8;
 
   // Start a frame only when it is whole or deep enough to run without a gap
-  wire start_ready = head_valid && head_first &&
+  wire ts_ready;
+  wire start_ready = head_valid && head_first && (!head_event || ts_ready) &&
       ((fifo_last_count != {WTS_TX_FIFO_COUNT_W{1'b0}}) || (fifo_count >= START_BEATS));
 
   // Output word register
@@ -138,8 +166,11 @@ module wts_tx_stream (
   reg out_last;
   reg out_user;
   reg [WTS_TX_WORD_COUNT_W-1:0] out_count;
+  reg out_first;
+  reg out_event;
   wire out_free = !out_valid || tready;
   wire out_accept = out_valid && tready;
+  wire first_accept = out_accept && out_first;
 
   // Gearbox control
   reg [1:0] gear_state;
@@ -211,20 +242,59 @@ module wts_tx_stream (
     end
   end
 
+  // Number the words of the frame
+  reg [WTS_TX_FRAME_WORD_W-1:0] frame_word;
+  wire load_first = (gear_state == WTS_TXG_IDLE);
+  wire [WTS_TX_FRAME_WORD_W-1:0] load_index = load_first ? {WTS_TX_FRAME_WORD_W{1'b0}} : frame_word;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_word <= {WTS_TX_FRAME_WORD_W{1'b0}};
+    end else if (gear_load) begin
+      if (load_first) begin
+        frame_word <= {{(WTS_TX_FRAME_WORD_W - 1) {1'b0}}, 1'b1};
+      end else if (frame_word != {WTS_TX_FRAME_WORD_W{1'b1}}) begin
+        frame_word <= frame_word + 1'b1;
+      end
+    end
+  end
+
+  // Write the frozen correction over the field bytes of the word
+  reg patch_en;
+  reg [WTS_TX_POS_W-1:0] patch_pos;
+  reg [WTS_TX_CORR_W-1:0] patch_value;
+  reg [WTS_WORD_DATA_W-1:0] word_patched;
+  reg [WTS_TX_POS_W+1:0] patch_offset;
+  integer b;
+
+  always @(*) begin
+    word_patched = word_data;
+    for (b = 0; b < WTS_WORD_KEEP_W; b = b + 1) begin
+      patch_offset = {load_index, b[2:0]} - {2'b00, patch_pos};
+      if (patch_en && (load_index >= 4'd2) && (patch_offset < 8'd8)) begin
+        word_patched[8*b+:8] = patch_value[8*(7-patch_offset[2:0])+:8];
+      end
+    end
+  end
+
   // Load the next word, or the word that ends the frame early
   always @(posedge clk) begin
     if (gear_load) begin
-      out_data  <= word_data;
+      out_data  <= word_patched;
       out_keep  <= word_keep;
       out_last  <= word_frame_end;
       out_user  <= word_frame_end && head_err;
       out_count <= word_count;
+      out_first <= load_first;
+      out_event <= load_first && head_event;
     end else if (gear_end) begin
       out_data  <= {WTS_WORD_DATA_W{1'b0}};
       out_keep  <= WTS_TX_END_KEEP;
       out_last  <= 1'b1;
       out_user  <= 1'b1;
       out_count <= WTS_TX_END_COUNT;
+      out_first <= 1'b0;
+      out_event <= 1'b0;
     end
   end
 
@@ -285,6 +355,188 @@ module wts_tx_stream (
       credit_pending <= credit_pending + credit_add - {3'd0, credit_out};
     end
   end
+
+  // Timestamp records, oldest in slot 0
+  reg [WTS_TXR_W-1:0] tsq_slot[0:WTS_TX_TSQ_DEPTH-1];
+  reg [WTS_TXR_W-1:0] tsq_next[0:WTS_TX_TSQ_DEPTH-1];
+  reg [WTS_TX_TSQ_COUNT_W-1:0] tsq_count;
+  wire tsq_valid = (tsq_count != {WTS_TX_TSQ_COUNT_W{1'b0}});
+  wire [WTS_TXR_W-1:0] tsq_head = tsq_slot[0];
+  wire tsq_head_one_step = tsq_head[WTS_TXR_ONE_STEP_LSB];
+  wire tsq_pop;
+
+  // Order the field bytes as a big-endian value
+  reg [WTS_TX_CORR_W-1:0] field_value;
+  reg [WTS_TX_CORR_BYTES-1:0] field_value_mask;
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < WTS_TX_CORR_BYTES; k = k + 1) begin
+      field_value[8*(WTS_TX_CORR_BYTES-1-k)+:8] = field_data[8*k+:8];
+      field_value_mask[WTS_TX_CORR_BYTES-1-k]   = field_mask[k];
+    end
+  end
+
+  // Push a record, merge field bytes into the newest one, pop the oldest
+  wire field_merge = (field_mask != {WTS_TX_CORR_BYTES{1'b0}});
+  wire [WTS_TX_TSQ_COUNT_W-1:0] tsq_newest = ts_push ? tsq_count : tsq_count - 1'b1;
+  integer j;
+
+  always @(*) begin
+    for (j = 0; j < WTS_TX_TSQ_DEPTH; j = j + 1) begin
+      tsq_next[j] = tsq_slot[j];
+      if (ts_push && (tsq_count == j[WTS_TX_TSQ_COUNT_W-1:0])) begin
+        tsq_next[j] = ts_record;
+      end
+      if (field_merge && (tsq_newest == j[WTS_TX_TSQ_COUNT_W-1:0])) begin
+        for (k = 0; k < WTS_TX_CORR_BYTES; k = k + 1) begin
+          if (field_value_mask[k]) begin
+            tsq_next[j][WTS_TXR_CORR_LSB+8*k+:8] = field_value[8*k+:8];
+          end
+        end
+      end
+    end
+    if (tsq_pop) begin
+      for (j = 0; j < WTS_TX_TSQ_DEPTH - 1; j = j + 1) begin
+        tsq_next[j] = tsq_next[j+1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (j = 0; j < WTS_TX_TSQ_DEPTH; j = j + 1) begin
+      tsq_slot[j] <= tsq_next[j];
+    end
+  end
+
+  wire [WTS_TX_TSQ_COUNT_W-1:0] tsq_count_push = tsq_count + {2'b00, ts_push};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tsq_count <= {WTS_TX_TSQ_COUNT_W{1'b0}};
+    end else if (port_reset) begin
+      tsq_count <= {WTS_TX_TSQ_COUNT_W{1'b0}};
+    end else begin
+      tsq_count <= tsq_count_push - {2'b00, tsq_pop};
+    end
+  end
+
+  // Count the cycles the oldest record has stood unchanged
+  wire head_change = tsq_pop || (ts_push && !tsq_valid) ||
+      (field_merge && (tsq_newest == {WTS_TX_TSQ_COUNT_W{1'b0}}));
+  reg [WTS_TX_PRIME_W-1:0] prime_count;
+  wire primed = (prime_count == WTS_TX_PRIME_CYCLES[WTS_TX_PRIME_W-1:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prime_count <= {WTS_TX_PRIME_W{1'b0}};
+    end else if (port_reset || head_change) begin
+      prime_count <= {WTS_TX_PRIME_W{1'b0}};
+    end else if (!primed) begin
+      prime_count <= prime_count + 1'b1;
+    end
+  end
+
+  // Compute the correction of every coming cycle from the residence lead
+  // value, so that acceptance of the first word only has to freeze it
+  wire [WTS_RESID_W-1:0] corr_const = tsq_head[WTS_TXR_CONST_LSB+:WTS_RESID_W];
+  wire [WTS_TX_CORR_W-1:0] corr_in = tsq_head[WTS_TXR_CORR_LSB+:WTS_TX_CORR_W];
+  reg [15:0] corr_sum_lo_p1;
+  reg corr_sum_carry_p1;
+  reg [47:0] corr_resid_p2;
+  reg [31:0] corr_lo_p3;
+  reg corr_carry_p3;
+  reg [15:0] corr_resid_hi_p3;
+  reg [WTS_TX_CORR_W-1:0] corr_now;
+
+  // The shift drops the low 16 bits of the sum, which only feed its carry
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [32:0] corr_sum_lo = {1'b0, resid_ahead4_lo} + {1'b0, corr_const[31:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] corr_sum_hi = resid_ahead3_hi + corr_const[63:32] + {31'd0, corr_sum_carry_p1};
+  wire [32:0] corr_lo = {1'b0, corr_in[31:0]} + {1'b0, corr_resid_p2[31:0]};
+  wire [31:0] corr_hi = corr_in[63:32] + {16'h0000, corr_resid_hi_p3} + {31'd0, corr_carry_p3};
+
+  always @(posedge clk) begin
+    corr_sum_lo_p1 <= corr_sum_lo[31:16];
+    corr_sum_carry_p1 <= corr_sum_lo[32];
+    corr_resid_p2 <= {corr_sum_hi, corr_sum_lo_p1};
+    corr_lo_p3 <= corr_lo[31:0];
+    corr_carry_p3 <= corr_lo[32];
+    corr_resid_hi_p3 <= corr_resid_p2[47:32];
+    corr_now <= {corr_hi, corr_lo_p3};
+  end
+
+  // Freeze the correction when the MAC takes the first word
+  wire one_step_pop = first_accept && out_event && tsq_valid && tsq_head_one_step;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      patch_en <= 1'b0;
+    end else if (first_accept) begin
+      patch_en <= one_step_pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (one_step_pop) begin
+      patch_value <= corr_now;
+      patch_pos   <= tsq_head[WTS_TXR_POS_LSB+:WTS_TX_POS_W];
+    end
+  end
+
+  // Match start-of-frame strobes to started frames in order
+  reg ts_pending;
+  reg ts_pending_event;
+  reg ts_captured;
+  reg [WTS_TIME_W-1:0] capture_time;
+  reg [WTS_ADDEND_W-1:0] capture_addend;
+  reg [WTS_SUBCYCLE_W-1:0] capture_offset;
+  wire two_step_start = first_accept && out_event && tsq_valid && !tsq_head_one_step;
+  wire match_pending = sof && ts_pending;
+  wire match_new = sof && !ts_pending && first_accept;
+  wire ts_lost = ts_pending && ts_pending_event && first_accept && !sof;
+  wire ts_capture = (match_pending && ts_pending_event) || (match_new && two_step_start);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ts_pending <= 1'b0;
+      ts_pending_event <= 1'b0;
+      ts_captured <= 1'b0;
+    end else if (port_reset) begin
+      ts_pending <= 1'b0;
+      ts_pending_event <= 1'b0;
+      ts_captured <= 1'b0;
+    end else begin
+      if (first_accept && !match_new) begin
+        ts_pending <= 1'b1;
+        ts_pending_event <= two_step_start;
+      end else if (match_pending || match_new) begin
+        ts_pending <= 1'b0;
+        ts_pending_event <= 1'b0;
+      end
+      if (ts_capture) begin
+        ts_captured <= 1'b1;
+      end else if (capture_pop) begin
+        ts_captured <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ts_capture) begin
+      capture_time   <= ptp_time;
+      capture_addend <= ptp_addend;
+      capture_offset <= sof_offset;
+    end
+  end
+
+  assign tsq_pop = tsq_valid && (one_step_pop || ts_lost || capture_pop);
+  assign ts_ready = tsq_valid && (tsq_head_one_step ? primed : (!ts_pending_event && !ts_captured));
+  assign capture_valid = ts_captured;
+  assign capture = {
+    capture_offset, capture_addend, capture_time, tsq_head[WTS_TXR_TS_LSB+:WTS_TXR_REPORT_W]
+  };
 
   assign credit = credit_out;
   assign busy = head_valid || (gear_state != WTS_TXG_IDLE) || out_valid;

@@ -107,6 +107,63 @@ module tb_wts_ptp;
     check(ptp_resid == resid[hi(d)], "resid");
     check(ptp_step == (d >= 0 && stepped[hi(d)]), "step pulse");
     check(ptp_addend == inc[hi((n - 9 < -1) ? -1 : n - 9)], "addend of the distributed time");
+    pps_model(n);
+    check(ptp_pps_out == pps_level, $sformatf("periodic output %0b expected %0b", ptp_pps_out, pps_level));
+    check(ptp_irq_pps == pps_irq_model, $sformatf("periodic interrupt %0b expected %0b", ptp_irq_pps,
+                                                   pps_irq_model));
+  endtask
+
+  // Periodic output model: an edge comes in the first cycle whose distributed
+  // time reaches its scheduled time, at least 3 cycles after the previous one
+  bit pps_on;
+  bit pps_level;
+  bit pps_irq_model;
+  bit pps_next_rise;
+  int pps_earliest;
+  int pps_off_from;
+  logic [79:0] pps_target;
+  logic [79:0] pps_rise_at;
+  logic [47:0] pps_start_sec;
+  logic [31:0] pps_start_ns;
+  logic [31:0] pps_period;
+  logic [31:0] pps_width;
+  bit pps_wave;
+  int pps_rises;
+  int pps_falls;
+
+  function automatic logic [79:0] pps_add(logic [79:0] t, logic [31:0] ns);
+    logic [32:0] sum = {1'b0, t[31:0]} + {1'b0, ns};
+    logic [47:0] sec = t[79:32];
+    if (sum >= 33'd1_000_000_000) begin
+      sum -= 33'd1_000_000_000;
+      sec += 1;
+    end
+    return {sec, sum[31:0]};
+  endfunction
+
+  task automatic pps_model(int n);
+    logic [79:0] now_time;
+    pps_irq_model = 0;
+    if (!pps_on) begin
+      if (n >= pps_off_from) pps_level = 0;
+      return;
+    end
+    if (n < pps_earliest || n - WTS_PTP_LEAD < -1) return;
+    now_time = lead[hi(n-WTS_PTP_LEAD)][111:32];
+    if (now_time < pps_target) return;
+    if (pps_next_rise) begin
+      pps_level = 1;
+      pps_irq_model = 1;
+      pps_rise_at = pps_target;
+      pps_target = pps_add(pps_target, pps_wave ? pps_period >> 1 : pps_width);
+      pps_rises++;
+    end else begin
+      pps_level = 0;
+      pps_target = pps_add(pps_rise_at, pps_period);
+      pps_falls++;
+    end
+    pps_next_rise = !pps_next_rise;
+    pps_earliest = n + 3;
   endtask
 
   // Register access over the internal bus
@@ -162,6 +219,33 @@ module tb_wts_ptp;
     access(1, WTS_PTP_REG_SLEW_COUNT, count);
   endtask
 
+  // Program and start the periodic output; the write of CTRL is cycle w
+  task automatic pps_start(logic [79:0] start, logic [31:0] period, logic [31:0] width, bit wave);
+    access(1, WTS_PTP_REG_CTRL, 32'h0);
+    pps_on = 0;
+    pps_off_from = cycle + 1;
+    access(1, WTS_PTP_REG_PPS_START_SEC_LO, start[63:32]);
+    access(1, WTS_PTP_REG_PPS_START_SEC_HI, {16'h0, start[79:64]});
+    access(1, WTS_PTP_REG_PPS_START_NS, start[31:0]);
+    access(1, WTS_PTP_REG_PPS_PERIOD, period);
+    access(1, WTS_PTP_REG_PPS_WIDTH, width);
+    pps_period = period;
+    pps_width = width;
+    pps_wave = wave;
+    pps_target = start;
+    pps_next_rise = 1;
+    pps_level = 0;
+    pps_on = 1;
+    pps_earliest = cycle + 10;
+    access(1, WTS_PTP_REG_CTRL, wave ? 32'hC : 32'h4);
+  endtask
+
+  task automatic pps_stop();
+    pps_on = 0;
+    pps_off_from = cycle + 2;
+    access(1, WTS_PTP_REG_CTRL, 32'h0);
+  endtask
+
   function automatic logic [39:0] random_addend();
     longint ppm_scaled = longint'($urandom % 400001) - 200000;
     return 40'(longint'(WTS_ADDEND_NOMINAL) + (longint'(WTS_ADDEND_NOMINAL) * ppm_scaled) / 1000000000);
@@ -187,6 +271,12 @@ module tb_wts_ptp;
     slew_from = 0;
     slew_to = 0;
     slew_amount = 0;
+    pps_on = 0;
+    pps_level = 0;
+    pps_irq_model = 0;
+    pps_off_from = 0;
+    pps_rises = 0;
+    pps_falls = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_wts_ptp: seed %0d", seed);
@@ -210,7 +300,13 @@ module tb_wts_ptp;
     access(1, 12'h7F0, 0);
     check(read_err, "unmapped write answers with an error");
     access(0, WTS_PTP_REG_PPS_PERIOD, 0);
-    check(!read_err && read_data == 0, "reserved periodic output register reads zero");
+    check(!read_err && read_data == 0, "periodic output period resets to zero");
+    access(1, WTS_PTP_REG_PPS_WIDTH, 32'h1234_5678);
+    access(0, WTS_PTP_REG_PPS_WIDTH, 0);
+    check(!read_err && read_data == 32'h1234_5678, "periodic output width reads back");
+    access(1, WTS_PTP_REG_PPS_START_SEC_HI, 32'hFFFF_ABCD);
+    access(0, WTS_PTP_REG_PPS_START_SEC_HI, 0);
+    check(!read_err && read_data == 32'h0000_ABCD, "periodic output start seconds 47:32 read back");
 
     // Time base across second wraps with random addends and steps
     $display("[%0d] random addends within 200 ppm, steps and slews", cycle);
@@ -258,6 +354,44 @@ module tb_wts_ptp;
     access(0, WTS_PTP_REG_STATUS, 0);
     check(read_data[1:0] == 2'b00, "capture valid cleared");
     ptp_capture_in = 0;
+
+    // Periodic output across second wraps, rate changes and steps
+    $display("[%0d] periodic output with a programmed width", cycle);
+    snap = lead[hi(cycle)];
+    pps_start(pps_add(snap[111:32], 32'd20_000), 32'd7_777, 32'd1_234, 0);
+    repeat (3000) tick();
+    write_addend(random_addend());
+    repeat (3000) tick();
+    $display("[%0d] step back by 5 us and forward by 20 us while running", cycle);
+    step(WTS_PTP_STEP_ADD, {48'hFFFF_FFFF_FFFF, 32'd999_995_000, 32'h0});
+    repeat (4000) tick();
+    step(WTS_PTP_STEP_ADD, {48'h0, 32'd20_000, 32'h8000_0000});
+    repeat (4000) tick();
+    pps_stop();
+    repeat (50) tick();
+    check(!ptp_pps_out, "periodic output low after disable");
+
+    $display("[%0d] 50 percent output across a second wrap with slewing", cycle);
+    step(WTS_PTP_STEP_SET, near_second(40_000));
+    repeat (20) tick();
+    snap = lead[hi(cycle)];
+    pps_start(pps_add(snap[111:32], 32'd3_000), 32'd4_001, 32'd0, 1);
+    repeat (3000) tick();
+    slew(32'h0100_0000, 2000);
+    repeat (6000) tick();
+    write_addend(WTS_ADDEND_NOMINAL + 40'h0000_4000);
+    repeat (3000) tick();
+    pps_stop();
+
+    $display("[%0d] narrow pulses and a start time already past", cycle);
+    snap = lead[hi(cycle - 300)];
+    pps_start(snap[111:32], 32'd400, 32'd3, 0);
+    repeat (3000) tick();
+    pps_stop();
+    repeat (20) tick();
+    check(pps_rises > 20 && pps_falls > 20, $sformatf("periodic output gave %0d rises and %0d falls",
+                                                      pps_rises, pps_falls));
+    $display("[%0d] periodic output: %0d rises, %0d falls", cycle, pps_rises, pps_falls);
 
     repeat (2000) tick();
     $display("[%0d] done", cycle);

@@ -1,4 +1,4 @@
-WTS_PTP_UNIT_SRCS := rtl/common/wts_sync.v rtl/ptp/wts_ptp.v dv/checkers/wts_ptp_chk.sv \
+WTS_PTP_UNIT_SRCS := rtl/common/wts_sync.v rtl/ptp/wts_ptp_pps.v rtl/ptp/wts_ptp.v dv/checkers/wts_ptp_chk.sv \
   dv/unit/ptp/tb_wts_ptp.sv
 
 WTS_TESTS += ptp_unit

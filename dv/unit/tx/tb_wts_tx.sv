@@ -24,6 +24,18 @@ module tb_wts_tx #(
     bit may_drop;
     int combo;
     bit padded;
+    bit ptp;
+    bit event_msg;
+    bit one_step;
+    int corr_at;
+    int tags;
+    logic [63:0] corr_in;
+    logic [63:0] resid_in;
+    logic [79:0] ts_in;
+    logic [3:0] msgtype;
+    logic [7:0] domain;
+    logic [15:0] seq;
+    int steps_at_read;
   endclass
 
   logic clk;
@@ -68,6 +80,16 @@ module tb_wts_tx #(
   logic tx_stat_valid;
   logic [WTS_TXS_W-1:0] tx_stat;
   logic tx_irq_two_step;
+  logic [NUM_PORTS-1:0] tx_e_sof;
+  logic [NUM_PORTS*WTS_SUBCYCLE_W-1:0] tx_e_sof_offset;
+  logic [NUM_PORTS-1:0] tx_p_sof;
+  logic [NUM_PORTS*WTS_SUBCYCLE_W-1:0] tx_p_sof_offset;
+  logic [WTS_TIME_W-1:0] ptp_time;
+  logic [WTS_RESID_W-1:0] ptp_resid;
+  logic [WTS_RESID_W-1:0] ptp_resid_lead;
+  logic [WTS_ADDEND_W-1:0] ptp_addend;
+  logic [NUM_PORTS-1:0] csr_port_one_step;
+  logic [NUM_PORTS*32-1:0] csr_port_tx_latency;
 
   wts_tx #(
       .NUM_PORTS(NUM_PORTS)
@@ -87,25 +109,25 @@ module tb_wts_tx #(
       .tx_e_tkeep(tx_e_tkeep),
       .tx_e_tlast(tx_e_tlast),
       .tx_e_tuser(tx_e_tuser),
-      .tx_e_sof({NUM_PORTS{1'b0}}),
-      .tx_e_sof_offset({NUM_PORTS * WTS_SUBCYCLE_W{1'b0}}),
+      .tx_e_sof(tx_e_sof),
+      .tx_e_sof_offset(tx_e_sof_offset),
       .tx_p_tvalid(tx_p_tvalid),
       .tx_p_tready(tx_p_tready),
       .tx_p_tdata(tx_p_tdata),
       .tx_p_tkeep(tx_p_tkeep),
       .tx_p_tlast(tx_p_tlast),
       .tx_p_tuser(tx_p_tuser),
-      .tx_p_sof({NUM_PORTS{1'b0}}),
-      .tx_p_sof_offset({NUM_PORTS * WTS_SUBCYCLE_W{1'b0}}),
-      .ptp_time({WTS_TIME_W{1'b0}}),
+      .tx_p_sof(tx_p_sof),
+      .tx_p_sof_offset(tx_p_sof_offset),
+      .ptp_time(ptp_time),
       .ptp_lead_time({WTS_TIME_W{1'b0}}),
-      .ptp_resid({WTS_RESID_W{1'b0}}),
-      .ptp_resid_lead({WTS_RESID_W{1'b0}}),
-      .ptp_addend(WTS_ADDEND_NOMINAL),
+      .ptp_resid(ptp_resid),
+      .ptp_resid_lead(ptp_resid_lead),
+      .ptp_addend(ptp_addend),
       .csr_port_stag(csr_port_stag),
       .csr_rtag_etype(16'hF1C1),
-      .csr_port_one_step({NUM_PORTS{1'b0}}),
-      .csr_port_tx_latency({NUM_PORTS * 32{1'b0}}),
+      .csr_port_one_step(csr_port_one_step),
+      .csr_port_tx_latency(csr_port_tx_latency),
       .csr_port_rst_req(csr_port_rst_req),
       .csr_port_rst(csr_port_rst),
       .tx_reg_ack(tx_reg_ack),
@@ -126,6 +148,9 @@ module tb_wts_tx #(
   int idle_percent = 10;
   bit reset_test = 1'b0;
   bit starve_test = 1'b0;
+  bit ptp_test = 1'b0;
+  bit back_to_back = 1'b0;
+  int frames_per_stream = FRAMES_PER_STREAM;
   int stall[NUM_STREAMS];
 
   task automatic check(bit ok, string what);
@@ -170,10 +195,96 @@ module tb_wts_tx #(
     end else if (rtag && !strip) begin
       for (int i = rtag_at; i < rest_at; i++) out.push_back(f.stored[i]);
     end
+    f.corr_at = out.size() + int'(f.fi[WTS_FI_PTP_OFFSET_LSB+:WTS_PTP_OFFSET_W]) + 8 - rest_at;
     for (int i = rest_at; i < f.stored.size(); i++) out.push_back(f.stored[i]);
     f.padded = (out.size() < 60);
     while (out.size() < 60) out.push_back(8'h00);
     return out;
+  endfunction
+
+  // Build a gPTP frame over layer 2 with its frame info
+  function automatic tx_frame make_ptp_frame(int stream);
+    tx_frame f = new();
+    int tags = $urandom_range(0, 2);
+    bit cls = (tags > 0) && ($urandom_range(0, 3) != 0);
+    bit rtag = $urandom_range(0, 1);
+    int port = stream / 2;
+    int len;
+    int offset;
+    logic [15:0] seq = 16'($urandom);
+    logic [63:0] elapsed = {24'h0, 8'($urandom_range(0, 15)), 32'($urandom)};
+
+    f.ptp = 1'b1;
+    f.tags = tags;
+    f.msgtype = ($urandom_range(0, 9) < 8) ? 4'($urandom_range(0, 3)) : 4'($urandom_range(8, 13));
+    f.event_msg = (f.msgtype <= 4'd3);
+    f.one_step = f.event_msg && csr_port_one_step[port];
+    f.domain = 8'($urandom);
+    f.seq = 16'($urandom);
+    f.corr_in = {$urandom, $urandom};
+    if ($urandom_range(0, 3) == 0) f.corr_in = 64'($urandom_range(0, 1000)) << 16;
+    f.ts_in = {16'($urandom), 32'($urandom_range(0, 999_999_999)), 32'($urandom)};
+    f.resid_in = ($urandom_range(0, 4) == 0) ? {$urandom, $urandom} : resid_model[0] - elapsed;
+
+    for (int i = 0; i < 12; i++) f.stored.push_back(8'($urandom));
+    for (int t = 0; t < tags; t++) begin
+      logic [15:0] tpid = $urandom_range(0, 1) ? 16'h88A8 : 16'h8100;
+      logic [15:0] tci = 16'($urandom);
+      f.stored.push_back(tpid[15:8]);
+      f.stored.push_back(tpid[7:0]);
+      f.stored.push_back(tci[15:8]);
+      f.stored.push_back(tci[7:0]);
+    end
+    if (rtag) begin
+      logic [15:0] old_seq = 16'($urandom);
+      f.stored.push_back(8'hF1);
+      f.stored.push_back(8'hC1);
+      f.stored.push_back(8'h00);
+      f.stored.push_back(8'h00);
+      f.stored.push_back(old_seq[15:8]);
+      f.stored.push_back(old_seq[7:0]);
+    end
+    f.stored.push_back(8'h88);
+    f.stored.push_back(8'hF7);
+    offset = f.stored.size();
+
+    // PTP header, then a body of random bytes
+    f.stored.push_back({4'h1, f.msgtype});
+    f.stored.push_back(8'h02);
+    f.stored.push_back(8'h00);
+    f.stored.push_back(8'd44);
+    f.stored.push_back(f.domain);
+    f.stored.push_back(8'h00);
+    f.stored.push_back(8'h02);
+    f.stored.push_back(8'h08);
+    for (int i = 7; i >= 0; i--) f.stored.push_back(f.corr_in[8*i+:8]);
+    for (int i = 16; i < 30; i++) f.stored.push_back(8'($urandom));
+    f.stored.push_back(f.seq[15:8]);
+    f.stored.push_back(f.seq[7:0]);
+    len = $urandom_range(60, back_to_back ? 118 : 160);
+    while (f.stored.size() < len) f.stored.push_back(8'($urandom));
+
+    f.fi = '0;
+    f.fi[WTS_FI_VID_LSB+:12] = 12'($urandom);
+    f.fi[WTS_FI_PCP_LSB+:3] = 3'($urandom);
+    f.fi[WTS_FI_DEI_LSB] = 1'($urandom);
+    f.fi[WTS_FI_CLS_TAG_LSB] = cls;
+    f.fi[WTS_FI_NUM_TAGS_LSB+:WTS_NUM_TAGS_W] = 2'(tags);
+    f.fi[WTS_FI_RTAG_LSB] = rtag;
+    f.fi[WTS_FI_RTAG_SEQ_LSB+:16] = seq;
+    f.fi[WTS_FI_PTP_EVENT_LSB] = f.event_msg;
+    f.fi[WTS_FI_PTP_OFFSET_LSB+:WTS_PTP_OFFSET_W] = 6'(offset);
+    f.fi[WTS_FI_PTP_MSGTYPE_LSB+:4] = f.msgtype;
+    f.fi[WTS_FI_PTP_DOMAIN_LSB+:8] = f.domain;
+    f.fi[WTS_FI_PTP_SEQ_LSB+:16] = f.seq;
+    f.fi[WTS_FI_TS_LSB+:WTS_FI_TS_W] = f.ts_in;
+    f.fi[WTS_FI_RESID_LSB+:WTS_RESID_W] = f.resid_in;
+    f.edit = 3'($urandom);
+    f.err = 1'b0;
+    f.combo = {f.edit, cls, rtag};
+    f.expected = edit_frame(f, csr_port_stag[port]);
+    f.may_drop = 1'b0;
+    return f;
   endfunction
 
   // Build a stored frame with real tags and its frame info
@@ -190,6 +301,11 @@ module tb_wts_tx #(
     if (kind < 4) len = $urandom_range(60, 72);
     else if (kind < 8) len = $urandom_range(73, 300);
     else len = $urandom_range(301, 1500);
+    if (back_to_back) len = $urandom_range(60, 118);
+    // Keep two-step records below the rate the register reader drains
+    if (ptp_test && $urandom_range(0, 99) < (csr_port_one_step[stream/2] ? 45 : 6)) begin
+      return make_ptp_frame(stream);
+    end
 
     for (int i = 0; i < 12; i++) f.stored.push_back(8'($urandom));
     for (int t = 0; t < tags; t++) begin
@@ -226,6 +342,117 @@ module tb_wts_tx #(
     f.may_drop = starve_test;
     return f;
   endfunction
+
+  // Time base model: the residence counter never steps, the time does.
+  // Index 0 holds the values of the coming cycle, index 8 its lead value.
+  logic [63:0] resid_model[0:WTS_PTP_LEAD];
+  logic [39:0] addend_model[0:WTS_PTP_LEAD];
+  logic [111:0] time_model;
+  int time_steps;
+
+  function automatic logic [111:0] time_plus(logic [111:0] t, logic [63:0] amount);
+    logic [64:0] nsfrac = {1'b0, t[63:0]} + {1'b0, amount};
+    logic [47:0] sec = t[111:64];
+    while (nsfrac[64:32] >= 33'd1_000_000_000) begin
+      nsfrac[64:32] = nsfrac[64:32] - 33'd1_000_000_000;
+      sec += 1;
+    end
+    return {sec, nsfrac[63:0]};
+  endfunction
+
+  always @(posedge clk) begin
+    for (int i = 0; i < WTS_PTP_LEAD; i++) begin
+      resid_model[i]  = resid_model[i+1];
+      addend_model[i] = addend_model[i+1];
+    end
+    if ($urandom_range(0, 999) == 0) begin
+      addend_model[WTS_PTP_LEAD] = 40'(longint'(WTS_ADDEND_NOMINAL) +
+                                       longint'($urandom_range(0, 400)) * 'h8000 - 200 * 'h8000);
+    end
+    resid_model[WTS_PTP_LEAD] = resid_model[WTS_PTP_LEAD-1] + {24'h0, addend_model[WTS_PTP_LEAD]};
+    time_model = time_plus(time_model, {24'h0, addend_model[0]});
+
+    // Step the time base back or forward while frames wait
+    if (ptp_test && rst_n && ($urandom_range(0, 399) == 0)) begin
+      time_model = {time_model[111:64] + 48'($urandom_range(0, 4)) - 48'd2,
+                    32'($urandom_range(0, 999_999_999)), 32'($urandom)};
+      time_steps++;
+    end
+    ptp_resid <= resid_model[0];
+    ptp_resid_lead <= resid_model[WTS_PTP_LEAD];
+    ptp_addend <= addend_model[0];
+    ptp_time <= time_model;
+  end
+
+  // Start-of-frame strobes: in the cycle of the first word, or 1 to 3 later
+  logic [NUM_STREAMS-1:0] sof_same;
+  logic [NUM_STREAMS-1:0] sof_late;
+  logic [7:0] sof_late_offset[NUM_STREAMS];
+  logic [7:0] sof_same_offset[NUM_STREAMS];
+  logic [NUM_STREAMS-1:0] tx_open;
+  logic [NUM_STREAMS-1:0] sof_now;
+  logic [7:0] sof_offset_now[NUM_STREAMS];
+  int sof_wait[NUM_STREAMS];
+  tx_frame started[NUM_STREAMS];
+
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      sof_now[s] = sof_late[s] || (sof_same[s] && valid[s] && ready[s] && !tx_open[s]);
+      sof_offset_now[s] = sof_late[s] ? sof_late_offset[s] : sof_same_offset[s];
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      tx_e_sof[p] = sof_now[2*p];
+      tx_p_sof[p] = sof_now[2*p+1];
+      tx_e_sof_offset[8*p+:8] = sof_offset_now[2*p];
+      tx_p_sof_offset[8*p+:8] = sof_offset_now[2*p+1];
+    end
+  end
+
+  // Expected correction of a one-step frame whose first word goes now
+  int one_step_frames = 0;
+  int one_step_stepped = 0;
+  int ptp_combo_hits[32];
+  int ptp_tag_hits[3];
+
+  task automatic expect_correction(int s, tx_frame f);
+    logic [63:0] latency = {16'h0, csr_port_tx_latency[32*(s/2)+:32], 16'h0};
+    logic [63:0] residence = ptp_resid + latency - f.resid_in;
+    logic [63:0] corr = f.corr_in + {16'h0, residence[63:16]};
+    for (int i = 0; i < 8; i++) f.expected[f.corr_at+i] = corr[8*(7-i)+:8];
+    one_step_frames++;
+    if (time_steps != f.steps_at_read) one_step_stepped++;
+    ptp_combo_hits[f.combo]++;
+    ptp_tag_hits[f.tags]++;
+  endtask
+
+  // Expected two-step records per stream
+  typedef struct {
+    logic [15:0] seq;
+    logic [7:0] domain;
+    logic [3:0] msgtype;
+    logic [79:0] ingress;
+    logic [111:0] egress;
+  } ts_record_t;
+  ts_record_t ts_expected[NUM_STREAMS][$];
+  int ts_records = 0;
+  int ts_checked = 0;
+  int irq_pulses;
+
+  always @(posedge clk) begin
+    if (rst_n && tx_irq_two_step) irq_pulses++;
+  end
+
+  task automatic expect_record(int s, tx_frame f, logic [7:0] offset);
+    ts_record_t r;
+    logic [47:0] product = 48'(offset) * 48'(ptp_addend);
+    r.seq = f.seq;
+    r.domain = f.domain;
+    r.msgtype = f.msgtype;
+    r.ingress = f.ts_in;
+    r.egress = time_plus(ptp_time, {24'h0, product[47:8]});
+    ts_expected[s].push_back(r);
+    ts_records++;
+  endtask
 
   // bm model state
   tx_frame send_q[NUM_STREAMS][$];
@@ -299,6 +526,7 @@ module tb_wts_tx #(
             beat[WTS_RD_LEN_LSB+:WTS_LEN_W] = 11'(f.stored.size());
             beat[WTS_RD_FI_LSB+:WTS_FI_W] = f.fi;
             expect_q[s].push_back(f);
+            f.steps_at_read = time_steps;
           end
           offset[s] += count;
           if (offset[s] == f.stored.size()) current[s] = null;
@@ -384,6 +612,14 @@ module tb_wts_tx #(
               f.expected.size(),
               f.err
               ));
+        if (f.ptp) begin
+          $display("  PTP frame: type %0h, one-step %0b, field at byte %0d, edit %03b, tags %0d",
+                   f.msgtype, f.one_step, f.corr_at, f.edit, f.tags);
+          for (int i = 0; i < 8 && f.corr_at + i < size; i++) begin
+            $display("  field byte %0d: %02h, expected %02h", i, received[s][f.corr_at+i],
+                     f.expected[f.corr_at+i]);
+          end
+        end
         for (int i = 0; i < size && i < f.expected.size(); i++) begin
           if (received[s][i] != f.expected[i]) begin
             $display("  first difference at byte %0d: %02h, expected %02h", i, received[s][i],
@@ -402,6 +638,36 @@ module tb_wts_tx #(
   endtask
 
   always @(posedge clk) begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      // Match the strobe, then start the next one
+      if (rst_n && valid[s] && ready[s] && !tx_open[s]) begin
+        started[s] = (expect_q[s].size() != 0) ? expect_q[s][0] : null;
+        if (started[s] != null && started[s].one_step) expect_correction(s, started[s]);
+        if (!sof_same[s]) sof_wait[s] = $urandom_range(0, 2);
+      end
+      if (rst_n && sof_now[s] && started[s] != null) begin
+        if (started[s].ptp && started[s].event_msg && !started[s].one_step) begin
+          expect_record(s, started[s], sof_offset_now[s]);
+        end
+        started[s] = null;
+      end
+      sof_late[s] <= 1'b0;
+      if (sof_wait[s] == 0) begin
+        sof_late[s] <= 1'b1;
+        sof_late_offset[s] <= 8'($urandom);
+        sof_wait[s] = -1;
+      end else if (sof_wait[s] > 0) begin
+        sof_wait[s]--;
+      end
+      if (rst_n && valid[s] && ready[s]) begin
+        tx_open[s] <= !last[s];
+        if (last[s]) begin
+          sof_same[s] <= $urandom_range(0, 1);
+          sof_same_offset[s] <= 8'($urandom);
+        end
+      end
+      if (!rst_n) tx_open[s] <= 1'b0;
+    end
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (rst_n && valid[s] && ready[s]) begin
         tokens[s/2] -= WORD_UNITS;
@@ -425,6 +691,10 @@ module tb_wts_tx #(
       line_free = line_free && (tokens[p] >= WORD_UNITS);
       ready[2*p] <= line_free && (hold[2*p] == 0);
       ready[2*p+1] <= line_free && (hold[2*p+1] == 0) && !(valid[2*p] && !(ready[2*p] && last[2*p]));
+      if (back_to_back) begin
+        ready[2*p]   <= 1'b1;
+        ready[2*p+1] <= 1'b1;
+      end
     end
   end
 
@@ -497,8 +767,8 @@ module tb_wts_tx #(
     $display("reset: port %0d released at %0t", p, $time);
   endtask
 
-  // Register window answers every offset with SLVERR
-  task automatic register_access(logic [19:0] addr, bit write);
+  // Register access with the expected error answer
+  task automatic register_access(logic [19:0] addr, bit write, bit slverr);
     int wait_cycles = 0;
     csr_reg_addr  <= addr;
     csr_reg_write <= write;
@@ -511,8 +781,70 @@ module tb_wts_tx #(
       @(posedge clk);
       wait_cycles++;
     end
-    check(tx_reg_ack && tx_reg_err, $sformatf("register 0x%05h answers SLVERR", addr));
+    check(tx_reg_ack && (tx_reg_err == slverr), $sformatf("register 0x%05h answers %s", addr,
+                                                          slverr ? "SLVERR" : "OKAY"));
   endtask
+
+  // Register read on the internal bus
+  task automatic register_read(logic [19:0] addr, output logic [31:0] value, output bit err);
+    csr_reg_addr  <= addr;
+    csr_reg_write <= 1'b0;
+    csr_reg_sel   <= 1'b1;
+    csr_reg_valid <= 1'b1;
+    @(posedge clk);
+    csr_reg_valid <= 1'b0;
+    do @(posedge clk); while (!tx_reg_ack);
+    value = tx_reg_rdata;
+    err   = tx_reg_err;
+  endtask
+
+  // Read one FIFO entry and compare it with the oldest record of its stream
+  task automatic read_record();
+    logic [31:0] word[8];
+    bit err;
+    int s;
+    ts_record_t r;
+    for (int i = 0; i < 8; i++) begin
+      register_read(20'h03010 + 20'(4 * i), word[i], err);
+      check(!err, "timestamp data register answers OKAY");
+    end
+    s = int'(word[1][4:0]);
+    if (s >= NUM_STREAMS || ts_expected[s].size() == 0) begin
+      check(1'b0, $sformatf("timestamp record for stream %0d not expected", s));
+      return;
+    end
+    r = ts_expected[s].pop_front();
+    check({word[0][27:24], word[0][23:16], word[0][15:0]} == {r.msgtype, r.domain, r.seq},
+          $sformatf("stream %0d record type %0h domain %0h sequence %0h, expected %0h %0h %0h", s,
+                    word[0][27:24], word[0][23:16], word[0][15:0], r.msgtype, r.domain, r.seq));
+    check({word[1][31:16], word[2], word[3]} == r.ingress, $sformatf(
+          "stream %0d ingress %h expected %h", s, {word[1][31:16], word[2], word[3]}, r.ingress));
+    check({word[5][15:0], word[4], word[6], word[7]} == r.egress, $sformatf(
+          "stream %0d egress %h expected %h", s, {word[5][15:0], word[4], word[6], word[7]},
+          r.egress));
+    ts_checked++;
+  endtask
+
+  bit reader_on = 1'b0;
+
+  initial begin
+    logic [31:0] status;
+    bit err;
+    forever begin
+      @(posedge clk);
+      if (reader_on) begin
+        register_read(20'h03000, status, err);
+        check(!status[8], "timestamp FIFO never overflows while it is read");
+        for (int i = 0; i < int'(status[4:0]); i++) read_record();
+      end
+    end
+  end
+
+  function automatic int records_left();
+    int n = 0;
+    for (int s = 0; s < NUM_STREAMS; s++) n += ts_expected[s].size();
+    return n;
+  endfunction
 
   initial begin
     automatic int cycles = 0;
@@ -521,10 +853,19 @@ module tb_wts_tx #(
     void'($value$plusargs("idle=%d", idle_percent));
     reset_test  = $test$plusargs("reset_test");
     starve_test = $test$plusargs("starve_test");
+    ptp_test = $test$plusargs("ptp_test");
+    back_to_back = $test$plusargs("back_to_back");
+    void'($value$plusargs("frames=%d", frames_per_stream));
     void'($urandom(seed));
-    $display("tb_wts_tx: %0d ports, %0d frames per stream, seed %0d%s%s", NUM_PORTS,
-             FRAMES_PER_STREAM, seed, reset_test ? ", port resets" : "",
-             starve_test ? ", read stalls" : "");
+    begin
+      automatic string options = "";
+      if (reset_test) options = {options, ", port resets"};
+      if (starve_test) options = {options, ", read stalls"};
+      if (ptp_test) options = {options, ", PTP frames"};
+      if (back_to_back) options = {options, ", MAC ready every cycle"};
+      $display("tb_wts_tx: %0d ports, %0d frames per stream, seed %0d%s", NUM_PORTS,
+               frames_per_stream, seed, options);
+    end
 
     rst_n = 1'b0;
     csr_reg_valid = 1'b0;
@@ -534,6 +875,26 @@ module tb_wts_tx #(
     csr_reg_sel = 1'b0;
     csr_port_rst_req = '0;
     csr_port_rst = '0;
+    time_steps = 0;
+    irq_pulses = 0;
+    resid_model[0] = -(64'd20000 * {24'h0, WTS_ADDEND_NOMINAL});
+    addend_model[0] = WTS_ADDEND_NOMINAL;
+    for (int i = 1; i <= WTS_PTP_LEAD; i++) begin
+      addend_model[i] = WTS_ADDEND_NOMINAL;
+      resid_model[i]  = resid_model[i-1] + {24'h0, WTS_ADDEND_NOMINAL};
+    end
+    time_model = {48'd1000, 32'd999_000_000, 32'd0};
+    ptp_time = time_model;
+    ptp_resid = resid_model[0];
+    ptp_resid_lead = resid_model[WTS_PTP_LEAD];
+    ptp_addend = WTS_ADDEND_NOMINAL;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      sof_wait[s] = -1;
+      sof_same[s] = 1'b0;
+      sof_late[s] = 1'b0;
+      tx_open[s] = 1'b0;
+      started[s] = null;
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       automatic int slow[2] = '{1000, 2500};
       automatic int fast[3] = '{2500, 5000, 10000};
@@ -541,6 +902,8 @@ module tb_wts_tx #(
       if (p == NUM_PORTS - 1) rate[p] = 10000;
       tokens[p] = BURST_WORDS * WORD_UNITS;
       csr_port_stag[p] = $urandom_range(0, 1);
+      csr_port_one_step[p] = ptp_test && (p % 2 == 0);
+      csr_port_tx_latency[32*p+:32] = ptp_test ? $urandom : 32'h0;
     end
     for (int s = 0; s < NUM_STREAMS; s++) begin
       credits[s] = WTS_TX_CREDITS;
@@ -548,14 +911,16 @@ module tb_wts_tx #(
       current[s] = null;
       stopped[s] = 1'b0;
       stall[s] = 0;
-      for (int i = 0; i < FRAMES_PER_STREAM; i++) send_q[s].push_back(make_frame(s));
+      for (int i = 0; i < frames_per_stream; i++) send_q[s].push_back(make_frame(s));
     end
 
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     $display("reset released, sending traffic");
-    register_access(20'h03000, 1'b0);
-    register_access(20'h03ffc, 1'b1);
+    register_access(20'h03000, 1'b0, 1'b0);
+    register_access(20'h03ffc, 1'b1, 1'b1);
+    register_access(20'h03030, 1'b0, 1'b1);
+    reader_on = ptp_test;
 
     while (!traffic_done() && cycles < TIMEOUT_CYCLES) begin
       @(posedge clk);
@@ -574,6 +939,27 @@ module tb_wts_tx #(
       end
     end
     check(traffic_done(), $sformatf("all traffic drained within %0d cycles", TIMEOUT_CYCLES));
+
+    // Read the remaining two-step records
+    for (int i = 0; i < 5000 && records_left() != 0; i++) @(posedge clk);
+    check(records_left() == 0, $sformatf("%0d two-step records never read", records_left()));
+    if (ptp_test) begin
+      check(one_step_frames > 0 && ts_checked > 0, $sformatf(
+            "%0d one-step frames and %0d two-step records checked", one_step_frames, ts_checked));
+      check(irq_pulses > 0, "two-step interrupt pulsed");
+      for (int c = 0; c < 32; c++) begin
+        check(ptp_combo_hits[c] > 0, $sformatf("one-step edit combination %0d seen %0d times", c,
+                                               ptp_combo_hits[c]));
+      end
+      check(one_step_frames == 0 || one_step_stepped > 0, $sformatf(
+            "%0d one-step frames saw a time step while they waited", one_step_stepped));
+      for (int t = 0; t < 3; t++) begin
+        check(ptp_tag_hits[t] > 0, $sformatf("one-step frames with %0d tags: %0d", t,
+                                             ptp_tag_hits[t]));
+      end
+      $display("PTP: %0d one-step frames corrected (%0d across a time step), %0d two-step records read, %0d irq pulses, %0d time steps",
+               one_step_frames, one_step_stepped, ts_checked, irq_pulses, time_steps);
+    end
 
     // Every credit returns once the unit is idle
     repeat (20) @(posedge clk);

@@ -1,8 +1,10 @@
 # Egress unit tests
 
 TX_SRCS := rtl/common/wts_fifo.v rtl/common/wts_rr_arb.v \
-  rtl/tx/wts_tx_edit.v rtl/tx/wts_tx_stream.v rtl/tx/wts_tx.v \
+  rtl/ptp/wts_ptp_time_add.v rtl/common/wts_ram_1r1w.v rtl/common/wts_fifo_ram.v \
+  rtl/tx/wts_tx_edit.v rtl/tx/wts_tx_stream.v rtl/tx/wts_tx_ts.v rtl/tx/wts_tx.v \
   dv/checkers/wts_fifo_chk.sv dv/checkers/wts_rr_arb_chk.sv \
+  dv/checkers/wts_fifo_ram_chk.sv dv/checkers/wts_ram_1r1w_chk.sv \
   dv/checkers/wts_tx_chk.sv dv/checkers/wts_tx_stream_chk.sv \
   dv/unit/tx/tb_wts_tx.sv
 
@@ -44,3 +46,27 @@ tx_underrun_SRCS := $(TX_SRCS)
 tx_underrun_BUILD := tx_unit
 tx_underrun_FLAGS := dv/unit/tx/waivers.vlt
 tx_underrun_ARGS := +seed=5 +starve_test
+
+# One-step correction and two-step records, MAC ready every cycle
+WTS_TESTS += tx_ptp_back_to_back
+tx_ptp_back_to_back_TOP := tb_wts_tx
+tx_ptp_back_to_back_SRCS := $(TX_SRCS)
+tx_ptp_back_to_back_BUILD := tx_unit
+tx_ptp_back_to_back_FLAGS := dv/unit/tx/waivers.vlt
+tx_ptp_back_to_back_ARGS := +seed=6 +ptp_test +back_to_back +frames=250
+
+# One-step correction and two-step records, random MAC readiness
+WTS_TESTS += tx_ptp_random
+tx_ptp_random_TOP := tb_wts_tx
+tx_ptp_random_SRCS := $(TX_SRCS)
+tx_ptp_random_BUILD := tx_unit
+tx_ptp_random_FLAGS := dv/unit/tx/waivers.vlt
+tx_ptp_random_ARGS := +seed=7 +ptp_test +frames=200
+
+# One-step and two-step on the full build, twelve ports
+WTS_TESTS += tx_ptp_full
+tx_ptp_full_TOP := tb_wts_tx
+tx_ptp_full_SRCS := $(TX_SRCS)
+tx_ptp_full_BUILD := tx_edit_full
+tx_ptp_full_FLAGS := dv/unit/tx/waivers.vlt -GNUM_PORTS=12 -GFRAMES_PER_STREAM=30
+tx_ptp_full_ARGS := +seed=8 +ptp_test +frames=60
