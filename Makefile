@@ -11,6 +11,7 @@ YOSYS ?= yosys
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
 SIM_SEED ?= 1
+SIM_BUILD_JOBS ?= 1
 TESTS ?=
 
 # Cache the C++ compiles of Verilator builds when ccache is there, in one
@@ -97,6 +98,9 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 WTS_TESTS :=
 include $(wildcard dv/*/tests.mk dv/*/*/tests.mk dv/*/*/*/tests.mk)
+include dv/mutants/mutants.mk
+include dv/formal/formal.mk
+include $(wildcard dv/top/system/linerate.mk syn/synth.mk)
 
 DUPLICATE_TESTS := $(shell printf '%s\n' $(WTS_TESTS) | sort | uniq -d)
 ifneq ($(DUPLICATE_TESTS),)
@@ -107,9 +111,13 @@ endif
 # rtl/lint_waivers.vlt, and dv/lint_waivers.vlt relaxes the style rules
 # that do not apply to testbench code. +verilator+rand+reset+2 at run time
 # needs --x-initial unique to randomize the initial state.
+# --output-groups 0 keeps every generated C++ file separate, because by
+# default Verilator concatenates them into one file per build job, and a
+# whole-design build then compiles as a single file for more than half an
+# hour.
 SIM_FLAGS := --binary --timing --assert -Wall \
   --x-assign unique --x-initial unique \
-  --build-jobs 1 \
+  --output-groups 0 \
   +incdir+rtl/include \
   $(RTL_WAIVERS) $(DV_WAIVERS)
 
@@ -122,22 +130,23 @@ list_files = $(filter %.f,$(1))
 sim_depends = $(filter-out -% +%,$(1)) \
   $(call file_list,$(call list_files,$(1))) \
   $(call file_list,$(call list_files,$(call file_list,$(call list_files,$(1)))))
-sim_command = $(VERILATOR) $(SIM_FLAGS) $($(1)_FLAGS) --top-module $($(1)_TOP) \
+sim_options = $(SIM_FLAGS) $($(1)_FLAGS) --top-module $($(1)_TOP) \
   --Mdir $(SIM_DIR)/$(call test_build,$(1)) -o sim $($(1)_SRCS)
 
 # Build rule for one simulation build, from its first test.
-# The command file is rewritten only when the command changes, so a change of
-# flags or sources rebuilds. A failed build leaves no binary, which its tests
+# The command file is rewritten only when the options change, so a change of
+# flags or sources rebuilds. SIM_BUILD_JOBS sets the C++ compile jobs of each
+# build and does not force a rebuild. A failed build leaves no binary, which its tests
 # then report as a failure instead of stopping the run.
 define SIM_BUILD_RULE
 $(SIM_DIR)/$(1)/command: FORCE
 	@mkdir -p $$(@D)
-	@echo '$(call sim_command,$(2))' | cmp -s - $$@ || echo '$(call sim_command,$(2))' > $$@
+	@echo '$(call sim_options,$(2))' | cmp -s - $$@ || echo '$(call sim_options,$(2))' > $$@
 
 $(SIM_DIR)/$(1)/sim: $(SIM_DIR)/$(1)/command $(call sim_depends,$($(2)_SRCS)) $(RTL_HEADERS) $(RTL_WAIVERS) $(DV_WAIVERS)
 	@echo "build: $(1) ($($(2)_TOP))"
 	@rm -f $$@
-	@$(call sim_command,$(2)) > $(SIM_DIR)/$(1)/build.log 2>&1 \
+	@$(VERILATOR) --build-jobs $(SIM_BUILD_JOBS) $(call sim_options,$(2)) > $(SIM_DIR)/$(1)/build.log 2>&1 \
 	  || { grep -E '%(Error|Warning)' $(SIM_DIR)/$(1)/build.log | head -n 20; \
 	       echo "build: $(1) failed, log $(SIM_DIR)/$(1)/build.log"; rm -f $$@; }
 endef

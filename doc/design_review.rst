@@ -72,7 +72,9 @@ or run that covers it. A test named here as not written yet is listed in
      - The constant part is formed when the frame info is read, and a
        pipeline fed by the lead value adds each coming cycle's time, so
        acceptance only freezes the value.
-     - Not written yet: ``top_one_step`` (one-step correction is not built).
+     - ``tx_ptp_back_to_back`` (MAC ready every cycle, every tag and R-TAG
+       layout, checked to the bit) and ``tx_ptp_random``. The top-level
+       check with tshark is not written yet: ``top_one_step``.
    * - 7
      - A per-port reset while ``tready`` is low either drops valid before the
        handshake or keeps offering a word in reset. After the reset the MAC
@@ -116,8 +118,9 @@ or run that covers it. A test named here as not written yet is listed in
      - Residence is measured with a free-running counter that uses the same
        increments but is never stepped. Its ingress value travels in the
        frame info. Reported timestamps still use the stepped time.
-     - ``ptp_unit`` checks that steps never reach the residence counter. Not
-       written yet: ``top_one_step_step``.
+     - ``ptp_unit`` checks that steps never reach the residence counter, and
+       ``tx_ptp_back_to_back`` steps the time base while one-step frames
+       wait. The top-level case is not written yet: ``top_one_step_step``.
    * - R2
      - Software writes entry 200 of the admin list while the copy-back after
        a switchover is at entry 50. The copy later overwrites it with the old

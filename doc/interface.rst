@@ -180,6 +180,9 @@ Over any window of ``n`` cycles it accepts at most ``ceil(n * R / 24.576
 Gb/s) + 8`` words, where ``R`` is the port's line rate. The preemptable
 stream's MAC may additionally hold ``tready`` low for any time while the
 merge sublayer sends express traffic, including in the middle of a frame.
+The MAC gives one ``tx_*_sof`` strobe per frame, in the cycle it accepts the
+frame's first word or later, and before it accepts the next frame's first
+word on that stream.
 
 Frame processing rules
 ----------------------
