@@ -1,0 +1,500 @@
+Mutation testing
+================
+
+The mutation flow checks that the unit tests notice a wrong line of RTL. It
+keeps 30 one-line faults in ``dv/mutants/mutants.tsv``, applies each one to a
+copy of the RTL, and runs the one test that is expected to catch it. A fault
+is killed when that test fails. Half of the faults are in control logic and
+half in data paths.
+
+Drawing the faults
+------------------
+
+``dv/mutants/draw`` lists every line of every ``rtl/<unit>/*.v`` file and
+shuffles the list once with ``shuf --random-source=<(yes
+winterthur-tsn-mutants)``, so the draw is reproducible. The common library,
+the macro models in ``rtl/asap7`` and the include files are not drawn. The
+script then walks the shuffled lines in order and stops when it has 15
+control and 15 data faults. A line is skipped, and the walk moves on to the
+next line, in these cases:
+
+* it is blank, a comment or inside a block comment;
+* it declares something (ports, ``reg``, ``wire`` without an assignment,
+  ``localparam``, ``module``, ``function``) or holds only ``begin``, ``end``,
+  ``else``, ``endcase``, ``default:`` or a loop header;
+* no operator of the list applies to it;
+* the share of its kind is already full.
+
+A line is control when it is an ``if`` or ``case`` condition, or when it
+assigns a signal whose name marks a valid, ready, enable, state, pointer,
+counter, request, grant or similar flag. Every other line is data.
+
+The operators are listed in ``dv/mutants/operators.tsv`` as a Python regular
+expression and its replacement. For each line the script tries them in list
+order, starting with the one after the operator it used last, and takes the
+first that changes the line. Only the first match on the line is replaced,
+and a trailing comment is kept.
+
+.. list-table:: Operators
+   :header-rows: 1
+
+   * - Operator
+     - Change
+   * - ``eq_to_ne``, ``ne_to_eq``
+     - Swap ``==`` and ``!=``
+   * - ``and_to_or``, ``or_to_and``
+     - Swap ``&&`` and ``||``
+   * - ``lt_to_le``, ``le_to_lt``, ``gt_to_ge``, ``ge_to_gt``
+     - Move the boundary of a comparison
+   * - ``add_to_sub``, ``sub_to_add``
+     - Swap ``+`` and ``-``, except in a replication count
+   * - ``shl_to_shr``, ``shr_to_shl``
+     - Swap ``<<`` and ``>>``
+   * - ``mux_swap``
+     - Swap the two simple operands of ``? :``
+   * - ``one_to_zero``, ``zero_to_one``
+     - Replace ``1'b1`` by ``1'b0`` or the reverse
+   * - ``drop_and_term``, ``drop_or_term``, ``drop_bitor_term``
+     - Remove one simple term after ``&&``, ``||`` or ``|``
+   * - ``constant_plus_one``
+     - Add one to a sized decimal constant, or subtract one where it would overflow
+   * - ``index_minus_one``
+     - Subtract one from a constant bit index, or add one to index 0
+   * - ``invert_if``
+     - Negate the condition of an ``if``
+   * - ``drop_not``
+     - Remove a logical negation
+   * - ``invert_value``
+     - Invert the value of a plain assignment (``x <= y`` becomes ``x <= ~y``)
+
+The test column is taken from the source file or, failing that, from the
+unit.
+
+.. list-table:: Test named for each unit and file
+   :header-rows: 1
+
+   * - Unit or file
+     - Test
+   * - bm
+     - ``bm_random``
+   * - ``wts_bm_admit.v``
+     - ``bm_admission``
+   * - ``wts_bm_drop.v``
+     - ``bm_flush``
+   * - ``wts_bm_repl.v``
+     - ``bm_multicast``
+   * - csr
+     - ``csr_unit``
+   * - fdb
+     - ``fdb_random``
+   * - ``wts_fdb_age_timer.v``
+     - ``fdb_aging``
+   * - ``wts_fdb_learn_queue.v``
+     - ``fdb_learn``
+   * - ``wts_fdb_update.v``
+     - ``fdb_shadow``
+   * - frer
+     - ``hdr_frer``
+   * - prs
+     - ``hdr_sid``
+   * - ``wts_prs.v``
+     - ``hdr_parse``
+   * - psfp
+     - ``hdr_psfp``
+   * - ptp
+     - ``ptp_unit``
+   * - ``wts_ptp_time_add.v``
+     - ``rx_unit``
+   * - qm, tas, pre
+     - ``egress_queues``
+   * - rx
+     - ``rx_unit``
+   * - tx
+     - ``tx_edit``
+
+Row M09 names ``hdr_parse`` instead of ``hdr_frer``, because its line copies
+a PTP field into the frame info, and the parse test is the one that sends
+every PTP message type.
+
+The table has one row a fault, with the columns ``id``, ``unit``, ``file``,
+``line``, ``kind``, ``operator``, ``old``, ``new`` and ``test``. ``old`` and
+``new`` are the whole line without its indentation.
+
+Running the faults
+------------------
+
+``make mutants`` runs the rows of the units listed in
+``dv/mutants/active_units.txt``, one a line. A unit is added to that file
+when its own tests first pass, so its share of the faults joins CI then. You
+can run other rows with ``make mutants MUTANTS=M03,M07`` or every row with
+``MUTANTS=all``. ``JOBS`` sets how many faults run at once and ``BUILD_DIR``
+where the copies go (``BUILD_DIR/mutants``).
+
+The runner first copies the RTL unchanged to ``BUILD_DIR/mutants/base`` and
+runs every named test there with ``make test``. A test that fails on the
+unchanged RTL cannot judge its rows, so they fail. Each row then gets its own
+folder with a copy of ``rtl/`` and links to the rest of the repository. The
+runner replaces the row's line in the copy and runs ``make test
+TESTS=<test>`` in that folder, which builds the test from the copied sources
+exactly as the normal flow does and shares the ccache of the main build.
+Mutant builds add ``-Wno-fatal`` to Verilator on top of the normal flags,
+because a fault often leaves a signal unused, and a lint warning is not what
+the flow measures. The compiled model is deleted after each run, and
+``build.log``, ``run.log`` and the test log stay in the row's folder.
+
+If lines were added or removed above a row since the draw, the runner finds
+the old text elsewhere in the file, as long as it occurs exactly once, and
+reports the line it used. The ``line`` column keeps the drawn number.
+
+Each simulation gets three times the duration of its unchanged run plus 30
+seconds.
+
+.. list-table:: Outcomes
+   :header-rows: 1
+
+   * - Outcome
+     - Meaning
+     - Counted as
+   * - killed
+     - The test fails with a failed check, an assertion, an ``%Error`` or its own cycle watchdog
+     - passed
+   * - survived
+     - The test passes
+     - failed, unless the row is waived
+   * - timed out
+     - The simulation reaches the time limit
+     - failed
+   * - no build
+     - The copy does not compile, so the row must be removed
+     - failed
+   * - line gone
+     - The old text is no longer in the file exactly once, so the row must be removed
+     - failed
+   * - error
+     - The named test fails on the unchanged RTL, or the run gave no result
+     - failed
+
+The runner prints each row as it finishes, then every row in table order and
+the line ``N passed, N failed``. ``make mutants`` fails if any row failed.
+
+A survivor needs a new test that kills it, or a proof with eqy or mcy that the
+fault does not change the unit's behaviour. At most two survivors can be
+waived instead. A waiver is a line of ``dv/mutants/waivers.txt`` with the row
+id, a ``#`` and the reason. A waived survivor counts neither as passed nor as
+failed, and the runner refuses more than two waivers or one without a
+reason.
+
+Keeping the table
+-----------------
+
+The table is committed before any of its rows is run. A row leaves it only
+when its fault does not build or its line is gone. New rows come from a later
+draw, which shuffles the lines of the current tree with the same seed, skips
+the lines already in the table and only appends. Draw a replacement of the
+same kind as the row that left, so the shares stay even:
+
+.. code-block:: sh
+
+   dv/mutants/draw --add 1 --kind control
+
+Results
+-------
+
+Every row was run once with ``JOBS=2``, shortly after the table was
+committed. 22 rows were killed, 7 survived and one timed out. A run of
+the 13 active rows took 15 minutes on a loaded machine, and the 17 other rows
+took under 5 minutes on a quieter one. Each fault costs one build of its
+test, which takes 10 to 40 seconds with a warm ccache.
+
+.. list-table:: Faults
+   :header-rows: 1
+   :widths: 5 6 22 30 30 7 10 8
+
+   * - Id
+     - Unit
+     - Line
+     - Old text
+     - New text
+     - Kind
+     - Test
+     - Result
+   * - M01
+     - csr
+     - ``rtl/csr/wts_csr_tbl.v:158``
+     - ``tbl_valid_q <= 1'b0;``
+     - ``tbl_valid_q <= 1'b1;``
+     - control
+     - ``csr_unit``
+     - killed
+   * - M02
+     - tx
+     - ``rtl/tx/wts_tx_edit.v:318``
+     - ``wire cur_lagged_s1 = st_lagged[index_s1];``
+     - ``wire cur_lagged_s1 = ~st_lagged[index_s1];``
+     - data
+     - ``tx_edit``
+     - killed
+   * - M03
+     - csr
+     - ``rtl/csr/wts_csr_regs.v:312``
+     - ``class_hit   = 1'b1;``
+     - ``class_hit   = 1'b0;``
+     - data
+     - ``csr_unit``
+     - survived
+   * - M04
+     - bm
+     - ``rtl/bm/wts_bm_release.v:240``
+     - ``walk_stream <= drop_head[CELL_W+FW+:WTS_STREAM_W];``
+     - ``walk_stream <= ~drop_head[CELL_W+FW+:WTS_STREAM_W];``
+     - data
+     - ``bm_random``
+     - killed
+   * - M05
+     - csr
+     - ``rtl/csr/wts_csr_stat.v:576``
+     - ``access_rdata <= snapshot[decode_window];``
+     - ``access_rdata <= ~snapshot[decode_window];``
+     - data
+     - ``csr_unit``
+     - killed
+   * - M06
+     - fdb
+     - ``rtl/fdb/wts_fdb_learn_queue.v:64``
+     - ``wire head_live = !queue_empty && slot_live[head_ptr];``
+     - ``wire head_live = !queue_empty || slot_live[head_ptr];``
+     - data
+     - ``fdb_learn``
+     - survived
+   * - M07
+     - bm
+     - ``rtl/bm/wts_bm_read.v:200``
+     - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? urgent_index : any_index;``
+     - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? any_index : urgent_index;``
+     - data
+     - ``bm_random``
+     - killed
+   * - M08
+     - psfp
+     - ``rtl/psfp/wts_psfp_filter.v:287``
+     - ``psfp_init_done <= 1'b0;``
+     - ``psfp_init_done <= 1'b1;``
+     - control
+     - ``hdr_psfp``
+     - survived
+   * - M09
+     - frer
+     - ``rtl/frer/wts_frer_dec.v:84``
+     - ``fi_in[WTS_FI_PTP_DOMAIN_LSB+:8] = prs_ph[WTS_PH_PTP_DOMAIN_LSB+:8];``
+     - ``fi_in[WTS_FI_PTP_DOMAIN_LSB+:8] = ~prs_ph[WTS_PH_PTP_DOMAIN_LSB+:8];``
+     - data
+     - ``hdr_parse``
+     - killed
+   * - M10
+     - qm
+     - ``rtl/qm/wts_qm.v:139``
+     - ``flush_req_s0[port] = csr_port_rst[port] && (|qm_head_valid_q[port*WTS_NUM_TC+:WTS_NUM_TC]) &&``
+     - ``flush_req_s0[port] = csr_port_rst[port] || (|qm_head_valid_q[port*WTS_NUM_TC+:WTS_NUM_TC]) &&``
+     - control
+     - ``egress_queues``
+     - killed
+   * - M11
+     - csr
+     - ``rtl/csr/wts_csr_stat.v:580``
+     - ``read_window <= decode_window;``
+     - ``read_window <= ~decode_window;``
+     - data
+     - ``csr_unit``
+     - killed
+   * - M12
+     - csr
+     - ``rtl/csr/wts_csr_stat.v:114``
+     - ``drop_q <= bm_drop;``
+     - ``drop_q <= ~bm_drop;``
+     - control
+     - ``csr_unit``
+     - killed
+   * - M13
+     - psfp
+     - ``rtl/psfp/wts_psfp_filter.v:154``
+     - ``wire applies_h2 = sid_hit_h2 && ram_rdata[WTS_FILTER_E_VALID_LSB] && pmask_h2[pcp_h2];``
+     - ``wire applies_h2 = sid_hit_h2 || ram_rdata[WTS_FILTER_E_VALID_LSB] && pmask_h2[pcp_h2];``
+     - data
+     - ``hdr_psfp``
+     - killed
+   * - M14
+     - csr
+     - ``rtl/csr/wts_csr_tbl.v:160``
+     - ``if (start) begin``
+     - ``if (!(start)) begin``
+     - control
+     - ``csr_unit``
+     - killed
+   * - M15
+     - psfp
+     - ``rtl/psfp/wts_psfp_filter.v:200``
+     - ``psfp_sf[WTS_SF_PASS_LSB] <= !blocked_h3;``
+     - ``psfp_sf[WTS_SF_PASS_LSB] <= blocked_h3;``
+     - data
+     - ``hdr_psfp``
+     - killed
+   * - M16
+     - bm
+     - ``rtl/bm/wts_bm_write.v:304``
+     - ``if (lookup_valid && lookup_sidx == s[SIDX_W-1:0]) begin``
+     - ``if (lookup_valid && lookup_sidx != s[SIDX_W-1:0]) begin``
+     - control
+     - ``bm_random``
+     - killed
+   * - M17
+     - ptp
+     - ``rtl/ptp/wts_ptp.v:366``
+     - ``dly_time[i]  <= {WTS_TIME_W{1'b0}};``
+     - ``dly_time[i]  <= {WTS_TIME_W{1'b1}};``
+     - data
+     - ``ptp_unit``
+     - killed
+   * - M18
+     - fdb
+     - ``rtl/fdb/wts_fdb.v:295``
+     - ``if (vlan_read_wait) begin``
+     - ``if (!(vlan_read_wait)) begin``
+     - control
+     - ``fdb_random``
+     - killed
+   * - M19
+     - qm
+     - ``rtl/qm/wts_qm.v:206``
+     - ``wire [INDEX_W-1:0] enq_tail_s1 = qm_tail_index[enq_queue_s1];``
+     - ``wire [INDEX_W-1:0] enq_tail_s1 = ~qm_tail_index[enq_queue_s1];``
+     - data
+     - ``egress_queues``
+     - killed
+   * - M20
+     - fdb
+     - ``rtl/fdb/wts_fdb_age_timer.v:73``
+     - ``owed <= {WTS_FDB_AGE_OWED_W{1'b0}};``
+     - ``owed <= {WTS_FDB_AGE_OWED_W{1'b1}};``
+     - data
+     - ``fdb_aging``
+     - survived
+   * - M21
+     - bm
+     - ``rtl/bm/wts_bm_read.v:203``
+     - ``wire [CELL_W-1:0] rd_cell = ctx_cell[rd_stream];``
+     - ``wire [CELL_W-1:0] rd_cell = ~ctx_cell[rd_stream];``
+     - data
+     - ``bm_random``
+     - killed
+   * - M22
+     - rx
+     - ``rtl/rx/wts_rx.v:166``
+     - ``wire preemptable = (s % 2) == 1;``
+     - ``wire preemptable = (s % 2) != 1;``
+     - data
+     - ``rx_unit``
+     - killed
+   * - M23
+     - psfp
+     - ``rtl/psfp/wts_psfp_filter.v:308``
+     - ``if (filter_tbl_valid) begin``
+     - ``if (!(filter_tbl_valid)) begin``
+     - control
+     - ``hdr_psfp``
+     - killed
+   * - M24
+     - frer
+     - ``rtl/frer/wts_frer_gen.v:138``
+     - ``gen_tbl_ack <= 1'b0;``
+     - ``gen_tbl_ack <= 1'b1;``
+     - control
+     - ``hdr_frer``
+     - killed
+   * - M25
+     - rx
+     - ``rtl/rx/wts_rx_arb.v:114``
+     - ``wire [STREAM_INDEX_W-1:0] beat_index = any_urgent ? urgent_index : normal_index;``
+     - ``wire [STREAM_INDEX_W-1:0] beat_index = any_urgent ? normal_index : urgent_index;``
+     - control
+     - ``rx_unit``
+     - killed
+   * - M26
+     - csr
+     - ``rtl/csr/wts_csr_stat.v:593``
+     - ``read_wait <= 1'b0;``
+     - ``read_wait <= 1'b1;``
+     - control
+     - ``csr_unit``
+     - survived
+   * - M27
+     - bm
+     - ``rtl/bm/wts_bm_write.v:218``
+     - ``wr_beat_index[s] <= {WTS_BM_BEAT_IDX_W{1'b0}};``
+     - ``wr_beat_index[s] <= {WTS_BM_BEAT_IDX_W{1'b1}};``
+     - control
+     - ``bm_random``
+     - survived
+   * - M28
+     - rx
+     - ``rtl/rx/wts_rx_stream.v:431``
+     - ``hq_count <= {HDR_COUNT_W{1'b0}};``
+     - ``hq_count <= {HDR_COUNT_W{1'b1}};``
+     - control
+     - ``rx_unit``
+     - killed
+   * - M29
+     - rx
+     - ``rtl/rx/wts_rx_arb.v:141``
+     - ``.advance(hdr_phase && |express_req),``
+     - ``.advance(hdr_phase || |express_req),``
+     - control
+     - ``rx_unit``
+     - survived
+   * - M30
+     - prs
+     - ``rtl/prs/wts_prs_sid.v:325``
+     - ``if (mgmt_write_go) begin``
+     - ``if (!(mgmt_write_go)) begin``
+     - control
+     - ``hdr_sid``
+     - timed out
+
+Survivors
+~~~~~~~~~
+
+The rows of active units that did not pass need new tests. The other
+survivors belong to units that are not active yet, and four of them look
+equivalent, so at least two of those need a proof because only two can be
+waived.
+
+.. list-table:: Rows that did not pass
+   :header-rows: 1
+   :widths: 6 47 47
+
+   * - Id
+     - Why the fault survives
+     - What closes it
+   * - M08
+     - ``psfp_init_done`` starts high, so the filter sweep never runs and every filter keeps its random start value. No test reads an unwritten filter.
+     - A ``hdr`` test that reads back filters, the last one included, before writing them and expects zero entries.
+   * - M29
+     - The express header arbiter also advances in the end phase, so an eligible express stream can be passed over. Every header still arrives, and the test checks content but not order.
+     - An ``rx`` test with several express streams eligible in the same slots that checks the header order against round-robin from the stream served last.
+   * - M30
+     - The stream identification table stays in its write state and never answers while no lookup takes the RAM. The testbench waits 20,000 cycles for each answer and carries on, so the run passes the time limit before it ends.
+     - The ``hdr`` testbench ends the test at the first unanswered table operation.
+   * - M03
+     - The class registers never decode. ``csr_top_regs`` kills it (53 checks fail), but its build compiles the whole switch.
+     - ``csr_unit`` writes and reads back each class register of one port and class.
+   * - M06
+     - The learning queue is never empty while its head slot is live, so the changed term is never used.
+     - A proof that the fault is equivalent, or a waiver.
+   * - M20
+     - ``owed`` is cleared in the first cycle after reset, because ``running`` starts low, and the update engine ignores it until the tables are swept.
+     - A proof that the fault is equivalent, or a waiver.
+   * - M26
+     - ``read_wait`` stays set after an answer, but a counter answers only a request and every request sets ``read_wait`` again.
+     - A proof that the fault is equivalent, or a waiver.
+   * - M27
+     - The start value of a stream's beat index is read only together with a first beat, which selects a new cell anyway.
+     - A proof that the fault is equivalent, or a waiver.
