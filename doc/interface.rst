@@ -249,8 +249,8 @@ Every frame that is issued to the header pipeline and not forwarded, and
 every copy that is dropped after admission, has exactly one reason. Frame
 drops are counted per ingress port and reason, copy drops per egress queue.
 Where several reasons apply at header time, the first in this table wins. At
-the end of the frame the order is receive error, maximum SDU, blocking, meter,
-recovery.
+the end of the frame the order is receive error, maximum SDU, blocking, stream
+gate, meter, recovery.
 
 .. list-table::
    :header-rows: 1

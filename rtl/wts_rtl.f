@@ -24,6 +24,8 @@ rtl/fdb/wts_fdb_update.v
 rtl/fdb/wts_fdb_ways.v
 rtl/psfp/wts_psfp.v
 rtl/psfp/wts_psfp_filter.v
+rtl/psfp/wts_psfp_gate.v
+rtl/psfp/wts_psfp_meter.v
 rtl/frer/wts_frer.v
 rtl/frer/wts_frer_dec.v
 rtl/frer/wts_frer_gen.v

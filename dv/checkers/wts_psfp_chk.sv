@@ -122,8 +122,30 @@ module wts_psfp_chk #(
   // Statistics and interrupt follow an end token
   a_stat_slot :
   assert property (@(posedge clk) disable iff (!rst_n || !ready) psfp_stat_valid |-> $past(
-      prs_end_valid, 3
+      prs_end_valid, WTS_PSFP_LATENCY
   ));
+  a_stat_one_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) psfp_stat_valid |-> $onehot0(
+      {
+        psfp_stat[WTS_PSFPS_GATE_DROP_LSB],
+        psfp_stat[WTS_PSFPS_SDU_DROP_LSB],
+        psfp_stat[WTS_PSFPS_METER_DROP_LSB],
+        psfp_stat[WTS_PSFPS_PASS_LSB]
+      }
+  ));
+
+  // Header verdicts: only blocking and the gate drop, an IPV only on a pass
+  a_sf_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) psfp_sf_valid |->
+      (psfp_sf[WTS_SF_PASS_LSB] ? psfp_sf[WTS_SF_REASON_LSB+:WTS_REASON_W] == WTS_DROP_NONE :
+       psfp_sf[WTS_SF_REASON_LSB+:WTS_REASON_W] inside {WTS_DROP_PSFP_BLOCKED, WTS_DROP_PSFP_GATE}));
+  a_sf_ipv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psfp_sf_valid && psfp_sf[WTS_SF_IPV_VALID_LSB] |-> psfp_sf[WTS_SF_PASS_LSB]);
+  a_end_reason_set :
+  assert property (@(posedge clk) disable iff (!rst_n) psfp_end_valid |->
+      psfp_end[WTS_END_REASON_LSB+:WTS_REASON_W] inside {WTS_DROP_NONE, WTS_DROP_PSFP_SDU,
+          WTS_DROP_PSFP_BLOCKED, WTS_DROP_PSFP_GATE, WTS_DROP_PSFP_METER});
   a_irq_sdu :
   assert property (@(posedge clk) disable iff (!rst_n)
       psfp_irq_blocked |-> psfp_stat_valid && psfp_stat[WTS_PSFPS_SDU_DROP_LSB]);

@@ -77,29 +77,49 @@ module wts_psfp (
 
   `include "wts_psfp.vh"
 
-  // Register window, nothing mapped yet
-  reg reg_ack_q;
+  // Stream gates and their register window
+  wire gate_tbl_valid = csr_tbl_valid && (csr_tbl_id == WTS_TBL_SGATE_LIST);
+  wire gate_tbl_ack;
+  wire [WTS_TBL_DATA_W-1:0] gate_tbl_rdata;
+  wire [WTS_TBL_STATUS_W-1:0] gate_tbl_status;
+  wire [WTS_NUM_SGATES*WTS_SGATE_STATE_W-1:0] gate_state;
+  wire gate_init_done;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_ack_q <= 1'b0;
-    end else begin
-      reg_ack_q <= csr_reg_valid && csr_reg_sel;
-    end
-  end
-
-  assign psfp_reg_ack   = reg_ack_q;
-  assign psfp_reg_rdata = {WTS_AXI_DATA_W{1'b0}};
-  assign psfp_reg_err   = reg_ack_q;
-
-  wire unused_reg_request = &{1'b0, csr_reg_write, csr_reg_addr, csr_reg_wdata};
-  wire unused_time = &{1'b0, rx_slot_first, ptp_time, ptp_lead_time};
+  wts_psfp_gate u_gate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ptp_time(ptp_time),
+      .ptp_lead_time(ptp_lead_time),
+      .gate_reg_valid(csr_reg_valid && csr_reg_sel),
+      .csr_reg_write(csr_reg_write),
+      .csr_reg_addr(csr_reg_addr),
+      .csr_reg_wdata(csr_reg_wdata),
+      .gate_reg_ack(psfp_reg_ack),
+      .gate_reg_rdata(psfp_reg_rdata),
+      .gate_reg_err(psfp_reg_err),
+      .gate_tbl_valid(gate_tbl_valid),
+      .csr_tbl_op(csr_tbl_op),
+      .csr_tbl_index(csr_tbl_index),
+      .csr_tbl_wdata(csr_tbl_wdata),
+      .gate_tbl_ack(gate_tbl_ack),
+      .gate_tbl_rdata(gate_tbl_rdata),
+      .gate_tbl_status(gate_tbl_status),
+      .gate_state(gate_state),
+      .gate_init_done(gate_init_done)
+  );
 
   // Stream filters
   wire filter_tbl_valid = csr_tbl_valid && (csr_tbl_id == WTS_TBL_FILTER);
   wire filter_tbl_ack;
   wire [WTS_TBL_DATA_W-1:0] filter_tbl_rdata;
   wire [WTS_TBL_STATUS_W-1:0] filter_tbl_status;
+  wire filter_init_done;
+  wire meter_valid;
+  wire [WTS_METER_W-1:0] meter_id;
+  wire [WTS_LEN_W-1:0] meter_len;
+  wire meter_dei;
+  wire meter_consume;
+  wire meter_drop;
 
   wts_psfp_filter #(
       .NUM_PORTS(NUM_PORTS)
@@ -123,32 +143,50 @@ module wts_psfp (
       .psfp_end(psfp_end),
       .psfp_stat_valid(psfp_stat_valid),
       .psfp_stat(psfp_stat),
-      .psfp_init_done(psfp_init_done),
-      .psfp_irq_blocked(psfp_irq_blocked)
+      .psfp_init_done(filter_init_done),
+      .psfp_irq_blocked(psfp_irq_blocked),
+      .gate_state(gate_state),
+      .meter_valid(meter_valid),
+      .meter_id(meter_id),
+      .meter_len(meter_len),
+      .meter_dei(meter_dei),
+      .meter_consume(meter_consume),
+      .meter_drop(meter_drop)
   );
 
-  // Gate list and meter tables answer BAD_OP until built
-  wire reserved_request = csr_tbl_valid &&
-      ((csr_tbl_id == WTS_TBL_SGATE_LIST) || (csr_tbl_id == WTS_TBL_METER));
-  reg reserved_pending;
-  reg reserved_ack_q;
+  // Flow meters
+  wire meter_tbl_valid = csr_tbl_valid && (csr_tbl_id == WTS_TBL_METER);
+  wire meter_tbl_ack;
+  wire [WTS_TBL_DATA_W-1:0] meter_tbl_rdata;
+  wire [WTS_TBL_STATUS_W-1:0] meter_tbl_status;
+  wire meter_init_done;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reserved_pending <= 1'b0;
-      reserved_ack_q   <= 1'b0;
-    end else begin
-      reserved_ack_q <= reserved_pending && psfp_init_done;
-      if (reserved_request) begin
-        reserved_pending <= 1'b1;
-      end else if (psfp_init_done) begin
-        reserved_pending <= 1'b0;
-      end
-    end
-  end
+  wts_psfp_meter u_meter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_slot_first(rx_slot_first),
+      .frame_valid(meter_valid),
+      .frame_meter(meter_id),
+      .frame_len(meter_len),
+      .frame_dei(meter_dei),
+      .frame_consume(meter_consume),
+      .meter_tbl_valid(meter_tbl_valid),
+      .csr_tbl_op(csr_tbl_op),
+      .csr_tbl_index(csr_tbl_index),
+      .csr_tbl_wdata(csr_tbl_wdata),
+      .meter_tbl_ack(meter_tbl_ack),
+      .meter_tbl_rdata(meter_tbl_rdata),
+      .meter_tbl_status(meter_tbl_status),
+      .meter_drop(meter_drop),
+      .meter_init_done(meter_init_done)
+  );
 
-  assign psfp_tbl_ack = filter_tbl_ack || reserved_ack_q;
-  assign psfp_tbl_rdata = filter_tbl_ack ? filter_tbl_rdata : {WTS_TBL_DATA_W{1'b0}};
-  assign psfp_tbl_status = reserved_ack_q ? WTS_TBL_BAD_OP : filter_tbl_status;
+  // Table answers, only the owner of the request acks
+  assign psfp_init_done = filter_init_done && gate_init_done && meter_init_done;
+  assign psfp_tbl_ack = filter_tbl_ack || gate_tbl_ack || meter_tbl_ack;
+  assign psfp_tbl_rdata = gate_tbl_ack ? gate_tbl_rdata : meter_tbl_ack ? meter_tbl_rdata :
+      filter_tbl_ack ? filter_tbl_rdata : {WTS_TBL_DATA_W{1'b0}};
+  assign psfp_tbl_status = gate_tbl_ack ? gate_tbl_status : meter_tbl_ack ? meter_tbl_status :
+      filter_tbl_status;
 
 endmodule

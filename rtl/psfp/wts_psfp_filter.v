@@ -21,7 +21,14 @@ module wts_psfp_filter (
     psfp_stat_valid,
     psfp_stat,
     psfp_init_done,
-    psfp_irq_blocked
+    psfp_irq_blocked,
+    gate_state,
+    meter_valid,
+    meter_id,
+    meter_len,
+    meter_dei,
+    meter_consume,
+    meter_drop
 );
 
   parameter integer NUM_PORTS = 12;
@@ -63,6 +70,13 @@ module wts_psfp_filter (
   output reg [WTS_PSFPS_W-1:0] psfp_stat;
   output reg psfp_init_done;
   output reg psfp_irq_blocked;
+  input wire [WTS_NUM_SGATES*WTS_SGATE_STATE_W-1:0] gate_state;
+  output wire meter_valid;
+  output wire [WTS_METER_W-1:0] meter_id;
+  output wire [WTS_LEN_W-1:0] meter_len;
+  output wire meter_dei;
+  output reg meter_consume;
+  input wire meter_drop;
 
   reg [WTS_NUM_FILTERS-1:0] filter_blocked;
   reg [1:0] mgmt_state;
@@ -78,6 +92,7 @@ module wts_psfp_filter (
   reg [WTS_HANDLE_W-1:0] handle_h1;
   reg [STREAM_SEL_W-1:0] stream_h1;
   reg [WTS_PCP_W-1:0] pcp_h1;
+  reg dei_h1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,6 +107,7 @@ module wts_psfp_filter (
     handle_h1 <= prs_ph[WTS_PH_HANDLE_LSB+:WTS_HANDLE_W];
     stream_h1 <= prs_ph[WTS_PH_STREAM_LSB+:STREAM_SEL_W];
     pcp_h1 <= prs_ph[WTS_PH_PCP_LSB+:WTS_PCP_W];
+    dei_h1 <= prs_ph[WTS_PH_DEI_LSB];
   end
 
   // Filter RAM, headers read in the second cycle of their slot
@@ -134,6 +150,7 @@ module wts_psfp_filter (
   reg [WTS_HANDLE_W-1:0] handle_h2;
   reg [STREAM_SEL_W-1:0] stream_h2;
   reg [WTS_PCP_W-1:0] pcp_h2;
+  reg dei_h2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,41 +165,68 @@ module wts_psfp_filter (
     handle_h2 <= handle_h1;
     stream_h2 <= stream_h1;
     pcp_h2 <= pcp_h1;
+    dei_h2 <= dei_h1;
   end
 
   wire [WTS_PMASK_W-1:0] pmask_h2 = ram_rdata[WTS_FILTER_E_PMASK_LSB+:WTS_PMASK_W];
   wire applies_h2 = sid_hit_h2 && ram_rdata[WTS_FILTER_E_VALID_LSB] && pmask_h2[pcp_h2];
   wire blocked_h2 = applies_h2 && filter_blocked[handle_h2];
 
+  // Stream gate of the filter, as it stands for the ptp_time of prs_ph
+  wire [WTS_SGATE_W-1:0] gate_id_h2 = ram_rdata[WTS_FILTER_E_GATE_ID_LSB+:WTS_SGATE_W];
+  wire [WTS_SGATE_STATE_W-1:0] gate_h2 = gate_state[gate_id_h2*WTS_SGATE_STATE_W+:WTS_SGATE_STATE_W];
+  wire gated_h2 = applies_h2 && ram_rdata[WTS_FILTER_E_GATE_EN_LSB];
+  wire gate_closed_h2 = gated_h2 && !gate_h2[WTS_SGATE_OPEN];
+  wire ipv_valid_h2 = gated_h2 && !blocked_h2 && gate_h2[WTS_SGATE_OPEN] &&
+      gate_h2[WTS_SGATE_IPV_VALID];
+  wire metered_h2 = applies_h2 && ram_rdata[WTS_FILTER_E_METER_EN_LSB];
+  wire [WTS_METER_W-1:0] meter_id_h2 = ram_rdata[WTS_FILTER_E_METER_ID_LSB+:WTS_METER_W];
+
   // Per-stream context for the end token
   reg [NUM_STREAMS-1:0] ctx_applies;
   reg [NUM_STREAMS-1:0] ctx_pass;
   reg [NUM_STREAMS-1:0] ctx_block_en;
+  reg [NUM_STREAMS-1:0] ctx_blocked;
+  reg [NUM_STREAMS-1:0] ctx_gate_closed;
+  reg [NUM_STREAMS-1:0] ctx_metered;
+  reg [NUM_STREAMS-1:0] ctx_dei;
   reg [WTS_HANDLE_W-1:0] ctx_handle[0:NUM_STREAMS-1];
   reg [WTS_LEN_W-1:0] ctx_max_sdu[0:NUM_STREAMS-1];
+  reg [WTS_METER_W-1:0] ctx_meter[0:NUM_STREAMS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_applies <= {NUM_STREAMS{1'b0}};
       ctx_pass <= {NUM_STREAMS{1'b0}};
       ctx_block_en <= {NUM_STREAMS{1'b0}};
+      ctx_blocked <= {NUM_STREAMS{1'b0}};
+      ctx_gate_closed <= {NUM_STREAMS{1'b0}};
+      ctx_metered <= {NUM_STREAMS{1'b0}};
     end else if (hdr_valid_h2) begin
       ctx_applies[stream_h2] <= applies_h2;
-      ctx_pass[stream_h2] <= !blocked_h2;
+      ctx_pass[stream_h2] <= !blocked_h2 && !gate_closed_h2;
       ctx_block_en[stream_h2] <= ram_rdata[WTS_FILTER_E_BLOCK_EN_LSB];
+      ctx_blocked[stream_h2] <= blocked_h2;
+      ctx_gate_closed[stream_h2] <= gate_closed_h2;
+      ctx_metered[stream_h2] <= metered_h2;
     end
   end
 
   always @(posedge clk) begin
     if (hdr_valid_h2) begin
-      ctx_handle[stream_h2]  <= handle_h2;
+      ctx_handle[stream_h2] <= handle_h2;
       ctx_max_sdu[stream_h2] <= ram_rdata[WTS_FILTER_E_MAX_SDU_LSB+:WTS_LEN_W];
+      ctx_meter[stream_h2] <= meter_id_h2;
+      ctx_dei[stream_h2] <= dei_h2;
     end
   end
 
   // Header stage 3 and the filter result
   reg hdr_valid_h3;
   reg blocked_h3;
+  reg gate_closed_h3;
+  reg ipv_valid_h3;
+  reg [WTS_PCP_W-1:0] ipv_h3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,9 +240,15 @@ module wts_psfp_filter (
 
   always @(posedge clk) begin
     blocked_h3 <= blocked_h2;
+    gate_closed_h3 <= gate_closed_h2;
+    ipv_valid_h3 <= ipv_valid_h2;
+    ipv_h3 <= gate_h2[WTS_SGATE_IPV_LSB+:WTS_PCP_W];
     psfp_sf <= {WTS_SF_W{1'b0}};
-    psfp_sf[WTS_SF_PASS_LSB] <= !blocked_h3;
-    psfp_sf[WTS_SF_REASON_LSB+:WTS_REASON_W] <= blocked_h3 ? WTS_DROP_PSFP_BLOCKED : WTS_DROP_NONE;
+    psfp_sf[WTS_SF_PASS_LSB] <= !blocked_h3 && !gate_closed_h3;
+    psfp_sf[WTS_SF_REASON_LSB+:WTS_REASON_W] <= blocked_h3 ? WTS_DROP_PSFP_BLOCKED :
+        gate_closed_h3 ? WTS_DROP_PSFP_GATE : WTS_DROP_NONE;
+    psfp_sf[WTS_SF_IPV_VALID_LSB] <= ipv_valid_h3;
+    psfp_sf[WTS_SF_IPV_LSB+:WTS_PCP_W] <= ipv_valid_h3 ? ipv_h3 : {WTS_PCP_W{1'b0}};
   end
 
   // End stages 1 and 2
@@ -222,6 +272,16 @@ module wts_psfp_filter (
     end_e2 <= end_e1;
   end
 
+  // Meter request in the first end stage. A header in its second stage for
+  // the same stream has not written the context yet, so take its values.
+  wire [STREAM_SEL_W-1:0] context_e1 = end_e1[WTS_END_STREAM_LSB+:STREAM_SEL_W];
+  wire bypass_e1 = hdr_valid_h2 && (stream_h2 == context_e1);
+
+  assign meter_valid = end_valid_e1 && (bypass_e1 ? metered_h2 : ctx_metered[context_e1]);
+  assign meter_id = bypass_e1 ? meter_id_h2 : ctx_meter[context_e1];
+  assign meter_dei = bypass_e1 ? dei_h2 : ctx_dei[context_e1];
+  assign meter_len = end_e1[WTS_END_LEN_LSB+:WTS_LEN_W];
+
   // Maximum SDU check against the header-time context
   wire [STREAM_SEL_W-1:0] context_e2 = end_e2[WTS_END_STREAM_LSB+:STREAM_SEL_W];
   wire [WTS_LEN_W-1:0] len_e2 = end_e2[WTS_END_LEN_LSB+:WTS_LEN_W];
@@ -232,7 +292,11 @@ module wts_psfp_filter (
   wire [WTS_HANDLE_W-1:0] handle_e2 = ctx_handle[context_e2];
   wire oversize_e2 = (max_sdu_e2 != {WTS_LEN_W{1'b0}}) && (len_e2 > max_sdu_e2);
   wire sdu_drop_e2 = applies_e2 && !rx_error_e2 && oversize_e2;
-  wire pass_e2 = !applies_e2 || (ctx_pass[context_e2] && !sdu_drop_e2);
+  wire header_pass_e2 = ctx_pass[context_e2];
+  wire filter_blocked_e2 = ctx_blocked[context_e2];
+  wire pass_e2 = !applies_e2 || (header_pass_e2 && !sdu_drop_e2);
+  wire gate_drop_e2 = applies_e2 && !sdu_drop_e2 && ctx_gate_closed[context_e2] &&
+      !filter_blocked_e2;
   wire set_latch_e2 = end_valid_e2 && sdu_drop_e2 && ctx_block_en[context_e2];
 
   // Blocked latches, an end-token set wins over a table write
@@ -249,35 +313,63 @@ module wts_psfp_filter (
     end
   end
 
-  // End stage 3: record, statistics and interrupt
+  // End stage 3: the meter colors a frame that passed everything else
   reg end_valid_e3;
   reg [WTS_END_W-1:0] end_e3;
+  reg applies_e3;
+  reg pass_e3;
+  reg rx_error_e3;
+  reg sdu_drop_e3;
+  reg gate_drop_e3;
+  reg set_irq_e3;
+  reg [WTS_HANDLE_W-1:0] handle_e3;
+  wire meter_drop_e3 = meter_consume && meter_drop;
+  wire good_e3 = pass_e3 && !meter_drop_e3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_valid_e3 <= 1'b0;
+      applies_e3 <= 1'b0;
+      set_irq_e3 <= 1'b0;
+      meter_consume <= 1'b0;
       psfp_end_valid <= 1'b0;
       psfp_stat_valid <= 1'b0;
       psfp_irq_blocked <= 1'b0;
     end else begin
       end_valid_e3 <= end_valid_e2;
+      applies_e3 <= end_valid_e2 && applies_e2;
+      set_irq_e3 <= set_latch_e2 && !filter_blocked[handle_e2];
+      meter_consume <= end_valid_e2 && pass_e2 && applies_e2 && !rx_error_e2 &&
+          ctx_metered[context_e2];
       psfp_end_valid <= end_valid_e3;
-      psfp_stat_valid <= end_valid_e2 && applies_e2;
-      psfp_irq_blocked <= set_latch_e2 && !filter_blocked[handle_e2];
+      psfp_stat_valid <= applies_e3;
+      psfp_irq_blocked <= set_irq_e3;
     end
   end
 
   always @(posedge clk) begin
     end_e3 <= end_e2;
-    end_e3[WTS_END_GOOD_LSB] <= pass_e2;
-    end_e3[WTS_END_REASON_LSB+:WTS_REASON_W] <= pass_e2 ? WTS_DROP_NONE :
-        sdu_drop_e2 ? WTS_DROP_PSFP_SDU : WTS_DROP_PSFP_BLOCKED;
+    pass_e3 <= pass_e2;
+    rx_error_e3 <= rx_error_e2;
+    sdu_drop_e3 <= sdu_drop_e2;
+    gate_drop_e3 <= gate_drop_e2;
+    handle_e3 <= handle_e2;
+    end_e3[WTS_END_REASON_LSB+:WTS_REASON_W] <= sdu_drop_e2 ? WTS_DROP_PSFP_SDU :
+        filter_blocked_e2 ? WTS_DROP_PSFP_BLOCKED : WTS_DROP_PSFP_GATE;
     psfp_end <= end_e3;
+    psfp_end[WTS_END_GOOD_LSB] <= good_e3;
+    if (good_e3) begin
+      psfp_end[WTS_END_REASON_LSB+:WTS_REASON_W] <= WTS_DROP_NONE;
+    end else if (pass_e3) begin
+      psfp_end[WTS_END_REASON_LSB+:WTS_REASON_W] <= WTS_DROP_PSFP_METER;
+    end
     psfp_stat <= {WTS_PSFPS_W{1'b0}};
-    psfp_stat[WTS_PSFPS_FILTER_LSB+:WTS_HANDLE_W] <= handle_e2;
+    psfp_stat[WTS_PSFPS_FILTER_LSB+:WTS_HANDLE_W] <= handle_e3;
     psfp_stat[WTS_PSFPS_MATCH_LSB] <= 1'b1;
-    psfp_stat[WTS_PSFPS_PASS_LSB] <= pass_e2 && !rx_error_e2;
-    psfp_stat[WTS_PSFPS_SDU_DROP_LSB] <= sdu_drop_e2;
+    psfp_stat[WTS_PSFPS_PASS_LSB] <= good_e3 && !rx_error_e3;
+    psfp_stat[WTS_PSFPS_GATE_DROP_LSB] <= gate_drop_e3;
+    psfp_stat[WTS_PSFPS_SDU_DROP_LSB] <= sdu_drop_e3;
+    psfp_stat[WTS_PSFPS_METER_DROP_LSB] <= meter_drop_e3;
   end
 
   // Init sweep

@@ -233,6 +233,7 @@ module tb_wts_hdr;
     bit block_en;
     bit [9:0] handle;
     bit [10:0] max_sdu;
+    bit metered;
   } context_t;
   context_t contexts[NUM_STREAMS];
 
@@ -398,7 +399,14 @@ module tb_wts_hdr;
     sf[WTS_SF_PASS_LSB] = !is_blocked;
     sf[WTS_SF_REASON_LSB+:5] = is_blocked ? WTS_DROP_PSFP_BLOCKED : WTS_DROP_NONE;
     exp_sf.push_back('{at + 10, RECORD_W'(sf)});
-    contexts[f.stream] = '{applies, !is_blocked, filters[h].block_en, 10'(h), filters[h].max_sdu};
+    contexts[f.stream] = '{
+        applies,
+        !is_blocked,
+        filters[h].block_en,
+        10'(h),
+        filters[h].max_sdu,
+        applies && filters[h].meter_en
+    };
 
     dest = (g.split != 0) ? (g.split & ~(12'd1 << port)) : fr[WTS_FR_DEST_LSB+:12];
     if (ph[WTS_PH_DROP_LSB]) reason = WTS_DROP_PARSE;
@@ -512,8 +520,12 @@ module tb_wts_hdr;
     bit rx_error = f.fcs || f.oversize || f.macerr || f.overflow;
     bit oversize = c.max_sdu != 0 && f.len > c.max_sdu;
     bit sdu_drop = c.applies && !rx_error && oversize;
-    bit good = !c.applies || (c.pass && !sdu_drop);
-    bit [4:0] reason = good ? WTS_DROP_NONE : sdu_drop ? WTS_DROP_PSFP_SDU : WTS_DROP_PSFP_BLOCKED;
+    bit filter_pass = !c.applies || (c.pass && !sdu_drop);
+    // Meters keep their cleared entry here, without tokens, so every metered frame is red
+    bit meter_drop = c.metered && filter_pass && !rx_error;
+    bit good = filter_pass && !meter_drop;
+    bit [4:0] reason = good ? WTS_DROP_NONE : meter_drop ? WTS_DROP_PSFP_METER :
+        sdu_drop ? WTS_DROP_PSFP_SDU : WTS_DROP_PSFP_BLOCKED;
     bit [WTS_END_W-1:0] psfp_rec = token;
     bit [WTS_END_W-1:0] frer_rec = token;
     exp_prs_end.push_back('{at + 6, RECORD_W'(token)});
@@ -538,10 +550,11 @@ module tb_wts_hdr;
       st[WTS_PSFPS_MATCH_LSB] = 1;
       st[WTS_PSFPS_PASS_LSB] = good && !rx_error;
       st[WTS_PSFPS_SDU_DROP_LSB] = sdu_drop;
+      st[WTS_PSFPS_METER_DROP_LSB] = meter_drop;
       exp_psfp_stat.push_back(st);
     end
     if (sdu_drop && c.block_en) begin
-      if (!blocked[c.handle]) exp_irq.push_back('{at + 9, RECORD_W'(c.handle)});
+      if (!blocked[c.handle]) exp_irq.push_back('{at + 10, RECORD_W'(c.handle)});
       blocked[c.handle] = 1;
     end
   endtask
@@ -680,6 +693,9 @@ module tb_wts_hdr;
       waited++;
     end
     check(waited < ACK_TIMEOUT, $sformatf("table %0d op %0d index %0d answered", id, op, index));
+    // Stop at the first unanswered request, because every later one would
+    // wait out its own time-out too
+    if (waited >= ACK_TIMEOUT) $fatal(1, "table request never answered, stopping");
     check((prs_tbl_ack + psfp_tbl_ack + frer_tbl_ack) == 1, "one table owner answers");
     rdata  = prs_tbl_ack ? prs_tbl_rdata : psfp_tbl_ack ? psfp_tbl_rdata : frer_tbl_rdata;
     status = prs_tbl_ack ? prs_tbl_status : psfp_tbl_ack ? psfp_tbl_status : frer_tbl_status;
@@ -1175,12 +1191,12 @@ module tb_wts_hdr;
     header_load = 100;
     end_load = 100;
 
-    $display("psfp: reserved tables and register window");
+    $display("psfp: bad table requests and unmapped registers");
     tbl_status(WTS_TBL_FILTER, WTS_TBL_OP_READ, 1024, WTS_TBL_BAD_INDEX);
     tbl_status(WTS_TBL_FILTER, WTS_TBL_OP_LOOKUP, 1, WTS_TBL_BAD_OP);
-    tbl_status(WTS_TBL_SGATE_LIST, WTS_TBL_OP_READ, 0, WTS_TBL_BAD_OP);
-    tbl_status(WTS_TBL_METER, WTS_TBL_OP_WRITE, 0, WTS_TBL_BAD_OP);
-    reg_access(WTS_REG_SEL_PSFP, 0, 20'h20000);
+    tbl_status(WTS_TBL_SGATE_LIST, WTS_TBL_OP_INSERT, 0, WTS_TBL_BAD_OP);
+    tbl_status(WTS_TBL_METER, WTS_TBL_OP_DELETE, 0, WTS_TBL_BAD_OP);
+    reg_access(WTS_REG_SEL_PSFP, 0, 20'h21000);
     reg_access(WTS_REG_SEL_PSFP, 1, 20'h2FFFC);
   endtask
 

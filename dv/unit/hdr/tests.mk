@@ -1,9 +1,10 @@
 HDR_SRCS := rtl/common/wts_ram_1rw.v rtl/common/wts_ram_1r1w.v \
   rtl/prs/wts_prs_hash.v rtl/prs/wts_prs_sid.v rtl/prs/wts_prs.v \
-  rtl/psfp/wts_psfp_filter.v rtl/psfp/wts_psfp.v \
+  rtl/psfp/wts_psfp_filter.v rtl/psfp/wts_psfp_gate.v rtl/psfp/wts_psfp_meter.v rtl/psfp/wts_psfp.v \
   rtl/common/wts_fifo.v rtl/frer/wts_frer_gen.v rtl/frer/wts_frer_dec.v \
   rtl/frer/wts_frer_rcv_alg.v rtl/frer/wts_frer_rcv.v rtl/frer/wts_frer_stat.v rtl/frer/wts_frer.v \
-  dv/checkers/wts_prs_chk.sv dv/checkers/wts_psfp_chk.sv dv/checkers/wts_frer_chk.sv \
+  dv/checkers/wts_prs_chk.sv dv/checkers/wts_psfp_chk.sv dv/checkers/wts_psfp_gate_chk.sv \
+  dv/checkers/wts_psfp_meter_chk.sv dv/checkers/wts_frer_chk.sv \
   dv/checkers/wts_frer_rcv_chk.sv \
   dv/unit/hdr/tb_hdr_pkg.sv dv/unit/hdr/tb_hdr_fdb.sv dv/unit/hdr/tb_wts_hdr.sv
 HDR_FLAGS := --x-assign unique --x-initial unique
@@ -56,3 +57,22 @@ hdr_frer_wrap_SRCS := $(HDR_SRCS)
 hdr_frer_wrap_FLAGS := $(HDR_FLAGS)
 hdr_frer_wrap_BUILD := hdr
 hdr_frer_wrap_ARGS := +seed=7 +test=frer_wrap +verilator+rand+reset+2 +verilator+seed+7
+
+PSFP_SRCS := rtl/common/wts_ram_1rw.v rtl/common/wts_ram_1r1w.v \
+  rtl/psfp/wts_psfp_filter.v rtl/psfp/wts_psfp_gate.v rtl/psfp/wts_psfp_meter.v rtl/psfp/wts_psfp.v \
+  dv/checkers/wts_psfp_chk.sv dv/checkers/wts_psfp_gate_chk.sv dv/checkers/wts_psfp_meter_chk.sv \
+  dv/unit/hdr/tb_wts_psfp.sv
+
+WTS_TESTS += hdr_sgate
+hdr_sgate_TOP := tb_wts_psfp
+hdr_sgate_SRCS := $(PSFP_SRCS)
+hdr_sgate_FLAGS := $(HDR_FLAGS)
+hdr_sgate_BUILD := hdr_psfp_unit
+hdr_sgate_ARGS := +seed=11 +test=sgate +verilator+rand+reset+2 +verilator+seed+11
+
+WTS_TESTS += hdr_meter
+hdr_meter_TOP := tb_wts_psfp
+hdr_meter_SRCS := $(PSFP_SRCS)
+hdr_meter_FLAGS := $(HDR_FLAGS)
+hdr_meter_BUILD := hdr_psfp_unit
+hdr_meter_ARGS := +seed=12 +test=meter +verilator+rand+reset+2 +verilator+seed+12

@@ -1,0 +1,1056 @@
+// Stream gate and flow meter testbench
+
+module tb_wts_psfp;
+
+  `include "wts_defs.vh"
+  `include "wts_regs.vh"
+
+  localparam int NUM_PORTS = 12;
+  localparam int NUM_STREAMS = 2 * NUM_PORTS;
+  localparam int GATES = 64;
+  localparam int METERS = 512;
+  localparam int ENTRIES = 32;
+  localparam longint MIN_INTERVAL = 2048;
+  localparam longint SETUP_NS = 4096;
+  localparam longint NS_PER_SEC = 1000000000;
+  localparam int LEAD = 8;
+  localparam int ACK_TIMEOUT = 20000;
+
+  // Register offsets and table layouts as the unit section gives them
+  localparam int REG_CTRL = 'h00;
+  localparam int REG_ADMIN_STATE = 'h04;
+  localparam int REG_ADMIN_LIST_LEN = 'h08;
+  localparam int REG_ADMIN_CYCLE_TIME = 'h0C;
+  localparam int REG_ADMIN_BASE_NS = 'h10;
+  localparam int REG_ADMIN_BASE_SEC_LO = 'h14;
+  localparam int REG_ADMIN_BASE_SEC_HI = 'h18;
+  localparam int REG_OPER_STATE = 'h1C;
+  localparam int REG_OPER_LIST_LEN = 'h20;
+  localparam int REG_STATUS = 'h34;
+  localparam int FLT_GATE_ID_LSB = 32;
+  localparam int FLT_GATE_EN = 47;
+  localparam int FLT_METER_ID_LSB = 48;
+  localparam int FLT_METER_EN = 63;
+
+  // Clock, reset and slot phase
+  logic clk;
+  logic rst_n = 1'b0;
+  logic rx_slot_first;
+  longint unsigned cycle;
+
+  always begin
+    clk = 1'b0;
+    #1;
+    clk = 1'b1;
+    #1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rx_slot_first <= 1'b1;
+    else rx_slot_first <= ~rx_slot_first;
+  end
+
+  // Time base model: the lead counter adds the addend every cycle and the
+  // distributed time is the lead value of 8 cycles earlier
+  typedef struct {
+    longint sec;
+    longint ns;
+    longint frac;
+  } ptime_t;
+
+  ptime_t lead_now;
+  ptime_t lead_line[LEAD];
+  longint addend;
+  logic [WTS_TIME_W-1:0] ptp_time;
+  logic [WTS_TIME_W-1:0] ptp_lead_time;
+
+  function automatic logic [WTS_TIME_W-1:0] pack(ptime_t t);
+    return {48'(t.sec), 32'(t.ns), 32'(t.frac)};
+  endfunction
+
+  function automatic ptime_t tick(ptime_t t, longint add);
+    longint frac = t.frac + (add & 64'hFFFF_FFFF);
+    t.ns   = t.ns + (add >> 32) + (frac >> 32);
+    t.frac = frac & 64'hFFFF_FFFF;
+    if (t.ns >= NS_PER_SEC) begin
+      t.ns -= NS_PER_SEC;
+      t.sec += 1;
+    end
+    return t;
+  endfunction
+
+  ptime_t start_time;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lead_now <= start_time;
+      for (int i = 0; i < LEAD; i++) lead_line[i] <= start_time;
+    end else begin
+      for (int i = LEAD - 1; i > 0; i--) lead_line[i] <= lead_line[i-1];
+      lead_line[0] <= lead_now;
+      lead_now <= tick(lead_now, addend);
+    end
+  end
+
+  assign ptp_lead_time = pack(lead_now);
+  assign ptp_time = pack(lead_line[LEAD-1]);
+
+  function automatic longint ns_of(logic [WTS_TIME_W-1:0] t);
+    return longint'(t[WTS_TIME_SEC_LSB+:48]) * NS_PER_SEC + longint'(t[WTS_TIME_NS_LSB+:32]);
+  endfunction
+
+  // Unit
+  logic csr_reg_valid = 1'b0;
+  logic csr_reg_write = 1'b0;
+  logic [WTS_AXI_ADDR_W-1:0] csr_reg_addr = '0;
+  logic [WTS_AXI_DATA_W-1:0] csr_reg_wdata = '0;
+  logic csr_tbl_valid = 1'b0;
+  logic [WTS_TBL_ID_W-1:0] csr_tbl_id = '0;
+  logic [WTS_TBL_OP_W-1:0] csr_tbl_op = '0;
+  logic [WTS_TBL_INDEX_W-1:0] csr_tbl_index = '0;
+  logic [WTS_TBL_DATA_W-1:0] csr_tbl_wdata = '0;
+  logic prs_ph_valid;
+  logic [WTS_PH_W-1:0] prs_ph = '0;
+  logic prs_end_valid;
+  logic [WTS_END_W-1:0] prs_end = '0;
+  logic psfp_reg_ack;
+  logic [WTS_AXI_DATA_W-1:0] psfp_reg_rdata;
+  logic psfp_reg_err;
+  logic psfp_tbl_ack;
+  logic [WTS_TBL_DATA_W-1:0] psfp_tbl_rdata;
+  logic [WTS_TBL_STATUS_W-1:0] psfp_tbl_status;
+  logic psfp_sf_valid;
+  logic [WTS_SF_W-1:0] psfp_sf;
+  logic psfp_end_valid;
+  logic [WTS_END_W-1:0] psfp_end;
+  logic psfp_stat_valid;
+  logic [WTS_PSFPS_W-1:0] psfp_stat;
+  logic psfp_init_done;
+  logic psfp_irq_blocked;
+
+  wts_psfp #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_psfp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_reg_valid(csr_reg_valid),
+      .csr_reg_write(csr_reg_write),
+      .csr_reg_addr(csr_reg_addr),
+      .csr_reg_wdata(csr_reg_wdata),
+      .csr_reg_sel(1'b1),
+      .csr_tbl_valid(csr_tbl_valid),
+      .csr_tbl_id(csr_tbl_id),
+      .csr_tbl_op(csr_tbl_op),
+      .csr_tbl_index(csr_tbl_index),
+      .csr_tbl_wdata(csr_tbl_wdata),
+      .prs_ph_valid(prs_ph_valid),
+      .prs_ph(prs_ph),
+      .prs_end_valid(prs_end_valid),
+      .prs_end(prs_end),
+      .rx_slot_first(rx_slot_first),
+      .ptp_time(ptp_time),
+      .ptp_lead_time(ptp_lead_time),
+      .psfp_reg_ack(psfp_reg_ack),
+      .psfp_reg_rdata(psfp_reg_rdata),
+      .psfp_reg_err(psfp_reg_err),
+      .psfp_tbl_ack(psfp_tbl_ack),
+      .psfp_tbl_rdata(psfp_tbl_rdata),
+      .psfp_tbl_status(psfp_tbl_status),
+      .psfp_sf_valid(psfp_sf_valid),
+      .psfp_sf(psfp_sf),
+      .psfp_end_valid(psfp_end_valid),
+      .psfp_end(psfp_end),
+      .psfp_stat_valid(psfp_stat_valid),
+      .psfp_stat(psfp_stat),
+      .psfp_init_done(psfp_init_done),
+      .psfp_irq_blocked(psfp_irq_blocked)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+
+  task automatic check(bit ok, string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed < 40) $display("FAIL @%0d: %s", cycle, what);
+    end
+  endtask
+
+  // Register bus and table port
+  longint request_lead;
+
+  task automatic reg_op(input bit write, input int gate, input int offset, input bit [31:0] wdata,
+                        output bit [31:0] rdata, output bit err);
+    int waited = 0;
+    @(negedge clk);
+    csr_reg_valid <= 1'b1;
+    csr_reg_write <= write;
+    csr_reg_addr  <= 20'(32'h20000 + gate * 'h40 + offset);
+    csr_reg_wdata <= wdata;
+    request_lead = ns_of(ptp_lead_time);
+    @(negedge clk);
+    csr_reg_valid <= 1'b0;
+    while (!psfp_reg_ack && waited < ACK_TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < ACK_TIMEOUT, $sformatf("register %h answered", offset));
+    rdata = psfp_reg_rdata;
+    err   = psfp_reg_err;
+  endtask
+
+  task automatic reg_write(int gate, int offset, bit [31:0] wdata);
+    bit [31:0] rdata;
+    bit err;
+    reg_op(1, gate, offset, wdata, rdata, err);
+    check(!err, $sformatf("gate %0d register %h write accepted", gate, offset));
+  endtask
+
+  task automatic reg_read(int gate, int offset, output bit [31:0] rdata);
+    bit err;
+    reg_op(0, gate, offset, 0, rdata, err);
+    check(!err, $sformatf("gate %0d register %h read accepted", gate, offset));
+  endtask
+
+  longint ack_cycle;
+
+  task automatic tbl_op(input bit [3:0] id, input bit [3:0] op, input int index,
+                        input bit [127:0] wdata, output bit [127:0] rdata, output bit [3:0] status);
+    int waited = 0;
+    @(negedge clk);
+    csr_tbl_valid <= 1'b1;
+    csr_tbl_id <= id;
+    csr_tbl_op <= op;
+    csr_tbl_index <= index[15:0];
+    csr_tbl_wdata <= wdata;
+    @(negedge clk);
+    csr_tbl_valid <= 1'b0;
+    while (!psfp_tbl_ack && waited < ACK_TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    ack_cycle = cycle;
+    check(waited < ACK_TIMEOUT, $sformatf("table %0d index %0d answered", id, index));
+    rdata  = psfp_tbl_rdata;
+    status = psfp_tbl_status;
+  endtask
+
+  task automatic tbl_write(bit [3:0] id, int index, bit [127:0] wdata);
+    bit [127:0] rdata;
+    bit [  3:0] status;
+    tbl_op(id, WTS_TBL_OP_WRITE, index, wdata, rdata, status);
+    check(status == WTS_TBL_OK, $sformatf("table %0d write %0d status %0d", id, index, status));
+  endtask
+
+  task automatic tbl_read(bit [3:0] id, int index, output bit [127:0] rdata);
+    bit [3:0] status;
+    tbl_op(id, WTS_TBL_OP_READ, index, '0, rdata, status);
+    check(status == WTS_TBL_OK, $sformatf("table %0d read %0d status %0d", id, index, status));
+  endtask
+
+  task automatic filter_install(int handle, bit gate_en, int gate, bit meter_en, int meter);
+    bit [127:0] d = '0;
+    d[0] = 1'b1;
+    d[15:8] = 8'hFF;
+    d[FLT_GATE_ID_LSB+:6] = 6'(gate);
+    d[FLT_GATE_EN] = gate_en;
+    d[FLT_METER_ID_LSB+:9] = 9'(meter);
+    d[FLT_METER_EN] = meter_en;
+    tbl_write(WTS_TBL_FILTER, handle, d);
+  endtask
+
+  // Gate model, written from the sequencer rules
+  typedef struct {
+    bit open;
+    bit ipv_valid;
+    bit [2:0] ipv;
+    longint interval;
+  } entry_t;
+
+  typedef struct {
+    bit enable;
+    bit [4:0] admin_state;
+    int admin_len;
+    longint admin_cycle;
+    longint admin_base;
+    entry_t admin_list[ENTRIES];
+    bit running;
+    entry_t oper_list[ENTRIES];
+    int oper_len;
+    longint oper_cycle;
+    longint start;
+    int index;
+    bit pending;
+    bit known;
+    longint change;
+    bit next_valid;
+    longint next_time;
+    int next_kind;
+    bit [4:0] state;
+  } gate_t;
+
+  localparam int KIND_ENTRY = 0;
+  localparam int KIND_CYCLE = 1;
+  localparam int KIND_SWITCH = 2;
+
+  gate_t gates[GATES];
+
+  function automatic bit [4:0] entry_state(entry_t e);
+    return {e.ipv, e.ipv_valid, e.open};
+  endfunction
+
+  function automatic longint at_least_min(longint value);
+    return value < MIN_INTERVAL ? MIN_INTERVAL : value;
+  endfunction
+
+  // Next event of a running list after its current entry, which began at t
+  function automatic void plan_next(ref gate_t g, input longint t);
+    longint next = t + at_least_min(g.oper_list[g.index].interval);
+    longint cycle_end = g.start + g.oper_cycle;
+    bit fixed = g.pending && g.known;
+    if (g.index + 1 < g.oper_len && next + MIN_INTERVAL <= cycle_end &&
+        (!fixed || next + MIN_INTERVAL <= g.change)) begin
+      g.next_kind = KIND_ENTRY;
+      g.next_time = next;
+    end else if (fixed && (g.change <= cycle_end || cycle_end + MIN_INTERVAL > g.change)) begin
+      g.next_kind = KIND_SWITCH;
+      g.next_time = g.change;
+    end else if (g.pending && !g.known && cycle_end >= g.change) begin
+      g.next_kind = KIND_SWITCH;
+      g.next_time = cycle_end;
+      g.change = cycle_end;
+      g.known = 1;
+    end else begin
+      g.next_kind = KIND_CYCLE;
+      g.next_time = cycle_end;
+    end
+    g.next_valid = 1;
+  endfunction
+
+  function automatic void gate_advance(int n, longint now);
+    while (gates[n].next_valid && gates[n].next_time <= now) begin
+      longint t = gates[n].next_time;
+      case (gates[n].next_kind)
+        KIND_ENTRY: gates[n].index++;
+        KIND_CYCLE: begin
+          gates[n].index = 0;
+          gates[n].start = t;
+        end
+        default: begin
+          gates[n].oper_list = gates[n].admin_list;
+          gates[n].oper_len = gates[n].admin_len;
+          gates[n].oper_cycle = gates[n].admin_cycle;
+          gates[n].start = t;
+          gates[n].index = 0;
+          gates[n].running = 1;
+          gates[n].pending = 0;
+          gates[n].known = 0;
+        end
+      endcase
+      gates[n].state = entry_state(gates[n].oper_list[gates[n].index]);
+      plan_next(gates[n], t);
+    end
+  endfunction
+
+  // A change requested with the lead time R
+  function automatic void gate_change(int n, longint request);
+    longint a = request + SETUP_NS;
+    bit ahead = gates[n].admin_base >= a;
+    gates[n].pending = 1;
+    gates[n].enable  = 1;
+    gates[n].change  = ahead ? gates[n].admin_base : a;
+    gates[n].known   = ahead || !gates[n].running;
+    if (!gates[n].running) begin
+      gates[n].next_valid = 1;
+      gates[n].next_kind  = KIND_SWITCH;
+      gates[n].next_time  = gates[n].change;
+    end else if (gates[n].known && gates[n].next_time + MIN_INTERVAL > gates[n].change) begin
+      gates[n].next_kind = KIND_SWITCH;
+      gates[n].next_time = gates[n].change;
+    end else if (!gates[n].known && gates[n].next_kind == KIND_CYCLE &&
+                 gates[n].next_time >= a) begin
+      gates[n].next_kind = KIND_SWITCH;
+      gates[n].change = gates[n].next_time;
+      gates[n].known = 1;
+    end
+  endfunction
+
+  // Gate states seen by a header of each cycle, for the every-cycle compare
+  bit [4:0] model_states[4][GATES];
+  bit gate_compare = 0;
+  int gate_compares;
+
+  always @(posedge clk) begin
+    if (rst_n && psfp_init_done) begin
+      automatic longint now = ns_of(ptp_time);
+      for (int n = 0; n < GATES; n++) begin
+        gate_advance(n, now);
+        model_states[cycle%4][n] = gates[n].running ? gates[n].state : gates[n].admin_state;
+      end
+      if (gate_compare && cycle >= 2) begin
+        for (int n = 0; n < GATES; n++) begin
+          automatic logic [4:0] seen = u_psfp.gate_state[n*5+:5];
+          if (seen !== model_states[(cycle-2)%4][n]) begin
+            check(0, $sformatf("gate %0d state %b, model %b", n, seen, model_states[(cycle-2)%4][n]
+                  ));
+          end
+        end
+        gate_compares++;
+      end
+    end
+  end
+
+  task automatic gate_list_write(int n, int len, longint cycle_time, longint base);
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_t en;
+      bit [127:0] d = '0;
+      en.open = $urandom_range(1);
+      en.ipv_valid = $urandom_range(1);
+      en.ipv = 3'($urandom);
+      en.interval = ($urandom_range(4) == 0) ? $urandom_range(2047, 100) :
+          $urandom_range(6000, 2048);
+      d[4:0] = entry_state(en);
+      d[32+:30] = 30'(en.interval);
+      if (e < len) begin
+        tbl_write(WTS_TBL_SGATE_LIST, n * ENTRIES + e, d);
+        gates[n].admin_list[e] = en;
+      end
+    end
+    gates[n].admin_len   = len;
+    gates[n].admin_cycle = cycle_time;
+    gates[n].admin_base  = base;
+    reg_write(n, REG_ADMIN_LIST_LEN, len);
+    reg_write(n, REG_ADMIN_CYCLE_TIME, 32'(cycle_time));
+    reg_write(n, REG_ADMIN_BASE_NS, 32'(base % NS_PER_SEC));
+    reg_write(n, REG_ADMIN_BASE_SEC_LO, 32'(base / NS_PER_SEC));
+    reg_write(n, REG_ADMIN_BASE_SEC_HI, 0);
+  endtask
+
+  task automatic gate_request(int n);
+    bit [31:0] rdata;
+    bit err;
+    reg_op(1, n, REG_CTRL, 32'h3, rdata, err);
+    check(!err, $sformatf("gate %0d change accepted", n));
+    gate_change(n, request_lead);
+  endtask
+
+  // Header and end token driver, one header per slot and its end in the same slot
+  typedef struct {
+    int stream;
+    int handle;
+    bit [2:0] pcp;
+    bit dei;
+    int len;
+    bit fcs;
+  } frame_t;
+
+  frame_t frames[$];
+  bit [3:0] stream_tag[NUM_STREAMS];
+  bit [WTS_SF_W-1:0] exp_sf[$];
+  int handle_gate[1024];
+
+  function automatic bit [WTS_PH_W-1:0] header(frame_t f);
+    bit [WTS_PH_W-1:0] ph = '0;
+    ph[WTS_PH_STREAM_LSB+:5] = 5'(f.stream);
+    ph[WTS_PH_TAG_LSB+:4] = stream_tag[f.stream];
+    ph[WTS_PH_PCP_LSB+:3] = f.pcp;
+    ph[WTS_PH_DEI_LSB] = f.dei;
+    ph[WTS_PH_SID_HIT_LSB] = 1'b1;
+    ph[WTS_PH_HANDLE_LSB+:10] = 10'(f.handle);
+    return ph;
+  endfunction
+
+  function automatic bit [WTS_END_W-1:0] end_token(frame_t f);
+    bit [WTS_END_W-1:0] t = '0;
+    t[WTS_END_STREAM_LSB+:5] = 5'(f.stream);
+    t[WTS_END_TAG_LSB+:4] = stream_tag[f.stream];
+    t[WTS_END_LEN_LSB+:11] = 11'(f.len);
+    t[WTS_END_FCS_LSB] = f.fcs;
+    return t;
+  endfunction
+
+  // Gate test traffic: the expected filter result from the gate model
+  int gate_headers = 0;
+  int gate_closed_seen = 0;
+  int gate_ipv_seen = 0;
+  bit gate_traffic = 0;
+  bit meter_traffic = 0;
+
+  task automatic gate_drive();
+    if (rst_n && psfp_init_done && gate_traffic) begin
+      if (rx_slot_first) begin
+        frame_t f;
+        bit [WTS_SF_W-1:0] sf = '0;
+        bit [4:0] st;
+        int n;
+        f.stream = $urandom_range(NUM_STREAMS - 1);
+        f.handle = $urandom_range(63);
+        f.pcp = 3'($urandom);
+        f.dei = 0;
+        f.len = 100;
+        f.fcs = 0;
+        n = handle_gate[f.handle];
+        gate_advance(n, ns_of(ptp_time));
+        st = gates[n].running ? gates[n].state : gates[n].admin_state;
+        sf[WTS_SF_PASS_LSB] = st[0];
+        sf[WTS_SF_REASON_LSB+:5] = st[0] ? WTS_DROP_NONE : WTS_DROP_PSFP_GATE;
+        sf[WTS_SF_IPV_VALID_LSB] = st[0] && st[1];
+        sf[WTS_SF_IPV_LSB+:3] = (st[0] && st[1]) ? st[4:2] : 3'd0;
+        if (!st[0]) gate_closed_seen++;
+        if (st[0] && st[1]) gate_ipv_seen++;
+        exp_sf.push_back(sf);
+        prs_ph <= header(f);
+        prs_ph_valid <= 1'b1;
+        frames.push_back(f);
+        gate_headers++;
+      end else if (frames.size() != 0) begin
+        frame_t f = frames.pop_front();
+        prs_end <= end_token(f);
+        prs_end_valid <= 1'b1;
+        stream_tag[f.stream]++;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && psfp_sf_valid) begin
+      if (exp_sf.size() == 0) check(0, "psfp_sf without a header");
+      else begin
+        automatic bit [WTS_SF_W-1:0] e = exp_sf.pop_front();
+        if (psfp_sf !== e) check(0, $sformatf("psfp_sf %h, model %h", psfp_sf, e));
+        else check(1, "psfp_sf");
+      end
+    end
+  end
+
+  // Random time base rate within 200 ppm, changed every few hundred cycles
+  bit rate_wander = 0;
+
+  always @(posedge clk) begin
+    if (rate_wander && $urandom_range(299) == 0) begin
+      automatic longint nominal = 64'h2_AAAA_AAAB;
+      automatic longint ppm = longint'($urandom_range(400)) - 200;
+      addend <= nominal + (nominal * ppm) / 1000000;
+    end
+  end
+
+  task automatic gates_run(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // Stop headers and the compare while a register write changes a gate state
+  task automatic gates_pause(bit pause);
+    if (pause) begin
+      gate_traffic = 0;
+      repeat (8) @(negedge clk);
+      gate_compare = 0;
+    end else begin
+      repeat (4) @(negedge clk);
+      gate_compare = 1;
+      gate_traffic = 1;
+    end
+  endtask
+
+  // Read an admin or operational list back against the model
+  task automatic list_compare(int n, bit oper);
+    bit [127:0] rdata;
+    int len = oper ? gates[n].oper_len : gates[n].admin_len;
+    for (int e = 0; e < len; e++) begin
+      entry_t en = oper ? gates[n].oper_list[e] : gates[n].admin_list[e];
+      tbl_read(WTS_TBL_SGATE_LIST, (oper ? 16'h8000 : 0) + n * ENTRIES + e, rdata);
+      check(rdata[4:0] == entry_state(en) && rdata[32+:30] == 30'(en.interval), $sformatf(
+            "gate %0d %s entry %0d reads back", n, oper ? "operational" : "admin", e));
+    end
+  endtask
+
+  task automatic test_sgate();
+    bit [31:0] rdata;
+    bit err;
+    bit [127:0] tdata;
+    bit [3:0] status;
+    longint now;
+    $display("sgate: 64 filters, each on its own gate");
+    for (int h = 0; h < GATES; h++) begin
+      handle_gate[h] = (h * 5) % GATES;
+      filter_install(h, 1, handle_gate[h], 0, 0);
+    end
+    rate_wander  = 1;
+    gate_compare = 1;
+    gate_traffic = 1;
+
+    $display("sgate: admin states and IPV without a list");
+    gates_pause(1);
+    for (int n = 0; n < 8; n++) begin
+      bit [4:0] st = 5'($urandom);
+      reg_write(n, REG_ADMIN_STATE, st);
+      gates[n].admin_state = st;
+      reg_read(n, REG_ADMIN_STATE, rdata);
+      check(rdata[4:0] == st, "admin state reads back");
+    end
+    gates_pause(0);
+    gates_run(200);
+
+    $display("sgate: lists with base times in the future, past and running");
+    for (int n = 0; n < 16; n++) begin
+      int len = $urandom_range(ENTRIES, 1);
+      longint cycle_time = $urandom_range(40000, 4096);
+      now = ns_of(ptp_time);
+      gate_list_write(n, len, cycle_time, (n % 3 == 0) ? now - $urandom_range(100000
+                      ) : now + $urandom_range(60000, 6000));
+      gate_request(n);
+    end
+    gates_run(30000);
+    for (int n = 0; n < 16; n++) begin
+      reg_read(n, REG_STATUS, rdata);
+      check(rdata[1] == gates[n].running && rdata[0] == gates[n].pending, $sformatf(
+            "gate %0d status %b, model running %0d pending %0d",
+            n,
+            rdata[3:0],
+            gates[n].running,
+            gates[n].pending
+            ));
+    end
+
+    $display("sgate: changes while running, truncation and next-boundary rule");
+    for (int n = 0; n < 16; n++) begin
+      int len = $urandom_range(ENTRIES, 1);
+      now = ns_of(ptp_time);
+      gate_list_write(n, len, $urandom_range(30000, 3000), (n % 2 == 0) ? now - $urandom_range(50000
+                      ) : now + $urandom_range(40000, 5000));
+      gate_request(n);
+    end
+    gates_run(20000);
+
+    $display("sgate: admin list reads back after the switchover, operational list too");
+    for (int n = 0; n < 4; n++) begin
+      list_compare(n, 0);
+      list_compare(n, 1);
+    end
+
+    $display("sgate: refused change, write while pending, bad requests");
+    now = ns_of(ptp_time);
+    gate_list_write(20, 4, 10000, now + 200000);
+    gate_request(20);
+    reg_op(1, 20, REG_CTRL, 32'h3, rdata, err);
+    check(err, "second change while pending is refused");
+    tbl_op(WTS_TBL_SGATE_LIST, WTS_TBL_OP_WRITE, 20 * ENTRIES, '0, tdata, status);
+    check(status == WTS_TBL_BAD_OP, "admin list write while pending answers BAD_OP");
+    reg_write(21, REG_ADMIN_LIST_LEN, 0);
+    reg_op(1, 21, REG_CTRL, 32'h3, rdata, err);
+    check(err, "change with an empty list is refused");
+    tbl_op(WTS_TBL_SGATE_LIST, WTS_TBL_OP_WRITE, 16'h8000, '0, tdata, status);
+    check(status == WTS_TBL_BAD_OP, "operational list write answers BAD_OP");
+    tbl_op(WTS_TBL_SGATE_LIST, WTS_TBL_OP_READ, 16'h0800, '0, tdata, status);
+    check(status == WTS_TBL_BAD_INDEX, "index above the gates answers BAD_INDEX");
+    reg_op(0, 0, 'h38, 0, rdata, err);
+    check(err, "unmapped gate register answers SLVERR");
+    gates_run(2000);
+
+    $display("sgate: disable returns to the admin state");
+    gates_pause(1);
+    for (int n = 0; n < 4; n++) begin
+      reg_write(n, REG_CTRL, 0);
+      gates[n].running = 0;
+      gates[n].pending = 0;
+      gates[n].known = 0;
+      gates[n].next_valid = 0;
+      gates[n].enable = 0;
+      reg_read(n, REG_OPER_STATE, rdata);
+      check(rdata[4:0] == gates[n].admin_state, "operational state shows the admin state");
+    end
+    gates_pause(0);
+    gates_run(3000);
+    gate_traffic = 0;
+    gates_run(20);
+    rate_wander = 0;
+    $display("sgate: %0d headers, %0d closed, %0d with IPV, %0d cycles of gate states compared",
+             gate_headers, gate_closed_seen, gate_ipv_seen, gate_compares);
+    check(gate_closed_seen > 100 && gate_ipv_seen > 100, "both gate outcomes seen");
+  endtask
+
+  initial begin
+    string test_name;
+    int seed;
+    seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "sgate";
+    void'($urandom(seed));
+    $display("tb_wts_psfp: test %s, seed %0d", test_name, seed);
+    addend = 64'h2_AAAA_AAAB;
+    gate_compares = 0;
+    start_time = '{64'h5EED_0000 + longint'($urandom_range(1000)), $urandom_range(999_000_000), 0};
+    foreach (gates[n]) begin
+      gates[n] = '{default: 0};
+      gates[n].admin_state = 5'b00001;
+    end
+    repeat (5) @(negedge clk);
+    rst_n <= 1'b1;
+    wait (psfp_init_done);
+    $display("init sweep done at cycle %0d", cycle);
+    if (test_name == "sgate") test_sgate();
+    if (test_name == "meter") test_meter();
+    repeat (20) @(negedge clk);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // Meter model: refreshes in the second cycle of every slot, and every frame
+  // or table request placed after the refresh it follows
+  typedef struct {
+    longint cir;
+    longint eir;
+    longint cbs;
+    longint ebs;
+    bit coupling;
+    bit aware;
+    bit drop_yellow;
+    bit mark_red_en;
+    longint c;
+    longint e;
+    bit mark_red;
+  } meter_t;
+
+  typedef struct {
+    int kind;
+    int meter;
+    int len;
+    bit dei;
+    bit metered;
+    bit fcs;
+    int handle;
+    bit [127:0] data;
+  } meter_op_t;
+
+  localparam int OP_FRAME = 0;
+  localparam int OP_READ_STATE = 1;
+  localparam int OP_WRITE_CONFIG = 2;
+  localparam int OP_WRITE_STATE = 3;
+  localparam int MODEL_DELAY = 12;
+
+  meter_t meters[METERS];
+  int scan_count;
+  int refresh_at[longint];
+  meter_op_t op_at[longint];
+  int handle_meter[1024];
+  bit handle_metered[1024];
+  bit [WTS_END_W-1:0] got_end[$];
+  bit [WTS_PSFPS_W-1:0] got_stat[$];
+  int colors[3];
+  int meter_frames = 0;
+
+  function automatic void meter_refresh(int m);
+    longint cbs_units = meters[m].cbs << 10;
+    longint ebs_units = meters[m].ebs << 10;
+    longint c_sum = meters[m].c + meters[m].cir;
+    longint overflow = 0;
+    longint e_sum;
+    if (c_sum > cbs_units) begin
+      overflow = c_sum - cbs_units;
+      c_sum = cbs_units;
+    end
+    e_sum = meters[m].e + meters[m].eir + (meters[m].coupling ? overflow : 0);
+    meters[m].c = c_sum;
+    meters[m].e = (e_sum > ebs_units) ? ebs_units : e_sum;
+  endfunction
+
+  // Color one frame, 0 green, 1 yellow, 2 red, and return whether it drops
+  function automatic bit meter_frame(int m, int len, bit dei);
+    longint length_units = longint'(len + 4) << 10;
+    int color;
+    if (meters[m].mark_red) color = 2;
+    else if (!(meters[m].aware && dei) && length_units <= meters[m].c) color = 0;
+    else if (length_units <= meters[m].e) color = 1;
+    else color = 2;
+    if (color == 0) meters[m].c -= length_units;
+    if (color == 1) meters[m].e -= length_units;
+    if (color == 2 && meters[m].mark_red_en) meters[m].mark_red = 1;
+    colors[color]++;
+    return color == 2 || (color == 1 && meters[m].drop_yellow);
+  endfunction
+
+  function automatic bit [127:0] meter_config_data(meter_t m);
+    bit [127:0] d = '0;
+    d[31:0] = 32'(m.cir);
+    d[63:32] = 32'(m.eir);
+    d[64+:24] = 24'(m.cbs);
+    d[88] = m.coupling;
+    d[89] = m.aware;
+    d[90] = m.drop_yellow;
+    d[91] = m.mark_red_en;
+    d[96+:24] = 24'(m.ebs);
+    return d;
+  endfunction
+
+  task automatic meter_apply(meter_op_t op);
+    case (op.kind)
+      OP_FRAME: begin
+        bit [WTS_END_W-1:0] rec;
+        bit [WTS_PSFPS_W-1:0] st;
+        bit drop = 0;
+        if (op.metered && !op.fcs) drop = meter_frame(op.meter, op.len, op.dei);
+        meter_frames++;
+        if (got_end.size() == 0 || got_stat.size() == 0) begin
+          check(0, "psfp_end or psfp_stat missing");
+          return;
+        end
+        rec = got_end.pop_front();
+        st  = got_stat.pop_front();
+        check(
+            rec[WTS_END_GOOD_LSB] == !drop && rec[WTS_END_REASON_LSB+:5] ==
+              (drop ? WTS_DROP_PSFP_METER : WTS_DROP_NONE),
+            $sformatf(
+            "meter %0d frame of %0d bytes: good %0d reason %0d, model drop %0d",
+            op.meter,
+            op.len,
+            rec[WTS_END_GOOD_LSB],
+            rec[WTS_END_REASON_LSB+:5],
+            drop
+            ));
+        check(
+            st[WTS_PSFPS_FILTER_LSB+:10] == op.handle && st[WTS_PSFPS_METER_DROP_LSB] == drop &&
+              st[WTS_PSFPS_PASS_LSB] == (!drop && !op.fcs),
+            $sformatf("statistics of handle %0d: %h", op.handle, st));
+      end
+      OP_READ_STATE: begin
+        check(
+            op.data[33:0] == 34'(meters[op.meter].c) &&
+              op.data[64+:34] == 34'(meters[op.meter].e) &&
+              op.data[127] == meters[op.meter].mark_red,
+            $sformatf(
+            "meter %0d state c %0d e %0d red %0d, model %0d %0d %0d",
+            op.meter,
+            op.data[33:0],
+            op.data[64+:34],
+            op.data[127],
+            meters[op.meter].c,
+            meters[op.meter].e,
+            meters[op.meter].mark_red
+            ));
+      end
+      OP_WRITE_CONFIG: begin
+        meters[op.meter].c = meters[op.meter].cbs << 10;
+        meters[op.meter].e = meters[op.meter].ebs << 10;
+        meters[op.meter].mark_red = 0;
+      end
+      default: begin
+        meters[op.meter].c = op.data[33:0];
+        meters[op.meter].e = op.data[64+:34];
+        meters[op.meter].mark_red = op.data[127];
+      end
+    endcase
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic longint key = longint'(cycle) - MODEL_DELAY;
+      if (!rx_slot_first) begin
+        refresh_at[cycle] = scan_count % METERS;
+        scan_count++;
+      end
+      if (psfp_end_valid) got_end.push_back(psfp_end);
+      if (psfp_stat_valid) got_stat.push_back(psfp_stat);
+      if (refresh_at.exists(key)) begin
+        meter_refresh(refresh_at[key]);
+        refresh_at.delete(key);
+      end
+      if (op_at.exists(key)) begin
+        meter_apply(op_at[key]);
+        op_at.delete(key);
+      end
+    end else begin
+      scan_count = 0;
+    end
+  end
+
+  // Meter traffic: headers in the first cycle of a slot, ends in the second
+  int meter_handles[$];
+  int header_load = 100;
+  int end_load = 100;
+  int meter_pending = 0;
+  frame_t open_frames[$];
+  bit stream_open[NUM_STREAMS];
+
+  task automatic meter_drive();
+    if (rst_n && psfp_init_done && meter_traffic) begin
+      if (rx_slot_first) begin
+        if (meter_pending > 0 && $urandom_range(99) < header_load) begin
+          frame_t f;
+          int tries = 0;
+          do begin
+            f.stream = $urandom_range(NUM_STREAMS - 1);
+            tries++;
+          end while (stream_open[f.stream] && tries < 50);
+          if (!stream_open[f.stream]) begin
+            f.handle = meter_handles[$urandom_range(meter_handles.size()-1)];
+            f.pcp = 3'($urandom);
+            f.dei = $urandom_range(1);
+            f.len = ($urandom_range(3) == 0) ? $urandom_range(1500, 1000) : $urandom_range(400, 60);
+            f.fcs = $urandom_range(19) == 0;
+            prs_ph <= header(f);
+            prs_ph_valid <= 1'b1;
+            exp_sf.push_back(WTS_SF_W'(1 << WTS_SF_PASS_LSB));
+            stream_open[f.stream] = 1;
+            open_frames.push_back(f);
+            meter_pending--;
+          end
+        end
+      end else if (open_frames.size() != 0 && $urandom_range(99) < end_load) begin
+        int pick = (open_frames.size() > 1 && $urandom_range(3) == 0) ? 1 : 0;
+        frame_t f = open_frames[pick];
+        meter_op_t op;
+        open_frames.delete(pick);
+        stream_open[f.stream] = 0;
+        prs_end <= end_token(f);
+        prs_end_valid <= 1'b1;
+        stream_tag[f.stream]++;
+        op.kind = OP_FRAME;
+        op.meter = handle_meter[f.handle];
+        op.len = f.len;
+        op.dei = f.dei;
+        op.metered = handle_metered[f.handle];
+        op.fcs = f.fcs;
+        op.handle = f.handle;
+        op_at[cycle+2] = op;
+      end
+    end
+  endtask
+
+  // One token driver for both tests
+  always @(negedge clk) begin
+    prs_ph_valid  <= 1'b0;
+    prs_end_valid <= 1'b0;
+    gate_drive();
+    meter_drive();
+  end
+
+  task automatic meter_write(int m, meter_t config_value);
+    meter_op_t op;
+    meters[m] = config_value;
+    tbl_write(WTS_TBL_METER, m, meter_config_data(config_value));
+    op.kind = OP_WRITE_CONFIG;
+    op.meter = m;
+    op_at[ack_cycle-3] = op;
+  endtask
+
+  task automatic meter_state_write(int m, longint c, longint e, bit mark_red);
+    meter_op_t op;
+    op.kind = OP_WRITE_STATE;
+    op.meter = m;
+    op.data = '0;
+    op.data[33:0] = 34'(c);
+    op.data[64+:34] = 34'(e);
+    op.data[127] = mark_red;
+    tbl_write(WTS_TBL_METER, 16'h8000 + m, op.data);
+    op_at[ack_cycle-3] = op;
+  endtask
+
+  task automatic meter_state_check(int m);
+    meter_op_t op;
+    bit [127:0] rdata;
+    tbl_read(WTS_TBL_METER, 16'h8000 + m, rdata);
+    op.kind = OP_READ_STATE;
+    op.meter = m;
+    op.data = rdata;
+    op_at[ack_cycle-3] = op;
+  endtask
+
+  task automatic meter_drain();
+    int guard = 0;
+    while ((meter_pending > 0 || open_frames.size() != 0) && guard < 200000) begin
+      @(negedge clk);
+      guard++;
+    end
+    repeat (MODEL_DELAY + 10) @(negedge clk);
+    check(got_end.size() == 0 && got_stat.size() == 0, "every end record compared");
+  endtask
+
+  function automatic meter_t random_meter();
+    meter_t m = '{default: 0};
+    m.cir = longint'($urandom_range(40000, 2000)) * 1024;
+    m.eir = ($urandom_range(3) == 0) ? 0 : longint'($urandom_range(30000, 1000)) * 1024;
+    m.cbs = $urandom_range(20000, 1600);
+    m.ebs = ($urandom_range(4) == 0) ? 0 : $urandom_range(20000, 1600);
+    m.coupling = $urandom_range(1);
+    m.aware = $urandom_range(1);
+    m.drop_yellow = $urandom_range(3) == 0;
+    return m;
+  endfunction
+
+  task automatic test_meter();
+    bit [127:0] rdata;
+    bit [3:0] status;
+    meter_t m;
+    $display("meter: 24 filters on 12 meters, blind and aware, coupled and not");
+    for (int h = 0; h < 24; h++) begin
+      handle_meter[100+h]   = 3 + 2 * (h % 12);
+      handle_metered[100+h] = (h != 23);
+      filter_install(100 + h, 0, 0, handle_metered[100+h], handle_meter[100+h]);
+      meter_handles.push_back(100 + h);
+    end
+    for (int k = 0; k < 12; k++) meter_write(3 + 2 * k, random_meter());
+    tbl_read(WTS_TBL_METER, 5, rdata);
+    check(rdata == meter_config_data(meters[5]), "meter configuration reads back");
+
+    $display("meter: random lengths and arrival times");
+    header_load = 70;
+    end_load = 60;
+    meter_pending = 3000;
+    meter_traffic = 1;
+    meter_drain();
+    for (int k = 0; k < 12; k++) meter_state_check(3 + 2 * k);
+    repeat (MODEL_DELAY + 4) @(negedge clk);
+    $display("meter: %0d frames so far, green %0d, yellow %0d, red %0d", meter_frames, colors[0],
+             colors[1], colors[2]);
+    check(colors[0] > 100 && colors[1] > 100 && colors[2] > 100, "all three colors seen");
+
+    $display("meter: end tokens in every slot to one meter, with table reads between");
+    meter_handles = '{100};
+    header_load = 100;
+    end_load = 100;
+    meter_pending = 1500;
+    for (int r = 0; r < 6; r++) begin
+      repeat (200) @(negedge clk);
+      meter_state_check(3);
+    end
+    meter_drain();
+    meter_state_check(3);
+
+    $display("meter: mark all frames red");
+    m = random_meter();
+    m.mark_red_en = 1;
+    m.cir = 200 * 1024;
+    m.eir = 0;
+    m.cbs = 3000;
+    meter_write(5, m);
+    meter_handles = '{101, 113};
+    header_load = 70;
+    end_load = 60;
+    meter_pending = 600;
+    meter_drain();
+    meter_state_check(5);
+    repeat (MODEL_DELAY + 4) @(negedge clk);
+    check(meters[5].mark_red, "the red latch was set");
+    meter_state_write(5, 2000 << 10, 0, 0);
+    meter_pending = 200;
+    meter_drain();
+    meter_state_check(5);
+
+    $display("meter: bad requests");
+    tbl_op(WTS_TBL_METER, WTS_TBL_OP_READ, 512, '0, rdata, status);
+    check(status == WTS_TBL_BAD_INDEX, "meter index 512 answers BAD_INDEX");
+    tbl_op(WTS_TBL_METER, WTS_TBL_OP_FLUSH, 3, '0, rdata, status);
+    check(status == WTS_TBL_BAD_OP, "meter flush answers BAD_OP");
+    meter_traffic = 0;
+    repeat (MODEL_DELAY + 4) @(negedge clk);
+    $display("meter: %0d frames, green %0d, yellow %0d, red %0d", meter_frames, colors[0],
+             colors[1], colors[2]);
+  endtask
+
+endmodule
