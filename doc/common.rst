@@ -379,9 +379,10 @@ Running tests
 
 ``make test`` prints ``PASS``, ``FAIL``, ``XFAIL`` or ``XPASS`` for each test
 and ends with the line ``N passed, N failed``. It fails if a test fails or
-if no test was selected. You can set ``JOBS`` (parallel runs, the number of
-cores by default), ``BUILD_DIR`` (``build`` by default) and ``SIM_SEED`` on
-the command line. Builds go to ``BUILD_DIR/sim/BUILD`` with their
+if no test was selected. You can set ``JOBS`` (parallel builds and runs, the
+number of cores by default), ``SIM_BUILD_JOBS`` (C++ compile jobs within one
+build, 1 by default), ``BUILD_DIR`` (``build`` by default) and ``SIM_SEED``
+on the command line. Builds go to ``BUILD_DIR/sim/BUILD`` with their
 ``build.log``, and runs to ``BUILD_DIR/test/NAME.log``. Verilator's C++
 compiles go through ``ccache`` when it is installed.
 

@@ -21,11 +21,11 @@ module wts_rr_arb (
   output wire [N-1:0] grant;
   output wire [INDEX_W-1:0] grant_index;
 
-  // Requesters above the last grant; all ones after reset
+  // Requesters above the last grant, all ones after reset
   reg [N-1:0] arb_above_last;
 
   reg [DOUBLE_N-1:0] arb_any_below;
-  reg [N-1:0] arb_grant_below;
+  reg [N-1:0] arb_above_grant;
   wire [DOUBLE_N-1:0] arb_double_req = {req, req & arb_above_last};
   wire [DOUBLE_N-1:0] arb_double_grant = arb_double_req & ~arb_any_below;
   integer shift;
@@ -63,9 +63,9 @@ module wts_rr_arb (
 
   // Mask of requesters above the granted one
   always @(*) begin
-    arb_grant_below = grant << 1;
+    arb_above_grant = grant << 1;
     for (grant_shift = 1; grant_shift < N; grant_shift = grant_shift * 2) begin
-      arb_grant_below = arb_grant_below | (arb_grant_below << grant_shift);
+      arb_above_grant = arb_above_grant | (arb_above_grant << grant_shift);
     end
   end
 
@@ -74,7 +74,7 @@ module wts_rr_arb (
     if (!rst_n) begin
       arb_above_last <= {N{1'b1}};
     end else if (advance && (|req)) begin
-      arb_above_last <= arb_grant_below;
+      arb_above_last <= arb_above_grant;
     end
   end
 
