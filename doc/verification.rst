@@ -1,0 +1,318 @@
+Top-level verification
+======================
+
+The top-level testbench drives the whole switch (``wts_top``) through its
+ports only. Frames enter through MAC client models on all 24 receive streams
+and leave through a merge sublayer model on every port. Registers and tables
+are reached through an AXI4-Lite master. A transaction-level reference model,
+written from the interface specification, predicts every egress frame and
+every statistics counter, and a scoreboard compares them with what the
+switch sends.
+
+Environment
+-----------
+
+The testbench is plain SystemVerilog modules, tasks and classes, run in
+Verilator with ``--timing`` and with the bound checkers of every unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/top/env/wts_env_pkg.sv``
+     - Frame class, CRC-32, pcap reader and writer, state shared by the bus
+       models and the check tally
+   * - ``dv/top/env/wts_mac_rx.sv``
+     - MAC client model of one receive stream
+   * - ``dv/top/env/wts_merge_model.sv``
+     - Merge sublayer model of one port, with the transmit contract checks
+   * - ``dv/top/env/wts_axil_master.sv``
+     - AXI4-Lite master, serving the accesses that the tests queue
+   * - ``dv/top/env/wts_model_pkg.sv``
+     - Reference model and scoreboard
+   * - ``dv/top/env/wts_bench_pkg.sv``
+     - Register, table, traffic and statistics helpers and the tshark check
+   * - ``dv/top/tests/wts_top_tests_pkg.sv``
+     - The tests
+   * - ``dv/top/tb_wts_top.sv``
+     - Testbench top, egress monitor and watchdog
+   * - ``dv/scripts/gen_pcaps.py``
+     - scapy generator of the pcaps in ``dv/tests/cases``
+
+The helpers and tests are class methods that run on the falling clock edge.
+Verilator inlines every module task that waits on the clock into its caller,
+and with a few hundred register accesses the test process grew into one
+function that took the C++ compiler over half an hour, so the tests are kept
+in classes, which Verilator compiles as separate functions.
+
+MAC client model
+~~~~~~~~~~~~~~~~
+
+Each receive stream has its own model, which paces the words of a frame at
+the port's line rate. The two streams of a port share one wire, so a frame
+of either stream waits until the previous frame of the port has left it. Time is kept in 1/256 of a core cycle. A frame starts
+at a random point of the wire, and word ``w`` is presented in the first
+cycle after its last byte has arrived, where one byte takes
+``8 * 0.384 / R`` cycles at ``R`` Gb/s. The start-of-frame strobe comes in
+the cycle of the frame start with the fraction as its offset. Consecutive
+frames are separated by the preamble and the inter-frame gap (20 bytes). The
+model appends the FCS and can break it, set ``tuser`` on the last word, and
+send runts and oversize frames. It reports a failure when ``tready`` is low
+while its port is expected in operation.
+
+Merge sublayer model
+~~~~~~~~~~~~~~~~~~~~
+
+Each port has a token bucket that adds ``R / 24.576 Gb/s`` words per cycle up
+to 8 and charges one word per accepted word and 3 more per frame for the
+FCS, preamble and gap. ``tready`` is only raised while a token is left, so
+the model never accepts more than ``ceil(n * R / 24.576 Gb/s) + 8`` words in
+any ``n`` cycles. On top of that you can set a random stall rate or block a
+port. While preemption is active, express words go first and the
+preemptable stream is held in mid-frame whenever the express stream is
+valid or has a frame open, and while ``mac_hold_req`` is high. Without
+preemption the frame on the wire finishes first.
+
+The model checks every word against the transmit contract. A frame that
+ends with the error marker is reported in the log as it leaves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Failure message
+   * - A word offered and not accepted stays valid and unchanged
+     - word withdrawn or changed before it was accepted
+   * - ``tvalid`` stays high from the first to the last word of a frame
+     - valid gap inside frame
+   * - ``tkeep`` is contiguous from bit 0, never zero, and all ones except on
+       the last word
+     - bad tkeep
+   * - ``tvalid`` is low during core reset
+     - valid during core reset
+   * - No stream has an open frame when the traffic has drained
+     - left with an open frame
+
+Accepted frames are collected with the cycle of their first word and their
+error marker, passed to the scoreboard and written to a pcap.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model keeps a mirror of every register and table that the tests write
+and processes each frame when it is offered. It applies the receive checks
+(runt, oversize with truncation to ``PORT_MAX_LEN - 4`` bytes, FCS and MAC
+error), parses the tags, the R-TAG and the PTP header, classifies the frame
+to a VLAN, applies ingress filtering, the MAC table with learning, static
+entries and aging, the link-local rule, stream identification, the stream
+filter with its latched blocking, sequence generation, splitting and the
+drop reason order. For each destination it picks the traffic class from
+``PORT_PCP_MAP``, drops copies above ``CLASS_MAX_SDU``, chooses the express
+or preemptable stream from ``PORT_PREEMPT`` and edits the frame (tag push,
+pop and rewrite, R-TAG insert and strip, padding to 60 bytes). It applies
+the cut-through rule, and every copy of a cut-through frame that fails at
+its end is expected with the error marker. Vector and match recovery run on
+good frames in the order they are offered. The model counts every per-port,
+per-filter and generation counter.
+
+A dynamic entry is taken as present up to one aging period after the last
+frame of its station and as removed after two periods. A lookup between the
+two is marked uncertain, and the tests avoid it. The model does not predict
+lost learn requests. The learn queue holds 4 requests, so the tests that
+depend on learning space their new stations by 120 cycles, and only they
+compare ``LEARN_FAIL`` with the model.
+
+Scoreboard
+~~~~~~~~~~
+
+The scoreboard keeps the expected copies per egress stream. A frame that
+leaves is matched with the oldest expected copy of the same bytes and error
+marker, and an older expected copy from the same ingress stream and class
+is an ordering failure. Frames that match nothing, and expected copies that
+never leave, are failures. At the end of a test the counters of every port
+are read through AXI4-Lite and compared with the model, and the buffer must
+hold no used or in-flight cell.
+
+Independent decode
+~~~~~~~~~~~~~~~~~~
+
+The pcap tests write the matched egress frames to
+``egress_matched.pcap`` in the test's output folder and decode it with
+tshark (``-T fields``). The fields are ``frame.len``, ``vlan.id``,
+``vlan.priority``, ``ieee8021ad.id``, ``ieee8021ad.svid``,
+``ieee8021ad.cvid``, ``ieee8021ad.priority``, ``eth.type``, ``rtag.seqno``
+and ``ptp.v2.correction.ns``. tshark 4.4 has its own R-TAG dissector for
+EtherType 0xF1C1, so no ``-d`` option is needed. Each decoded line must
+equal the line that the model writes from its own header fields, not from
+the edited bytes. Note that tshark decodes an S-tag followed by a second
+S-tag as one S-VID and C-VID pair. A missing tshark or scapy fails the test.
+
+Running the tests
+-----------------
+
+The tests share one Verilator build and are registered in
+``dv/top/tests.mk``. Each run ends with the line ``N passed, N failed``.
+
+.. code-block:: sh
+
+   make test TESTS=top_smoke
+   make test TESTS=top_pcap_edits,top_rtag BUILD_DIR=build/verif
+
+``+test`` picks the test, ``+seed`` its random seed, ``+max_cycles`` the
+watchdog limit and ``+frames`` the frames per port of ``top_random_mixed``
+and ``top_preemption``. ``+trace_port=N`` logs the reset handshake, read
+context and dequeues of port ``N`` from the nets of ``wts_top``, which is
+meant for debugging only. Every test writes all egress frames to
+``egress.pcap`` in its output folder.
+
+The full switch simulates at about 5,000 cycles per second, so most tests
+take 5 to 25 seconds. ``top_aging`` needs two aging periods of 1 ms
+(768,000 cycles) and takes about two and a half minutes.
+The pcap tests need tshark and scapy on the path, which ``.ci/run``
+installs. To rewrite the input pcaps, you run
+``python3 dv/scripts/gen_pcaps.py``. ``top_pcap_edits`` regenerates them in
+its output folder and fails when they differ from the committed files.
+
+Test plan
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``top_smoke``
+     - Broadcast and unknown unicast in the reset configuration, counters,
+       cells at rest
+     - Forwarding, statistics
+   * - ``top_unicast_learning``
+     - One station learned per port, MAC table lookups, unicast to the
+       learned port only, on both receive streams
+     - Learning
+   * - ``top_multicast_static``
+     - Static multicast groups, a static unicast station that is never
+       learned elsewhere, unknown multicast flooded
+     - Static entries
+   * - ``top_flood_unknown``
+     - Unknown unicast, broadcast and multicast flooded to the VLAN members
+       only, PVID classification, tag push on tagged members
+     - Flooding, egress membership
+   * - ``top_station_move``
+     - A station that moves is followed, a frame to a station on its own port
+       is dropped with ``NO_DEST``
+     - Learning, drop reasons
+   * - ``top_aging``
+     - With 1 ms aging a quiet station is removed within two periods and a
+       station that keeps sending stays
+     - Aging
+   * - ``top_vlan_filtering``
+     - Ingress filtering on and off, a VID without members, egress membership
+     - ``VLAN_INGRESS``, ``NO_DEST``
+   * - ``top_vlan_edits``
+     - Tag push, pop and rewrite on C-tag and S-tag ports, priority tags, DEI,
+       inner tags, padding to 60 bytes, the priority to class map seen
+       through ``CLASS_MAX_SDU`` drops
+     - Egress edits, traffic class mapping, ``QUEUE_MAX_SDU``
+   * - ``top_pcap_edits``
+     - The scapy pcaps (tags, double tags, R-TAG, gPTP Sync, Delay_Req and
+       Follow_Up with each tag layout, multicast, broadcast, link-local) on a
+       C-tag and an S-tag port, decoded by tshark
+     - Parser, edits, link-local rule, independent decode
+   * - ``top_rtag``
+     - Sequence generation with a wrap, splitting to a port set, stripping of
+       a received R-TAG, no second generation, source MAC identification,
+       ``GEN_FRAME`` counters, decoded by tshark
+     - Stream identification, generation and splitting
+   * - ``top_max_sdu``
+     - Maximum SDU with latched blocking, the interrupt, unblocking by a table
+       write, a filter without blocking and one that does not apply to the
+       PCP, per-filter counters
+     - ``PSFP_SDU``, ``PSFP_BLOCKED``
+   * - ``top_rx_errors``
+     - Bad FCS, MAC error, both, runts, oversize at the default and a short
+       ``PORT_MAX_LEN``, saturation of ``PORT_MAX_LEN``, a 1 Gb/s port
+     - Receive errors, ``RX_ERROR``
+   * - ``top_drop_reasons``
+     - ``PARSE``, ``VLAN_INGRESS``, ``LINK_LOCAL`` with and without a static
+       entry, ``NO_DEST``, ``PSFP_SDU``, ``PSFP_BLOCKED``, ``RX_ERROR``,
+       ``FRER_DISCARD`` (duplicate and rogue numbers in vector recovery),
+       ``QUEUE_MAX_SDU``, ``ADMIT_CELLS`` and ``ADMIT_DESC``
+     - Drop reasons and counters, recovery
+   * - ``top_port_reset``
+     - Per-port reset with a frame on the wire (error-marked last word),
+       queued copies and new copies flushed, the reset done interrupt, normal
+       traffic after the reset
+     - ``PORT_FLUSH``, review case 7
+   * - ``top_core_reset``
+     - Core reset in mid-traffic on every port, an access in the first cycle
+       after reset, learning and forwarding after it
+     - Resets, review case 7
+   * - ``top_random_mixed``
+     - Random sizes, tags, priorities and destinations on every port and
+       both receive streams, with egress backpressure, no loss and no
+       reordering within a stream and class
+     - Store-and-forward under load
+   * - ``top_cut_through``
+     - Unicast and VLAN broadcast between 10 Gb/s cut-through ports, first
+       egress word within 64 cycles of the ingress word with byte 64 and
+       before the ingress frame ends, storing for a preemptable ingress, a
+       slower ingress, a destination without cut-through and a short
+       ``CLASS_MAX_SDU``, the error marker for bad FCS, MAC error and
+       oversize frames
+     - Cut-through rule and target, review case 5
+   * - ``top_preemption``
+     - Classes 0 to 3 preemptable with every verify status and one port
+       without preemption, ``PORT_STATUS``, the same random traffic with
+       the pMAC stream held while express frames pass
+     - Preemption class map, pMAC backpressure
+
+Tests not written yet
+---------------------
+
+These tests are planned for the top level and do not exist yet. Several wait
+for units or features that the unit sections list as not built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planned test
+     - What it will check
+     - Covers
+   * - Aligned cut-through frames
+     - Twelve express frames reaching byte 64 in the same cycle, each within
+       64 cycles
+     - Review case 2
+   * - Express latency during preemption
+     - Class 7 opening on all ports at once during preemptable frames
+     - Review case 1, express target
+   * - Buffer exhaustion and pools
+     - ``BUFFER_FULL``, ``REPL_FULL``, scheduled traffic against bulk
+       broadcast behind closed gates, split frames holding cells on two
+       ports
+     - Review cases 3 and 4, cell conservation
+   * - One-step correction and timestamps
+     - Correction field against the residence time formula for every tag
+       layout, decoded by tshark, two-step FIFO
+     - Review case 6, timestamp target
+   * - Gate control lists, guard bands and shapers
+     - Gate transitions to the cycle, configuration change times, queueMaxSDU
+       guard band, credit-based shaper rates
+     - Review cases 9 and 10, gate target
+   * - Line rate
+     - Every port at its top rate with 64- to 1,518-byte frames, no loss,
+       stream identification entries for part of the streams
+     - Review case 8, line-rate target
+   * - Receive preemption
+     - Express frames arriving inside a preemptable frame on the same port
+     - Receive staging
+   * - Disabled receive port
+     - ``PORT_CTRL.RX_EN`` cleared with frames in flight, ``PORT_DOWN``
+     - Drop reasons
+   * - Stream gates and flow meters
+     - ``PSFP_GATE`` and ``PSFP_METER``
+     - Drop reasons
+   * - Layout build
+     - The same tests with 4 ports and 1,024 cells
+     - Both shipped builds

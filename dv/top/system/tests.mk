@@ -1,0 +1,37 @@
+# System tests on the whole switch, sharing one build of the full configuration
+
+# RTL sources are listed one by one so that a change rebuilds the testbench
+SYSTEM_RTL := $(filter-out -% +%,$(shell cat rtl/wts_rtl.f))
+SYSTEM_ENV := dv/top/env/wts_env_pkg.sv dv/top/env/wts_model_pkg.sv dv/top/env/wts_bench_pkg.sv \
+  dv/top/env/wts_mac_rx.sv dv/top/env/wts_merge_model.sv dv/top/env/wts_axil_master.sv
+# Only the checkers of modules in the build, because a checker can land before its module
+SYSTEM_CHECKERS := $(foreach m,$(basename $(notdir $(SYSTEM_RTL))),$(wildcard dv/checkers/$(m)_chk.sv))
+SYSTEM_SRCS := $(SYSTEM_RTL) $(SYSTEM_CHECKERS) dv/top/system/wts_system_chk.sv \
+  $(SYSTEM_ENV) dv/top/system/wts_system_pkg.sv dv/top/system/tb_wts_system.sv
+SYSTEM_FLAGS := +incdir+dv/top/system
+SYSTEM_INCLUDES := $(wildcard dv/top/system/*.svh)
+
+# Included files are not sources of their own, so they only trigger a rebuild
+$(SIM_DIR)/system_full/sim: $(SYSTEM_INCLUDES)
+
+# A failed assertion does not stop the run, so the test still reports its own checks
+define SYSTEM_TEST
+WTS_TESTS += system_$(1)
+system_$(1)_TOP := tb_wts_system
+system_$(1)_SRCS := $(SYSTEM_SRCS)
+system_$(1)_FLAGS := $(SYSTEM_FLAGS)
+system_$(1)_BUILD := system_full
+system_$(1)_ARGS := +test=$(1) $(2) +verilator+error+limit+100
+endef
+
+# Line rate and traffic through resets and exhaustion, each on its own seed
+SYSTEM_LINERATE_CYCLES := 200000
+$(eval $(call SYSTEM_TEST,linerate,+seed=11 +run_cycles=$(SYSTEM_LINERATE_CYCLES) +max_cycles=1500000))
+$(eval $(call SYSTEM_TEST,linerate_pmac,+seed=12 +run_cycles=$(SYSTEM_LINERATE_CYCLES) +max_cycles=1500000))
+$(eval $(call SYSTEM_TEST,cells,+seed=21 +max_cycles=1500000))
+$(eval $(call SYSTEM_TEST,core_reset,+seed=31 +max_cycles=1000000))
+$(eval $(call SYSTEM_TEST,port_reset,+seed=32 +max_cycles=1000000))
+$(eval $(call SYSTEM_TEST,split_exhaust,+seed=41 +max_cycles=1000000))
+$(eval $(call SYSTEM_TEST,headroom,+seed=51 +max_cycles=1000000))
+$(eval $(call SYSTEM_TEST,sched_bulk,+seed=52 +max_cycles=1000000))
+$(eval $(call SYSTEM_TEST,sid_linerate,+seed=53 +max_cycles=1000000))

@@ -1,0 +1,41 @@
+# Top-level tests on the whole switch. They share one build of the full
+# configuration and pick their test with +test. Units that are still being
+# written may warn, which the lint target reports, so warnings do not stop
+# this build.
+
+TOP_ENV_SRCS := dv/top/env/wts_env_pkg.sv dv/top/env/wts_model_pkg.sv dv/top/env/wts_bench_pkg.sv \
+  dv/top/tests/wts_top_tests_pkg.sv dv/top/env/wts_mac_rx.sv dv/top/env/wts_merge_model.sv \
+  dv/top/env/wts_axil_master.sv
+TOP_TB_SRCS := -f rtl/wts_rtl.f $(wildcard dv/checkers/*.sv) $(TOP_ENV_SRCS) dv/top/tb_wts_top.sv
+
+# name, seed and cycle limit of every test
+TOP_TESTS := \
+  smoke:1:200000 \
+  unicast_learning:2:400000 \
+  multicast_static:3:300000 \
+  flood_unknown:4:300000 \
+  station_move:5:300000 \
+  aging:6:1200000 \
+  vlan_filtering:7:300000 \
+  vlan_edits:8:400000 \
+  pcap_edits:9:600000 \
+  rtag:10:400000 \
+  max_sdu:11:400000 \
+  rx_errors:12:400000 \
+  drop_reasons:13:500000 \
+  port_reset:14:400000 \
+  core_reset:15:400000 \
+  random_mixed:16:1500000 \
+  preemption:17:1500000 \
+  cut_through:18:400000
+
+define TOP_TEST_RULE
+WTS_TESTS += top_$(1)
+top_$(1)_TOP := tb_wts_top
+top_$(1)_SRCS := $(TOP_TB_SRCS)
+top_$(1)_FLAGS := -Wno-fatal
+top_$(1)_BUILD := top_full
+top_$(1)_ARGS := +test=$(1) +seed=$(2) +max_cycles=$(3)
+endef
+
+$(foreach t,$(TOP_TESTS),$(eval $(call TOP_TEST_RULE,$(word 1,$(subst :, ,$(t))),$(word 2,$(subst :, ,$(t))),$(word 3,$(subst :, ,$(t))))))
