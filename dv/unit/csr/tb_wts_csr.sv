@@ -96,6 +96,10 @@ module tb_wts_csr;
   logic csr_init_done;
   logic [NUM_PORTS-1:0] csr_port_rst_req;
   logic [NUM_PORTS-1:0] csr_port_rst;
+  logic [NUM_PORTS*WTS_NUM_TC*WTS_LEN_W-1:0] csr_class_max_sdu;
+  logic [NUM_PORTS*WTS_NUM_TC*14-1:0] csr_class_cell_limit;
+  logic [NUM_PORTS*WTS_NUM_TC*14-1:0] csr_class_desc_limit;
+  logic [NUM_PORTS*WTS_NUM_TC*32-1:0] csr_class_idle_slope;
 
   wts_csr #(
       .NUM_PORTS(NUM_PORTS),
@@ -220,10 +224,10 @@ module tb_wts_csr;
       .csr_port_preempt_class(),
       .csr_port_hold_advance(),
       .csr_port_release_advance(),
-      .csr_class_max_sdu(),
-      .csr_class_cell_limit(),
-      .csr_class_desc_limit(),
-      .csr_class_idle_slope(),
+      .csr_class_max_sdu(csr_class_max_sdu),
+      .csr_class_cell_limit(csr_class_cell_limit),
+      .csr_class_desc_limit(csr_class_desc_limit),
+      .csr_class_idle_slope(csr_class_idle_slope),
       .csr_rtag_etype(),
       .csr_learn_en(),
       .csr_aging_en(),
@@ -721,6 +725,62 @@ module tb_wts_csr;
     end
   endtask
 
+  // Value a class register drives on its output
+  function automatic logic [31:0] class_output(input int port, input int tc, input int offset);
+    int index = port * WTS_NUM_TC + tc;
+    case (offset)
+      WTS_REG_CLASS_MAX_SDU: return 32'(csr_class_max_sdu[index*WTS_LEN_W+:WTS_LEN_W]);
+      WTS_REG_CLASS_CELL_LIMIT: return 32'(csr_class_cell_limit[index*14+:14]);
+      WTS_REG_CLASS_DESC_LIMIT: return 32'(csr_class_desc_limit[index*14+:14]);
+      default: return csr_class_idle_slope[index*32+:32];
+    endcase
+  endfunction
+
+  task automatic test_class_registers();
+    int ports[3] = '{0, 6, NUM_PORTS - 1};
+    int classes[3] = '{0, 3, 7};
+    int offsets[4] = '{
+        WTS_REG_CLASS_MAX_SDU,
+        WTS_REG_CLASS_CELL_LIMIT,
+        WTS_REG_CLASS_DESC_LIMIT,
+        WTS_REG_CLASS_IDLE_SLOPE
+    };
+    logic [31:0] masks[4] = '{32'h7FF, 32'h3FFF, 32'h3FFF, 32'hFFFF_FFFF};
+    logic [31:0] resets[4] = '{32'd0, NUM_CELLS, NUM_CELLS, 32'd0};
+    $display("test: per-class registers of ports 0, 6 and 11");
+    foreach (ports[i]) begin
+      foreach (classes[j]) begin
+        foreach (offsets[k]) begin
+          logic [19:0] addr = WTS_WIN_CLASS + 20'(ports[i]) * WTS_PORT_STRIDE +
+              20'(classes[j]) * WTS_CLASS_STRIDE + 20'(offsets[k]);
+          string name = $sformatf("class register 0x%05x", addr);
+          logic [31:0] wdata = $urandom;
+
+          // Reset value, then a random word and all ones
+          expect_read(addr, resets[k], WTS_AXI_OKAY, {name, " reset value"});
+          check(class_output(ports[i], classes[j], offsets[k]) == resets[k],
+                {name, " output at reset"});
+          expect_write(addr, wdata, WTS_AXI_OKAY, {name, " write"});
+          expect_read(addr, wdata & masks[k], WTS_AXI_OKAY, {name, " read back"});
+          check(class_output(ports[i], classes[j], offsets[k]) == (wdata & masks[k]),
+                {name, " output after write"});
+          expect_write(addr, 32'hFFFF_FFFF, WTS_AXI_OKAY, {name, " write ones"});
+          expect_read(addr, masks[k], WTS_AXI_OKAY, {name, " ones read back"});
+
+          // Restore the reset value
+          expect_write(addr, resets[k], WTS_AXI_OKAY, {name, " restore"});
+          check(class_output(ports[i], classes[j], offsets[k]) == resets[k],
+                {name, " output restored"});
+        end
+      end
+    end
+
+    // Neighbours keep their reset values
+    expect_read(WTS_WIN_CLASS + 6 * WTS_PORT_STRIDE + 4 * WTS_CLASS_STRIDE +
+                    WTS_REG_CLASS_CELL_LIMIT, NUM_CELLS, WTS_AXI_OKAY, "untouched class register");
+    expect_read(WTS_WIN_CLASS + 8 * WTS_CLASS_STRIDE, 0, WTS_AXI_SLVERR, "class 8");
+  endtask
+
   task automatic test_irq();
     $display("test: interrupts");
     axil_write({8'h00, WTS_REG_IRQ_STATUS}, 32'h7FF, resp);
@@ -981,6 +1041,7 @@ module tb_wts_csr;
     test_init_wait();
     test_order();
     test_bus();
+    test_class_registers();
     test_table();
     test_irq();
     test_port_reset();

@@ -961,6 +961,7 @@ module tb_wts_fdb #(
     };
     idle_slots(12);
     mac_lookup_check(key_of(12'd1, station(70)), "management insert beats queued learn");
+    test_learn_dropped();
 
     // Flush by port, by FID, then all dynamic entries
     slot_start();
@@ -975,6 +976,55 @@ module tb_wts_fdb #(
     flush_check(1, 12'h00C, 1, 12'd1, "flush ports 2 and 3 on FID 1");
     flush_check(0, 12'd0, 0, 12'd0, "flush all dynamic");
     dump_compare("after learning");
+  endtask
+
+  // Several queued learns of one station, dropped by a management insert
+  task automatic test_learn_dropped();
+    for (int lead = 0; lead < 2; lead++) begin
+      for (int copies = 2; copies + lead <= WTS_FDB_LEARN_DEPTH; copies++) begin
+        key_t key;
+        logic [WTS_FDB_SET_W-1:0] set;
+        string what;
+        key = key_of(12'd1, station(100 + 10 * lead + copies));
+        what = $sformatf("insert over %0d queued learns, %0d ahead", copies, lead);
+
+        // Queue the learns behind headers in every slot
+        slot_start();
+        if (lead != 0) begin
+          send_header(5, 12'd1, BROADCAST, station(120 + copies), "learn ahead of dropped ones");
+          slot_start();
+        end
+        for (int copy = 0; copy < copies; copy++) begin
+          send_header(3 + copy % 2, 12'd1, BROADCAST, key[47:0], "learn dropped by management");
+          learn_log.pop_back();
+          pending.delete(key);
+          slot_start();
+        end
+
+        // Insert while traffic holds the engine off
+        table_start(WTS_TBL_MAC, WTS_TBL_OP_INSERT, 0, mac_data(key, port_bit(9), 1'b0));
+        for (int number = 0; number < 10; number++) begin
+          send_header(number % 3, 12'd1, station(1), 48'h0300_0000_0001, "traffic");
+          slot_start();
+        end
+        table_wait();
+        check(ack_status == WTS_TBL_OK, {what, ": status"});
+        set = set_of(key);
+        table_model[set][first_way(key, 0)] = '{
+            valid: 1'b1,
+            is_static: 1'b0,
+            age: 1'b1,
+            ports: port_bit(9),
+            key: key
+        };
+
+        // Check that no dropped learn came back
+        idle_slots(12);
+        resolve_learns();
+        mac_lookup_check(key, what);
+      end
+    end
+    $display("[%0d] queued learns dropped by management inserts", cycle);
   endtask
 
   task automatic flush_check(input bit by_port, input logic [11:0] ports, input bit by_fid,

@@ -418,6 +418,61 @@ module tb_wts_rx;
     end
   end
 
+  // Header arbitration model, from the first beats and headers on the outputs
+  int arb_first_beats[NUM_STREAMS];
+  int arb_headers[NUM_STREAMS];
+  int arb_last_port[2];
+  int arb_contested;
+  int arb_wrapped;
+
+  function automatic int arb_next_port(input bit eligible[NUM_STREAMS], input int group,
+                                       input int last_port);
+    for (int k = 1; k <= NUM_PORTS; k++) begin
+      int port = (last_port + k) % NUM_PORTS;
+      if (eligible[2*port+group]) return port;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic bit eligible[NUM_STREAMS];
+      automatic int candidates[2] = '{0, 0};
+      automatic int beat_stream = int'(rx_beat[WTS_BEAT_STREAM_LSB+:WTS_STREAM_W]);
+      automatic bit beat_first = rx_beat_valid && rx_beat[WTS_BEAT_FIRST_LSB];
+      automatic int hdr_stream = int'(rx_hdr[WTS_HDR_STREAM_LSB+:WTS_STREAM_W]);
+
+      // Eligible streams: committed, first beat granted, header not yet issued
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        eligible[s] = arb_first_beats[s] + ((beat_first && beat_stream == s) ? 1 : 0) >
+            arb_headers[s];
+        if (eligible[s]) candidates[s%2]++;
+      end
+
+      // Express group first, round-robin from the port served last
+      if (rx_slot_first && candidates[0] + candidates[1] > 0) begin
+        automatic int group = (candidates[0] > 0) ? 0 : 1;
+        automatic int expected = arb_next_port(eligible, group, arb_last_port[group]);
+        if (!rx_hdr_valid) begin
+          check(0, $sformatf("header slot empty with %0d express and %0d preemptable eligible",
+                             candidates[0], candidates[1]));
+        end else if (arb_last_port[group] >= 0) begin
+          check(hdr_stream == 2 * expected + group,
+                $sformatf("header of stream %0d, round-robin after port %0d expects stream %0d",
+                          hdr_stream, arb_last_port[group], 2 * expected + group));
+          if (candidates[group] > 1) arb_contested++;
+          if (candidates[group] > 1 && expected <= arb_last_port[group]) arb_wrapped++;
+        end
+      end
+
+      if (rx_hdr_valid) begin
+        arb_headers[hdr_stream]++;
+        arb_last_port[hdr_stream%2] = hdr_stream / 2;
+      end
+      if (beat_first) arb_first_beats[beat_stream]++;
+    end
+  end
+
   // Drive inputs between clock edges
   task automatic step(int n = 1);
     repeat (n) begin
@@ -451,6 +506,29 @@ module tb_wts_rx;
         check(exp_stat[s][k] == got_stat[s][k], $sformatf("%s stream %0d stat %0d got %0d expected %0d",
                                                           phase, s, k, got_stat[s][k], exp_stat[s][k]));
     end
+  endtask
+
+  // Express frames on a few ports while the arbiter points mid-range
+  task automatic express_round_robin();
+    int ports[6] = '{1, 3, 4, 8, 10, 11};
+    int contested_prior = arb_contested;
+    int wrapped_prior = arb_wrapped;
+    $display("[%0d] express round-robin: ports 1, 3, 4, 8, 10 and 11, twice", cycle);
+    unpaced = 1;
+    for (int round = 0; round < 2; round++) begin
+      foreach (ports[i]) begin
+        tx_queue[2*ports[i]].push_back(make_frame(2 * ports[i], 96 + 8 * i, 0, 0));
+        tx_queue[2*ports[i]].push_back(make_frame(2 * ports[i], 64, 0, 0));
+      end
+      tx_queue[2*6+1].push_back(make_frame(2 * 6 + 1, 128, 0, 0));
+      tx_queue[2*2+1].push_back(make_frame(2 * 2 + 1, 128, 0, 0));
+      drain(100);
+    end
+    unpaced = 0;
+    $display("[%0d] express round-robin: %0d contested slots, %0d wrapped past port 11", cycle,
+             arb_contested - contested_prior, arb_wrapped - wrapped_prior);
+    check(arb_contested - contested_prior >= 6, "several express streams eligible in one slot");
+    check(arb_wrapped - wrapped_prior >= 1, "round-robin wrapped with several streams eligible");
   endtask
 
   // Twelve express frames reach byte 64 in one cycle
@@ -513,8 +591,9 @@ module tb_wts_rx;
     step(600);
     csr_port_rst[9] = 1'b1;
     csr_port_rst[3] = 1'b1;
-    @(posedge clk);
-    @(negedge clk);
+
+    // Cut the model at once and keep stepping, because inputs held over an
+    // idle cycle are accepted twice on the ports that stay up
     cut_port(9);
     cut_port(3);
     port_paused[9] = 1;
@@ -553,6 +632,9 @@ module tb_wts_rx;
     rst_n = 1'b0;
     cycle = 0;
     max_hdr_latency = 0;
+    arb_contested = 0;
+    arb_last_port = '{-1, -1};
+    arb_wrapped = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     $display("tb_wts_rx: seed %0d", seed);
@@ -585,6 +667,8 @@ module tb_wts_rx;
 
     aligned_starts();
     check_drained("aligned");
+    express_round_robin();
+    check_drained("express round-robin");
     random_traffic(40, 6);
     drain(300);
     check_drained("random");
@@ -596,6 +680,7 @@ module tb_wts_rx;
     aligned_starts();
     check_drained("aligned again");
 
+    $display("[%0d] header order checked in %0d contested slots", cycle, arb_contested);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
