@@ -1,0 +1,64 @@
+Known issues
+============
+
+This list holds every feature that is not built yet, every test that fails,
+every target that is missed and every weakness found by a test, a probe or by
+reasoning. Each has one line and its reason. A failing test listed here is
+also named in ``dv/known_issues.txt``, so ``make test`` reports it as XFAIL
+without failing.
+
+Not built
+---------
+
+- Guard bands of the gate sequencer are not built, so an express frame can
+  start when it no longer fits before its gate closes.
+- The timed hold and release (``mac_hold_req`` following set-and-hold and
+  set-and-release with ``PORT_HOLD_ADVANCE`` and ``PORT_RELEASE_ADVANCE``)
+  are not built, and ``tas_gate_hold`` is always 0.
+- The express prefetch of design review finding 1 is not built, because
+  ``wts_tx`` starts a frame as soon as its start rule is met and has no
+  input that holds a prefetched frame until it is eligible.
+- Stream gates are not re-anchored after a time step, and the gate closing
+  on invalid receive and on octets exceeded are not built.
+- The synthesis and layout flow (``make synth``, ``make pnr``) has not
+  produced results yet, so no timing figure is claimed.
+- Coverage measurement (``make coverage``) is not set up.
+
+Failing or missing checks
+-------------------------
+
+- The free-list proof ``dv/formal/bm/wts_bm_free.sby`` is bounded to 16
+  steps. Its unbounded task does not converge within 30 minutes, so
+  ``make formal`` fails and is not part of CI.
+- Mutant rows of the units ``rx``, ``prs``, ``psfp``, ``fdb``, ``bm`` and
+  ``csr`` are not yet active in CI, because each of these units has a
+  surviving row that still needs a new test or an equivalence proof (see
+  ``doc/mutants.rst``).
+
+Weaknesses
+----------
+
+- The receive staging of ``wts_rx`` is built from flops, about 150,000 of
+  them in the full build. A RAM-based staging would be far smaller.
+- The output FIFOs of ``wts_tx`` are flops (about 77,000 bits in the full
+  build).
+- A counter read in ``wts_csr`` waits while its counter engine receives an
+  event in every cycle, so under sustained full event load a read can wait
+  until the load pauses.
+- A table request to the stream identification table or the MAC table waits
+  for a slot without a header token, so under a header in every slot it
+  waits until traffic leaves a gap.
+- ``wts_bm`` queues up to 16 decisions' worth of copy drop events. Sustained
+  broadcast drops at the header rate could overflow that queue, which the
+  bound checker would flag.
+- The maximum SDU check at the end of a frame uses the stream filter as it
+  was read at header time, so a table write between the two does not change
+  that frame's check.
+- A frame dropped at its end record (receive error or maximum SDU) still
+  consumes a sequence number of its generator.
+- Latent error detection of the recovery functions is simplified: the test
+  and reset periods are one period, and only a positive difference is
+  tested.
+- The full-size Verilator build of the whole design takes about 10 minutes
+  of C++ compilation with two jobs, so CI runs longer than its ten-minute
+  aim.
