@@ -64,4 +64,35 @@ is `make lint test elab mutants`. The targets can also be run one by one.
 
 ## Features
 
-RESULTS_PLACEHOLDER
+Every unit is built to the final microarchitecture of `doc/design.rst`, and
+each feature below has passing self-checking tests. `doc/known_issues.rst`
+lists what is missing.
+
+| Unit | Built and tested |
+|---|---|
+| `wts_rx` | 24 streams, 64-to-256-bit packing, FCS check and removal, runts, oversize truncation, MAC errors, start-of-frame timestamps with the sub-cycle offset, staging sized for all streams at line rate, express-first header slots |
+| `wts_ptp` | Time base with addend, lead and distributed time, a residence counter that is never stepped, step, slew, event capture, periodic output |
+| `wts_prs` | C-tags and S-tags, priority tags, R-TAG with its EtherType from a register, gPTP fields, null and source-MAC stream identification in a two-half table that holds 1,024 arbitrary streams |
+| `wts_fdb` | VLAN table with ingress and egress filtering, 8,192-entry 4-way MAC table with learning, station moves, aging, static entries, and management through a shadow way |
+| `wts_psfp` | 1,024 stream filters with maximum SDU and latched blocking, 64 stream gates with internal priority values, 512 two-rate three-color meters |
+| `wts_frer` | Sequence generation, splitting, vector and match recovery with reset timers and latent error detection |
+| `wts_bm` | Cell buffer with free list, links and reference counts, admission with reserved pools and headroom, replication FIFOs, store-and-forward and cut-through |
+| `wts_qm` | 96 queues with one enqueue and one dequeue per cycle and a head cache |
+| `wts_tas` | Gate control lists with double-buffered banks and copy-back, configuration change at a set time, strict priority, credit-based shapers |
+| `wts_pre` | Preemptable classes on the preemptable stream while preemption is active, changed at frame boundaries |
+| `wts_tx` | Tag push, pop and rewrite, R-TAG insert and strip, one-step correction, two-step timestamp FIFO, error marker, MAC transmit contract |
+| `wts_csr` | AXI4-Lite slave, register map, table engine, 64-bit statistics counters, interrupts, per-port reset sequencing |
+
+## Results
+
+These figures were measured on the full build (12 ports, 8,192 cells).
+
+| Figure | Result | Target | Make target |
+|---|---|---|---|
+| Line rate, ports 0 to 7 at 2.5 Gb/s and 8 to 11 at 10 Gb/s, mixed 64- to 1,518-byte frames, 200,000 cycles | 15,693 frames offered and delivered, none lost or reordered | none lost or reordered | `make linerate` |
+| Worst express latency in that run, last ingress word to first egress word | 5,505 cycles (14.3 us) | none | `make linerate` |
+| Cut-through enqueue of the eleventh copy of a multicast frame after its decision (unit level) | 14 cycles, 10 after the first copy | 10 after the first copy, from the cut-through budget | `make test TESTS=bm_ct_r4` |
+| Twelve aligned express frames, last header token after the first | 11 slots | 11 slots | `make test TESTS=rx_unit` |
+| Lint and elaboration of both builds | clean | clean | `make lint elab` |
+
+Timing at 384 MHz has not been measured yet (see `doc/known_issues.rst`).
