@@ -27,6 +27,21 @@ Not built
 Failing or missing checks
 -------------------------
 
+- ``system_headroom`` fails: one scheduled frame of 194 is lost while bulk
+  traffic fills the shared pool on every stream (design review finding 3).
+  The cause is not found yet.
+- ``system_sched_bulk`` fails: the copy drop event queue of ``wts_bm``
+  overflows when every copy of minimum-size broadcasts is refused, so drops
+  go uncounted (design review finding 4).
+- ``system_port_reset`` and ``system_cells`` fail: receive ``tready`` of a
+  port stays high in the first cycle of its per-port reset, and copies that
+  ``wts_tx`` discards at the reset are not counted as drops.
+- ``top_port_reset`` fails: ``wts_qm`` flushes a port's queue through a
+  stream whose read context is still busy, which the ``wts_bm`` checker
+  stops on.
+- ``top_rtag`` fails: the test still reads generated-frame counters at their
+  former address.
+
 - The free-list proof ``dv/formal/bm/wts_bm_free.sby`` is bounded to 16
   steps. Its unbounded task does not converge within 30 minutes, so
   ``make formal`` fails and is not part of CI.
