@@ -66,7 +66,8 @@ is `make lint test elab mutants`. The targets can also be run one by one.
 
 Every unit is built to the final microarchitecture of `doc/design.rst`, and
 each feature below has passing self-checking tests. `doc/known_issues.rst`
-lists what is missing.
+lists what is missing and what still fails, notably the per-port reset in
+mid-traffic and the scheduled-traffic reserve under a full bulk load.
 
 | Unit | Built and tested |
 |---|---|
@@ -81,7 +82,7 @@ lists what is missing.
 | `wts_tas` | Gate control lists with double-buffered banks and copy-back, configuration change at a set time, strict priority, credit-based shapers |
 | `wts_pre` | Preemptable classes on the preemptable stream while preemption is active, changed at frame boundaries |
 | `wts_tx` | Tag push, pop and rewrite, R-TAG insert and strip, one-step correction, two-step timestamp FIFO, error marker, MAC transmit contract |
-| `wts_csr` | AXI4-Lite slave, register map, table engine, 64-bit statistics counters, interrupts, per-port reset sequencing |
+| `wts_csr` | AXI4-Lite slave, register map, table engine, 64-bit statistics counters, interrupts |
 
 ## Results
 
