@@ -39,8 +39,6 @@ Failing or missing checks
 - ``top_port_reset`` fails: ``wts_qm`` flushes a port's queue through a
   stream whose read context is still busy, which the ``wts_bm`` checker
   stops on.
-- ``top_rtag`` fails: the test still reads generated-frame counters at their
-  former address.
 
 - The free-list proof ``dv/formal/bm/wts_bm_free.sby`` is bounded to 16
   steps. Its unbounded task does not converge within 30 minutes, so

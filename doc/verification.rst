@@ -43,16 +43,18 @@ Verilator with ``--timing`` and with the bound checkers of every unit.
 The helpers and tests are class methods that run on the falling clock edge.
 Verilator inlines every module task that waits on the clock into its caller,
 and with a few hundred register accesses the test process grew into one
-function that took the C++ compiler over half an hour, so the tests are kept
-in classes, which Verilator compiles as separate functions.
+function that the C++ compiler had not finished after 25 minutes. The tests
+are therefore kept in classes, which Verilator compiles as separate
+functions.
 
 MAC client model
 ~~~~~~~~~~~~~~~~
 
 Each receive stream has its own model, which paces the words of a frame at
 the port's line rate. The two streams of a port share one wire, so a frame
-of either stream waits until the previous frame of the port has left it. Time is kept in 1/256 of a core cycle. A frame starts
-at a random point of the wire, and word ``w`` is presented in the first
+of either stream waits until the previous frame of the port has left it.
+Time is kept in 1/256 of a core cycle. A frame starts at a random point of
+the wire, and word ``w`` is presented in the first
 cycle after its last byte has arrived, where one byte takes
 ``8 * 0.384 / R`` cycles at ``R`` Gb/s. The start-of-frame strobe comes in
 the cycle of the frame start with the fraction as its offset. Consecutive
@@ -72,7 +74,10 @@ any ``n`` cycles. On top of that you can set a random stall rate or block a
 port. While preemption is active, express words go first and the
 preemptable stream is held in mid-frame whenever the express stream is
 valid or has a frame open, and while ``mac_hold_req`` is high. Without
-preemption the frame on the wire finishes first.
+preemption the frame on the wire finishes first. The verify status of each
+port is set by the test and drives ``mac_verify_status``, and the model
+takes preemption as active under the same rule as the switch. It also
+counts the preemptions and the cycles with ``mac_hold_req`` high.
 
 The model checks every word against the transmit contract. A frame that
 ends with the error marker is reported in the log as it leaves.
@@ -94,8 +99,9 @@ ends with the error marker is reported in the log as it leaves.
    * - No stream has an open frame when the traffic has drained
      - left with an open frame
 
-Accepted frames are collected with the cycle of their first word and their
-error marker, passed to the scoreboard and written to a pcap.
+Accepted frames are collected with the cycle of their first valid word, the
+cycle in which that word was accepted and their error marker, then passed to
+the scoreboard and written to a pcap.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -113,15 +119,17 @@ or preemptable stream from ``PORT_PREEMPT`` and edits the frame (tag push,
 pop and rewrite, R-TAG insert and strip, padding to 60 bytes). It applies
 the cut-through rule, and every copy of a cut-through frame that fails at
 its end is expected with the error marker. Vector and match recovery run on
-good frames in the order they are offered. The model counts every per-port,
-per-filter and generation counter.
+good frames in the order they are offered. Stream gates are modelled in
+their admin state only, and meters with zero rates, so their buckets only
+drain. The model counts every per-port, per-filter, generation and recovery
+counter.
 
 A dynamic entry is taken as present up to one aging period after the last
 frame of its station and as removed after two periods. A lookup between the
-two is marked uncertain, and the tests avoid it. The model does not predict
-lost learn requests. The learn queue holds 4 requests, so the tests that
-depend on learning space their new stations by 120 cycles, and only they
-compare ``LEARN_FAIL`` with the model.
+two is marked uncertain, and a test that offers such a frame fails. The
+model does not predict lost learn requests. The learn queue holds 4
+requests, so the tests that depend on learning space their new stations by
+120 cycles, and only they compare ``LEARN_FAIL`` with the model.
 
 Scoreboard
 ~~~~~~~~~~
@@ -237,9 +245,12 @@ Test plan
    * - ``top_drop_reasons``
      - ``PARSE``, ``VLAN_INGRESS``, ``LINK_LOCAL`` with and without a static
        entry, ``NO_DEST``, ``PSFP_SDU``, ``PSFP_BLOCKED``, ``RX_ERROR``,
-       ``FRER_DISCARD`` (duplicate and rogue numbers in vector recovery),
+       ``FRER_DISCARD`` (duplicate and rogue numbers in vector recovery, with
+       the recovery counters), ``PSFP_GATE`` from a closed stream gate, the
+       IPV of an open gate seen through ``CLASS_MAX_SDU``, ``PSFP_METER``
+       from a meter whose buckets run dry, the per-filter counters,
        ``QUEUE_MAX_SDU``, ``ADMIT_CELLS`` and ``ADMIT_DESC``
-     - Drop reasons and counters, recovery
+     - Drop reasons and counters, recovery, stream gates and meters
    * - ``top_port_reset``
      - Per-port reset with a frame on the wire (error-marked last word),
        queued copies and new copies flushed, the reset done interrupt, normal
@@ -310,9 +321,10 @@ for units or features that the unit sections list as not built.
    * - Disabled receive port
      - ``PORT_CTRL.RX_EN`` cleared with frames in flight, ``PORT_DOWN``
      - Drop reasons
-   * - Stream gates and flow meters
-     - ``PSFP_GATE`` and ``PSFP_METER``
-     - Drop reasons
+   * - Stream gate lists and meter rates
+     - Gate control lists of the stream gates with their change times, meter
+       refresh with non-zero rates, coupling and color awareness
+     - Stream gates and meters
    * - Layout build
      - The same tests with 4 ports and 1,024 cells
      - Both shipped builds

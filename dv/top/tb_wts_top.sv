@@ -15,7 +15,7 @@ module tb_wts_top;
 
   // Clock, reset and cycle count
   logic clk;
-  wire rst_n;
+  wire  rst_n;
 
   assign rst_n = !core_reset;
 
@@ -23,7 +23,7 @@ module tb_wts_top;
   // The first edge comes after the reset has been asserted.
   initial begin
     cycle = 0;
-    clk = 1'b0;
+    clk   = 1'b0;
     #2;
     forever begin
       #1 clk = 1'b1;
@@ -250,7 +250,9 @@ module tb_wts_top;
   longint max_cycles;
 
   // Class code runs on the falling edge
-  always @(negedge clk) ->tick;
+  always @(negedge clk) begin
+    ->tick;
+  end
 
   // Egress monitor: every collected frame goes to the scoreboard and the pcap
   always @(negedge clk) begin
@@ -258,7 +260,8 @@ module tb_wts_top;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         while (tx_collected[s].size() != 0) begin
           automatic wts_frame frame = tx_collected[s].pop_front();
-          if (tests.egress_pcap != null) tests.egress_pcap.write(frame, cycle_ns(frame.first_cycle));
+          if (tests.egress_pcap != null)
+            tests.egress_pcap.write(frame, cycle_ns(frame.first_cycle));
           board.observe(frame);
         end
       end
@@ -276,7 +279,9 @@ module tb_wts_top;
 
   always @(negedge clk) begin
     if (trace_port >= 0 && trace_port < NUM_PORTS) begin
-      automatic logic [7:0] state = {
+      automatic
+      logic [7:0]
+      state = {
         dut.csr_port_rst_req[trace_port],
         dut.tx_port_quiesced[trace_port],
         dut.csr_port_rst[trace_port],
@@ -287,12 +292,27 @@ module tb_wts_top;
         tx_e_tready[trace_port]
       };
       if (state != trace_state) begin
-        note($sformatf("port %0d: rst_req %b quiesced %b rst %b flushed %b ctx_free %b busy %b tvalid %b tready %b",
-                       trace_port, state[7], state[6], state[5], state[4], state[3], state[2], state[1], state[0]));
+        note($sformatf(
+             "port %0d: rst_req %b quiesced %b rst %b flushed %b ctx_free %b busy %b tvalid %b tready %b",
+             trace_port,
+             state[7],
+             state[6],
+             state[5],
+             state[4],
+             state[3],
+             state[2],
+             state[1],
+             state[0]
+             ));
       end
       trace_state = state;
       if (dut.qm_deq_valid && dut.qm_deq_stream / 2 == trace_port) begin
-        note($sformatf("port %0d: dequeue of stream %0d, drop %b", trace_port, dut.qm_deq_stream, dut.qm_deq_drop));
+        note($sformatf(
+             "port %0d: dequeue of stream %0d, drop %b",
+             trace_port,
+             dut.qm_deq_stream,
+             dut.qm_deq_drop
+             ));
       end
     end
   end

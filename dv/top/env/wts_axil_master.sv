@@ -31,8 +31,6 @@ module wts_axil_master (
   localparam int RESPONSE_TIMEOUT = 200000;
 
   int max_gap = 3;
-  int writes;
-  int reads;
 
   // Write with the address and data channels in a random order
   task automatic do_write(input wts_axil_request request);
@@ -72,7 +70,6 @@ module wts_axil_master (
     request.resp = bresp;
     @(negedge clk);
     bready = 1'b0;
-    writes++;
   endtask
 
   task automatic do_read(input wts_axil_request request);
@@ -96,7 +93,6 @@ module wts_axil_master (
     request.resp = rresp;
     @(negedge clk);
     rready = 1'b0;
-    reads++;
   endtask
 
   // Serve the queued accesses one at a time
@@ -112,8 +108,6 @@ module wts_axil_master (
     araddr  = '0;
     arprot  = '0;
     rready  = 1'b0;
-    writes  = 0;
-    reads   = 0;
     forever begin
       @(negedge clk);
       if (axil_requests.size() != 0) begin

@@ -1,4 +1,4 @@
-// Top-level testbench bench: registers, tables, traffic and checks
+// Testbench helpers
 
 package wts_bench_pkg;
 
@@ -9,6 +9,10 @@ package wts_bench_pkg;
   `include "wts_fdb.vh"
   `include "wts_psfp.vh"
   `include "wts_frer.vh"
+
+  // Stream gate registers, which the shared header does not list
+  localparam int STREAM_GATE_STRIDE = 'h40;
+  localparam int STREAM_GATE_ADMIN_STATE = 'h04;
 
   class wts_bench;
     int num_ports;
@@ -27,8 +31,9 @@ package wts_bench_pkg;
     // Set by tests that space their new stations, so that no learn request is lost
     bit check_learn_fail;
 
-    function new(input int ports, input int cells, input int fast_base, input wts_model model_handle,
-                 input wts_scoreboard board_handle, input string name, input string folder);
+    function new(input int ports, input int cells, input int fast_base,
+                 input wts_model model_handle, input wts_scoreboard board_handle, input string name,
+                 input string folder);
       num_ports = ports;
       num_cells = cells;
       fast_port_base = fast_base;
@@ -125,7 +130,8 @@ package wts_bench_pkg;
         reg_read(WTS_WIN_GLOBAL + 20'(WTS_REG_STATUS), status);
         polls++;
       end while (!status[WTS_STATUS_INIT_DONE] && polls < 2000);
-      check(status[WTS_STATUS_INIT_DONE], $sformatf("STATUS.INIT_DONE after reset, status %03x", status));
+      check(status[WTS_STATUS_INIT_DONE], $sformatf(
+            "STATUS.INIT_DONE after reset, status %03x", status));
       note($sformatf("initialization done, status %03x", status));
       for (int p = 0; p < num_ports; p++) rx_expect_ready[p] = 1;
       if (egress_pcap == null) egress_pcap = new({out_dir, "/egress.pcap"});
@@ -185,32 +191,35 @@ package wts_bench_pkg;
 
     // Indirect table command, polled until done
     task table_command(input logic [3:0] id, input logic [3:0] op, input int index,
-                                 input logic [127:0] data, output logic [3:0] status,
-                                 output logic [127:0] result);
+                       input logic [127:0] data, output logic [3:0] status,
+                       output logic [127:0] result);
       logic [31:0] word;
       int polls = 0;
-      for (int i = 0; i < 4; i++) reg_write(WTS_WIN_TABLE + 20'(WTS_REG_TBL_DATA0) + 20'(4 * i), data[32*i+:32]);
+      for (int i = 0; i < 4; i++)
+        reg_write(WTS_WIN_TABLE + 20'(WTS_REG_TBL_DATA0) + 20'(4 * i), data[32*i+:32]);
       reg_write(WTS_WIN_TABLE + 20'(WTS_REG_TBL_INDEX), 32'(index));
       reg_write(WTS_WIN_TABLE + 20'(WTS_REG_TBL_CMD), {24'b0, op, id});
       do begin
         reg_read(WTS_WIN_TABLE + 20'(WTS_REG_TBL_STATUS), word);
         polls++;
       end while (word[WTS_TBL_STATUS_BUSY] && polls < 5000);
-      check(!word[WTS_TBL_STATUS_BUSY], $sformatf("table %0d op %0d index %0d still busy", id, op, index));
+      check(!word[WTS_TBL_STATUS_BUSY], $sformatf(
+            "table %0d op %0d index %0d still busy", id, op, index));
       status = word[WTS_TBL_STATUS_CODE_LSB+:4];
-      for (int i = 0; i < 4; i++) reg_read(WTS_WIN_TABLE + 20'(WTS_REG_TBL_DATA0) + 20'(4 * i), result[32*i+:32]);
+      for (int i = 0; i < 4; i++)
+        reg_read(WTS_WIN_TABLE + 20'(WTS_REG_TBL_DATA0) + 20'(4 * i), result[32*i+:32]);
     endtask
 
     task table_expect_ok(input logic [3:0] id, input logic [3:0] op, input int index,
-                                   input logic [127:0] data, input string what);
-      logic [3:0] status;
+                         input logic [127:0] data, input string what);
+      logic [  3:0] status;
       logic [127:0] result;
       table_command(id, op, index, data, status, result);
       check(status == WTS_TBL_OK, $sformatf("%s: table status %0d", what, status));
     endtask
 
     task vlan_write(input int vid, input logic [11:0] member, input logic [11:0] untag,
-                              input int fid, input bit learn);
+                    input int fid, input bit learn);
       logic [127:0] data = '0;
       data[WTS_FDB_TD_VLAN_MEMBER_LSB+:12] = member;
       data[WTS_FDB_TD_VLAN_UNTAG_LSB+:12] = untag;
@@ -221,19 +230,21 @@ package wts_bench_pkg;
     endtask
 
     task mac_insert(input int fid, input logic [47:0] mac, input logic [11:0] ports,
-                              input bit is_static);
+                    input bit is_static);
       logic [127:0] data = '0;
       data[WTS_FDB_TD_MAC_LSB+:48] = mac;
       data[WTS_FDB_TD_FID_LSB+:12] = 12'(fid);
       data[WTS_FDB_TD_PORTS_LSB+:12] = ports;
       data[WTS_FDB_TD_STATIC_LSB] = is_static;
       table_expect_ok(WTS_TBL_MAC, WTS_TBL_OP_INSERT, 0, data, $sformatf("MAC %012x insert", mac));
-      model.macs[{12'(fid), mac}] = '{ports: ports & model.port_mask, is_static: is_static,
-                                      last_seen: cycle};
+      model.macs[{
+        12'(fid), mac
+      }] =
+      '{ports: ports & model.port_mask, is_static: is_static, last_seen: cycle};
     endtask
 
     task mac_lookup(input int fid, input logic [47:0] mac, output logic [3:0] status,
-                              output logic [127:0] result);
+                    output logic [127:0] result);
       logic [127:0] data = '0;
       data[WTS_FDB_TD_MAC_LSB+:48] = mac;
       data[WTS_FDB_TD_FID_LSB+:12] = 12'(fid);
@@ -260,21 +271,65 @@ package wts_bench_pkg;
       data[WTS_SID_T_HANDLE_LSB+:10] = 10'(handle);
       data[WTS_SID_T_TYPE_LSB] = key_type;
       data[WTS_SID_T_VALID_LSB] = 1'b1;
-      table_expect_ok(WTS_TBL_SID, WTS_TBL_OP_WRITE, index, data, $sformatf("SID %0d write", index));
+      table_expect_ok(WTS_TBL_SID, WTS_TBL_OP_WRITE, index, data, $sformatf("SID %0d write", index
+                      ));
       model.sid[key] = handle;
     endtask
 
     task filter_write(input int handle, input bit block_en, input bit blocked,
-                                input logic [7:0] pmask, input int max_sdu);
+                      input logic [7:0] pmask, input int max_sdu);
+      filter_write_full(handle, block_en, blocked, pmask, max_sdu, 0, 0, 0, 0);
+    endtask
+
+    // Filter with its stream gate and flow meter
+    task filter_write_full(input int handle, input bit block_en, input bit blocked,
+                           input logic [7:0] pmask, input int max_sdu, input bit gate_en,
+                           input int gate_id, input bit meter_en, input int meter_id);
       logic [127:0] data = '0;
       data[WTS_FILTER_T_VALID_LSB] = 1'b1;
       data[WTS_FILTER_T_BLOCK_EN_LSB] = block_en;
       data[WTS_FILTER_T_BLOCKED_LSB] = blocked;
       data[WTS_FILTER_T_PMASK_LSB+:8] = pmask;
       data[WTS_FILTER_T_MAX_SDU_LSB+:11] = 11'(max_sdu);
-      table_expect_ok(WTS_TBL_FILTER, WTS_TBL_OP_WRITE, handle, data, $sformatf("filter %0d write", handle));
-      model.filters[handle] = '{valid: 1, block_en: block_en, blocked: blocked, pmask: pmask,
-                                max_sdu: max_sdu};
+      data[WTS_FILTER_T_GATE_ID_LSB+:6] = 6'(gate_id);
+      data[WTS_FILTER_T_GATE_EN_LSB] = gate_en;
+      data[WTS_FILTER_T_METER_ID_LSB+:9] = 9'(meter_id);
+      data[WTS_FILTER_T_METER_EN_LSB] = meter_en;
+      table_expect_ok(WTS_TBL_FILTER, WTS_TBL_OP_WRITE, handle, data, $sformatf(
+                      "filter %0d write", handle));
+      model.filters[handle] = '{
+          valid: 1,
+          block_en: block_en,
+          blocked: blocked,
+          pmask: pmask,
+          max_sdu: max_sdu,
+          gate_en: gate_en,
+          gate_id: gate_id,
+          meter_en: meter_en,
+          meter_id: meter_id
+      };
+    endtask
+
+    // Stream gate state while no list runs
+    task stream_gate_state(input int gate, input bit open, input bit ipv_valid, input int ipv);
+      reg_write(WTS_WIN_PSFP + 20'(gate * STREAM_GATE_STRIDE) + 20'(STREAM_GATE_ADMIN_STATE), {
+                27'b0, 3'(ipv), ipv_valid, open});
+      model.gates[gate] = '{open: open, ipv_valid: ipv_valid, ipv: ipv};
+    endtask
+
+    // Flow meter with zero rates and full buckets
+    task meter_write(input int meter, input int cbs, input int ebs, input bit drop_yellow);
+      logic [127:0] data = '0;
+      data[87:64] = 24'(cbs);
+      data[90] = drop_yellow;
+      data[119:96] = 24'(ebs);
+      table_expect_ok(WTS_TBL_METER, WTS_TBL_OP_WRITE, meter, data, $sformatf(
+                      "meter %0d write", meter));
+      model.meters[meter] = '{
+          committed: 1024 * longint'(cbs),
+          excess: 1024 * longint'(ebs),
+          drop_yellow: drop_yellow
+      };
     endtask
 
     task filter_read(input int handle, output logic [127:0] result);
@@ -284,15 +339,22 @@ package wts_bench_pkg;
     endtask
 
     task generator_write(input int handle, input bit gen_en, input int seq,
-                                   input logic [11:0] split, input logic [11:0] strip);
+                         input logic [11:0] split, input logic [11:0] strip);
       logic [127:0] data = '0;
       data[WTS_GEN_T_GEN_EN_LSB] = gen_en;
       data[WTS_GEN_T_SEQ_LSB+:16] = 16'(seq);
       data[WTS_GEN_T_SPLIT_LSB+:12] = split;
       data[WTS_GEN_T_STRIP_LSB+:12] = strip;
-      table_expect_ok(WTS_TBL_GEN, WTS_TBL_OP_WRITE, handle, data, $sformatf("generator %0d write", handle));
-      model.generators[handle] = '{gen_en: gen_en, rcv_en: 0, rcv_index: 0, seq: 16'(seq),
-                                   split: split, strip: strip};
+      table_expect_ok(WTS_TBL_GEN, WTS_TBL_OP_WRITE, handle, data, $sformatf(
+                      "generator %0d write", handle));
+      model.generators[handle] = '{
+          gen_en: gen_en,
+          rcv_en: 0,
+          rcv_index: 0,
+          seq: 16'(seq),
+          split: split,
+          strip: strip
+      };
     endtask
 
     // Generation entry that hands its frames to a recovery function
@@ -300,20 +362,36 @@ package wts_bench_pkg;
       logic [127:0] data = '0;
       data[WTS_GEN_T_RCV_EN_LSB] = 1'b1;
       data[WTS_GEN_T_RCV_INDEX_LSB+:8] = 8'(index);
-      table_expect_ok(WTS_TBL_GEN, WTS_TBL_OP_WRITE, handle, data, $sformatf("generator %0d write", handle));
-      model.generators[handle] = '{gen_en: 0, rcv_en: 1, rcv_index: index, seq: 0, split: 0, strip: 0};
+      table_expect_ok(WTS_TBL_GEN, WTS_TBL_OP_WRITE, handle, data, $sformatf(
+                      "generator %0d write", handle));
+      model.generators[handle] = '{
+          gen_en: 0,
+          rcv_en: 1,
+          rcv_index: index,
+          seq: 0,
+          split: 0,
+          strip: 0
+      };
     endtask
 
-    task recovery_write(input int index, input bit match, input bit take_no_seq, input int hist_len);
+    task recovery_write(input int index, input bit match, input bit take_no_seq,
+                        input int hist_len);
       logic [127:0] data = '0;
       data[0] = 1'b1;
       data[1] = match;
       data[2] = take_no_seq;
       data[13:8] = 6'(hist_len);
-      table_expect_ok(WTS_TBL_RECOVERY, WTS_TBL_OP_WRITE, index, data, $sformatf("recovery %0d write", index));
-      model.recoveries[index] = '{en: 1, match: match, take_no_seq: take_no_seq,
-                                  hist_len: (hist_len < 2) ? 2 : (hist_len > 32) ? 32 : hist_len,
-                                  take_any: 1, seq: 0, history: 0};
+      table_expect_ok(WTS_TBL_RECOVERY, WTS_TBL_OP_WRITE, index, data, $sformatf(
+                      "recovery %0d write", index));
+      model.recoveries[index] = '{
+          en: 1,
+          match: match,
+          take_no_seq: take_no_seq,
+          hist_len: (hist_len < 2) ? 2 : (hist_len > 32) ? 32 : hist_len,
+          take_any: 1,
+          seq: 0,
+          history: 0
+      };
     endtask
 
     // Offer a frame to an rx stream and record what the model expects of it
@@ -322,14 +400,16 @@ package wts_bench_pkg;
       int stream = 2 * p + int'(pmac);
       if (frame.id < 0) frame.id = next_id++;
       verdict = model.process(frame, stream, cycle);
+      check(!verdict.uncertain, $sformatf(
+            "frame %0d meets an entry that may have aged out", frame.id));
       board.add(verdict);
       sent[frame.id] = frame;
       rx_pending[stream].push_back(frame);
       return verdict;
     endfunction
 
-    function wts_frame frame_of(input bit [47:0] da, input bit [47:0] sa,
-                                           input bit [31:0] tags[$], input int length);
+    function wts_frame frame_of(input bit [47:0] da, input bit [47:0] sa, input bit [31:0] tags[$],
+                                input int length);
       wts_frame frame = make_frame(da, sa, tags, 16'h88B5, length, next_id);
       next_id++;
       return frame;
@@ -346,7 +426,8 @@ package wts_bench_pkg;
         if (board.pending() != 0 && cycle - tx_last_activity > 20 * quiet_cycles) break;
       end
       check(rx_idle(), "rx streams idle at the end of a drain");
-      for (int s = 0; s < 2 * num_ports; s++) check(!tx_open[s], $sformatf("tx stream %0d left with an open frame", s));
+      for (int s = 0; s < 2 * num_ports; s++)
+        check(!tx_open[s], $sformatf("tx stream %0d left with an open frame", s));
     endtask
 
     // Wait until the rx streams are idle, then a little longer
@@ -361,24 +442,35 @@ package wts_bench_pkg;
       int left = board.pending();
       check(left == 0, $sformatf("%s: %0d expected frames never left", phase, left));
       if (left != 0) board.report_missing();
-      note($sformatf("%s: %0d frames matched, %0d unexpected", phase, board.matched.size(), board.unexpected));
+      note($sformatf(
+           "%s: %0d frames matched, %0d unexpected", phase, board.matched.size(), board.unexpected
+           ));
     endtask
 
     // Per-port counters against the model
     task check_port_counters(input int p);
-      expect_stat(port_stat(p, WTS_STAT_RX_FRAMES), model.rx_frames[p], $sformatf("port %0d RX_FRAMES", p));
-      expect_stat(port_stat(p, WTS_STAT_RX_OCTETS), model.rx_octets[p], $sformatf("port %0d RX_OCTETS", p));
-      expect_stat(port_stat(p, WTS_STAT_RX_FCS_ERRORS), model.rx_fcs[p], $sformatf("port %0d RX_FCS_ERRORS", p));
-      expect_stat(port_stat(p, WTS_STAT_RX_RUNTS), model.rx_runts[p], $sformatf("port %0d RX_RUNTS", p));
-      expect_stat(port_stat(p, WTS_STAT_RX_OVERSIZE), model.rx_oversize[p], $sformatf("port %0d RX_OVERSIZE", p));
-      expect_stat(port_stat(p, WTS_STAT_RX_MAC_ERRORS), model.rx_macerr[p], $sformatf("port %0d RX_MAC_ERRORS", p));
+      expect_stat(port_stat(p, WTS_STAT_RX_FRAMES), model.rx_frames[p], $sformatf(
+                  "port %0d RX_FRAMES", p));
+      expect_stat(port_stat(p, WTS_STAT_RX_OCTETS), model.rx_octets[p], $sformatf(
+                  "port %0d RX_OCTETS", p));
+      expect_stat(port_stat(p, WTS_STAT_RX_FCS_ERRORS), model.rx_fcs[p], $sformatf(
+                  "port %0d RX_FCS_ERRORS", p));
+      expect_stat(port_stat(p, WTS_STAT_RX_RUNTS), model.rx_runts[p], $sformatf(
+                  "port %0d RX_RUNTS", p));
+      expect_stat(port_stat(p, WTS_STAT_RX_OVERSIZE), model.rx_oversize[p], $sformatf(
+                  "port %0d RX_OVERSIZE", p));
+      expect_stat(port_stat(p, WTS_STAT_RX_MAC_ERRORS), model.rx_macerr[p], $sformatf(
+                  "port %0d RX_MAC_ERRORS", p));
       expect_stat(port_stat(p, WTS_STAT_RX_OVERFLOW), 0, $sformatf("port %0d RX_OVERFLOW", p));
-      expect_stat(port_stat(p, WTS_STAT_TX_FRAMES), model.tx_frames[p], $sformatf("port %0d TX_FRAMES", p));
-      expect_stat(port_stat(p, WTS_STAT_TX_OCTETS), model.tx_octets[p], $sformatf("port %0d TX_OCTETS", p));
-      expect_stat(port_stat(p, WTS_STAT_TX_ERRORS), model.tx_errors[p], $sformatf("port %0d TX_ERRORS", p));
+      expect_stat(port_stat(p, WTS_STAT_TX_FRAMES), model.tx_frames[p], $sformatf(
+                  "port %0d TX_FRAMES", p));
+      expect_stat(port_stat(p, WTS_STAT_TX_OCTETS), model.tx_octets[p], $sformatf(
+                  "port %0d TX_OCTETS", p));
+      expect_stat(port_stat(p, WTS_STAT_TX_ERRORS), model.tx_errors[p], $sformatf(
+                  "port %0d TX_ERRORS", p));
       for (int r = 0; r < WTS_NUM_REASONS; r++) begin
-        expect_stat(port_stat(p, WTS_STAT_DROP_BASE + 10'(8 * r)), model.drops[p][r],
-                    $sformatf("port %0d DROP[%0d]", p, r));
+        expect_stat(port_stat(p, WTS_STAT_DROP_BASE + 10'(8 * r)), model.drops[p][r], $sformatf(
+                    "port %0d DROP[%0d]", p, r));
       end
       for (int tc = 0; tc < 8; tc++) begin
         expect_stat(port_stat(p, WTS_STAT_QUEUE_DROP_BASE + 10'(8 * tc)), model.queue_drops[p][tc],
@@ -389,7 +481,8 @@ package wts_bench_pkg;
     task check_counters();
       note("checking statistics counters");
       for (int p = 0; p < num_ports; p++) check_port_counters(p);
-      if (check_learn_fail) expect_stat(WTS_WIN_GLOBAL + 20'(WTS_REG_LEARN_FAIL_LO), model.learn_fail, "LEARN_FAIL");
+      if (check_learn_fail)
+        expect_stat(WTS_WIN_GLOBAL + 20'(WTS_REG_LEARN_FAIL_LO), model.learn_fail, "LEARN_FAIL");
     endtask
 
     // Cell accounting at rest: nothing used or in flight
@@ -400,9 +493,12 @@ package wts_bench_pkg;
       reg_read(WTS_WIN_GLOBAL + 20'(WTS_REG_BUF_FREE), free_cells);
       reg_read(WTS_WIN_GLOBAL + 20'(WTS_REG_BUF_USED), used);
       reg_read(WTS_WIN_GLOBAL + 20'(WTS_REG_BUF_INFLIGHT), inflight);
-      check(free_cells + used + inflight == num_cells,
-            $sformatf("cells free %0d + used %0d + in flight %0d != %0d", free_cells, used, inflight, num_cells));
-      check(used == 0 && inflight == 0, $sformatf("cells still held at rest: used %0d, in flight %0d", used, inflight));
+      check(
+          free_cells + used + inflight == num_cells, $sformatf(
+          "cells free %0d + used %0d + in flight %0d != %0d", free_cells, used, inflight, num_cells
+          ));
+      check(used == 0 && inflight == 0, $sformatf(
+            "cells still held at rest: used %0d, in flight %0d", used, inflight));
     endtask
 
     // Decode the egress pcap with tshark and compare the header fields with the model
@@ -443,9 +539,33 @@ package wts_bench_pkg;
       end
       outer = copy.tags.size() != 0 ? copy.tags[0].tpid : copy.rtag ? copy.rtag_etype : copy.etype;
       if (copy.ptp) correction = $sformatf("%0d", copy.correction >>> 16);
-      return $sformatf("%0d\t%s\t%s\t%s\t%s\t%s\t%s\t0x%04x\t%s\t%s", copy.data.size(), join_ints(c_vid),
-                       join_ints(c_pcp), join_ints(s_vid), join_ints(s_outer), join_ints(s_inner),
-                       join_ints(s_pcp), outer, copy.rtag ? $sformatf("%0d", copy.rtag_seq) : "", correction);
+      return $sformatf(
+          "%0d\t%s\t%s\t%s\t%s\t%s\t%s\t0x%04x\t%s\t%s",
+          copy.data.size(),
+          join_ints(
+              c_vid
+          ),
+          join_ints(
+              c_pcp
+          ),
+          join_ints(
+              s_vid
+          ),
+          join_ints(
+              s_outer
+          ),
+          join_ints(
+              s_inner
+          ),
+          join_ints(
+              s_pcp
+          ),
+          outer,
+          copy.rtag ? $sformatf(
+              "%0d", copy.rtag_seq
+          ) : "",
+          correction
+      );
     endfunction
 
     task tshark_check();
@@ -461,16 +581,25 @@ package wts_bench_pkg;
       wts_pcap_writer writer = new(pcap_path);
 
       // Write the matched frames and their expected decode in one order
-      foreach (board.matched[i]) writer.write(board.matched[i].seen, cycle_ns(board.matched[i].seen.first_cycle));
+      foreach (board.matched[i])
+        writer.write(board.matched[i].seen, cycle_ns(board.matched[i].seen.first_cycle));
       writer.close();
       expected_fd = $fopen(expected_path, "w");
       foreach (board.matched[i]) $fwrite(expected_fd, "%s\n", expected_fields(board.matched[i]));
       $fclose(expected_fd);
 
-      command = {"tshark -n -r ", pcap_path, " -T fields -E occurrence=a -E aggregator=,",
-                 " -e frame.len -e vlan.id -e vlan.priority -e ieee8021ad.id -e ieee8021ad.svid",
-                 " -e ieee8021ad.cvid -e ieee8021ad.priority -e eth.type",
-                 " -e rtag.seqno -e ptp.v2.correction.ns > ", fields_path, " 2> ", out_dir, "/tshark.log"};
+      command = {
+        "tshark -n -r ",
+        pcap_path,
+        " -T fields -E occurrence=a -E aggregator=,",
+        " -e frame.len -e vlan.id -e vlan.priority -e ieee8021ad.id -e ieee8021ad.svid",
+        " -e ieee8021ad.cvid -e ieee8021ad.priority -e eth.type",
+        " -e rtag.seqno -e ptp.v2.correction.ns > ",
+        fields_path,
+        " 2> ",
+        out_dir,
+        "/tshark.log"
+      };
       note({"running ", command});
       status = $system(command);
       check(status == 0, $sformatf("tshark exit status %0d (see %s/tshark.log)", status, out_dir));
@@ -479,13 +608,23 @@ package wts_bench_pkg;
       // Compare line by line
       fd = $fopen(fields_path, "r");
       expected_fd = $fopen(expected_path, "r");
-      while (!$feof(expected_fd)) begin
+      while (!$feof(
+          expected_fd
+      )) begin
         string expected;
         if ($fgets(expected, expected_fd) == 0) break;
         line = "";
         void'($fgets(line, fd));
-        check(line == expected, $sformatf("tshark frame %0d: decoded '%s', model '%s'", index + 1,
-                                          line.substr(0, line.len() - 2), expected.substr(0, expected.len() - 2)));
+        check(line == expected, $sformatf(
+              "tshark frame %0d: decoded '%s', model '%s'",
+              index + 1,
+              line.substr(
+                  0, line.len() - 2
+              ),
+              expected.substr(
+                  0, expected.len() - 2
+              )
+              ));
         index++;
       end
       check(index == board.matched.size(), "tshark decoded every egress frame");

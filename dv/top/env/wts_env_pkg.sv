@@ -88,21 +88,12 @@ package wts_env_pkg;
       return other;
     endfunction
 
-    function int length();
-      return data.size();
-    endfunction
-
     function bit [47:0] da();
       return {data[0], data[1], data[2], data[3], data[4], data[5]};
     endfunction
 
     function bit [47:0] sa();
       return {data[6], data[7], data[8], data[9], data[10], data[11]};
-    endfunction
-
-    function bit [15:0] word16(input int offset);
-      if (offset + 1 >= data.size()) return 16'h0;
-      return {data[offset], data[offset+1]};
     endfunction
 
     function string hex(input int limit = 80);
@@ -130,7 +121,7 @@ package wts_env_pkg;
   function automatic void wire_bytes(input wts_frame frame, output byte unsigned bytes[$]);
     bit [31:0] fcs;
     bytes = frame.data;
-    fcs = crc32(frame.data);
+    fcs   = crc32(frame.data);
     if (frame.bad_fcs) fcs ^= 32'h0000_0100;
     for (int i = 0; i < FCS_BYTES; i++) bytes.push_back(fcs[8*i+:8]);
   endfunction
@@ -138,7 +129,6 @@ package wts_env_pkg;
   // Frames offered to the rx streams and frames collected from the tx streams
   wts_frame rx_pending[MAX_STREAMS][$];
   bit rx_busy[MAX_STREAMS];
-  int rx_sent[MAX_STREAMS];
   wts_frame tx_collected[MAX_STREAMS][$];
   bit tx_open[MAX_STREAMS];
   longint tx_last_activity;

@@ -27,7 +27,6 @@ module wts_mac_rx #(
   real byte_time;
   int word_index;
   int word_count;
-  int stalls;
   longint now;
   bit taken;
   bit stall_reported;
@@ -66,9 +65,7 @@ module wts_mac_rx #(
     sof_offset = '0;
     frame = null;
     next_start = 0;
-    stalls = 0;
     rx_busy[STREAM] = 0;
-    rx_sent[STREAM] = 0;
     rx_wire_free[PORT] = 0;
 
     forever begin
@@ -76,7 +73,8 @@ module wts_mac_rx #(
       @(posedge clk);
       taken = tvalid && tready;
       if (!rst_n) begin
-        if (frame != null) note($sformatf("rx stream %0d: frame %0d cut by reset", STREAM, frame.id));
+        if (frame != null)
+          note($sformatf("rx stream %0d: frame %0d cut by reset", STREAM, frame.id));
         frame = null;
         rx_busy[STREAM] = 0;
       end else if (taken && frame != null) begin
@@ -85,15 +83,14 @@ module wts_mac_rx #(
         word_index++;
         if (word_index == word_count) begin
           frame.last_cycle = now;
-          next_start = start_time + longint'($ceil((bytes.size() + WIRE_OVERHEAD) * byte_time))
-              + 256 * rx_gap_cycles[STREAM];
-          rx_sent[STREAM]++;
+          next_start = start_time + longint'($ceil((bytes.size() + WIRE_OVERHEAD) * byte_time)) +
+              256 * rx_gap_cycles[STREAM];
           frame = null;
           rx_busy[STREAM] = 0;
         end
       end else if (tvalid && !tready && rx_expect_ready[PORT]) begin
-        stalls++;
-        if (!stall_reported) check(0, $sformatf("rx stream %0d: tready low during operation", STREAM));
+        if (!stall_reported)
+          check(0, $sformatf("rx stream %0d: tready low during operation", STREAM));
         stall_reported = 1;
       end
 
@@ -112,13 +109,14 @@ module wts_mac_rx #(
         frame = rx_pending[STREAM].pop_front();
         rx_busy[STREAM] = 1;
         wire_bytes(frame, bytes);
-        byte_time = 256.0 * 8.0 * (CORE_GBPS / 64.0) / (real'(port_mbps[PORT]) / 1000.0);
-        earliest = now * 256 + longint'($urandom_range(0, 255));
+        byte_time  = 256.0 * 8.0 * (CORE_GBPS / 64.0) / (real'(port_mbps[PORT]) / 1000.0);
+        earliest   = now * 256 + longint'($urandom_range(0, 255));
         start_time = (next_start > earliest) ? next_start : earliest;
 
         // Take the wire of the port, so both streams together stay within the line rate
         if (rx_wire_free[PORT] > start_time) start_time = rx_wire_free[PORT];
-        rx_wire_free[PORT] = start_time + longint'($ceil((bytes.size() + WIRE_OVERHEAD) * byte_time));
+        rx_wire_free[PORT] = start_time +
+            longint'($ceil((bytes.size() + WIRE_OVERHEAD) * byte_time));
         word_index = 0;
         stall_reported = 0;
         word_count = (bytes.size() + 7) / 8;

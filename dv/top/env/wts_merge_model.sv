@@ -66,9 +66,10 @@ module wts_merge_model #(
 
     // Words offered and not taken must stay valid and unchanged
     if (waiting[s]) begin
-      check(valid[s] && data[s] == held_data[s] && keep[s] == held_keep[s] &&
+      check(
+          valid[s] && data[s] == held_data[s] && keep[s] == held_keep[s] &&
                 last[s] == held_last[s] && user[s] == held_user[s],
-            $sformatf("%s: word withdrawn or changed before it was accepted", name));
+          $sformatf("%s: word withdrawn or changed before it was accepted", name));
     end
 
     // A frame never pauses
@@ -81,7 +82,7 @@ module wts_merge_model #(
     end
 
     if (valid[s] && !tx_open[stream] && !waiting[s]) valid_since[s] = now;
-    waiting[s] = valid[s] && !ready[s];
+    waiting[s]   = valid[s] && !ready[s];
     held_data[s] = data[s];
     held_keep[s] = keep[s];
     held_last[s] = last[s];
@@ -100,7 +101,9 @@ module wts_merge_model #(
       end
       for (int i = 0; i < 8; i++) if (keep[s][i]) frame[s].data.push_back(data[s][8*i+:8]);
       if (last[s]) begin
-        if (user[s]) note($sformatf("%s: frame of %0d bytes ends with the error marker", name, frame[s].data.size()));
+        if (user[s])
+          note($sformatf(
+               "%s: frame of %0d bytes ends with the error marker", name, frame[s].data.size()));
         frame[s].err = user[s];
         frame[s].last_cycle = now;
         tx_collected[stream].push_back(frame[s]);
@@ -149,7 +152,8 @@ module wts_merge_model #(
         // The MAC discards open frames on a core reset
         for (int s = 0; s < 2; s++) begin
           check(!valid[s], $sformatf("tx port %0d stream %0d: valid during core reset", PORT, s));
-          if (tx_open[2*PORT+s]) note($sformatf("tx port %0d stream %0d: open frame discarded by reset", PORT, s));
+          if (tx_open[2*PORT+s])
+            note($sformatf("tx port %0d stream %0d: open frame discarded by reset", PORT, s));
           tx_open[2*PORT+s] = 0;
           frame[s] = null;
           waiting[s] = 0;
@@ -159,7 +163,8 @@ module wts_merge_model #(
           tx_preemptions[PORT]++;
         sample_stream(EXPRESS);
         sample_stream(PMAC);
-        for (int s = 0; s < 2; s++) if (valid[s] && ready[s]) begin
+        for (int s = 0; s < 2; s++)
+        if (valid[s] && ready[s]) begin
           tokens -= 1.0;
           if (last[s]) tokens -= FRAME_OVERHEAD_WORDS;
         end
@@ -184,7 +189,9 @@ module wts_merge_model #(
       // Random stalls of both streams
       if (stall_left > 0) begin
         stall_left--;
-      end else if (tx_stall_percent[PORT] > 0 && $urandom_range(0, 99) < tx_stall_percent[PORT]) begin
+      end else if (tx_stall_percent[PORT] > 0 && $urandom_range(
+              0, 99
+          ) < tx_stall_percent[PORT]) begin
         stall_left = $urandom_range(0, 12);
       end
 

@@ -34,7 +34,25 @@ package wts_model_pkg;
     bit blocked;
     bit [7:0] pmask;
     int max_sdu;
+    bit gate_en;
+    int gate_id;
+    bit meter_en;
+    int meter_id;
   } filter_t;
+
+  // Stream gate while no list runs
+  typedef struct {
+    bit open;
+    bit ipv_valid;
+    int ipv;
+  } stream_gate_t;
+
+  // Flow meter with zero rates, so its buckets only drain
+  typedef struct {
+    longint committed;
+    longint excess;
+    bit drop_yellow;
+  } meter_t;
 
   typedef struct {
     bit gen_en;
@@ -90,7 +108,6 @@ package wts_model_pkg;
     int frame_id;
     bit runt;
     int reason;
-    bit learned;
     bit uncertain;
     bit [11:0] dest;
     bit cut_through;
@@ -142,6 +159,8 @@ package wts_model_pkg;
     mac_entry_t macs[bit [59:0]];
     int sid[bit [60:0]];
     filter_t filters[NUM_HANDLES];
+    stream_gate_t gates[64];
+    meter_t meters[512];
     generator_t generators[NUM_HANDLES];
     recovery_t recoveries[256];
 
@@ -160,6 +179,8 @@ package wts_model_pkg;
     longint filter_matching[NUM_HANDLES];
     longint filter_passing[NUM_HANDLES];
     longint filter_sdu_drop[NUM_HANDLES];
+    longint filter_gate_drop[NUM_HANDLES];
+    longint filter_meter_drop[NUM_HANDLES];
     longint generated[NUM_HANDLES];
     longint recovery_passed[256];
     longint recovery_discarded[256];
@@ -185,18 +206,29 @@ package wts_model_pkg;
         preempt_classes[p] = 0;
         for (int tc = 0; tc < 8; tc++) class_max_sdu[p][tc] = 0;
       end
-      learn_en = 1;
-      aging_en = 1;
+      learn_en   = 1;
+      aging_en   = 1;
       aging_time = WTS_AGING_TIME_DEFAULT;
       rtag_etype = WTS_RTAG_ETYPE_DEFAULT;
       foreach (vlans[v]) vlans[v] = '{member: 0, untag: 0, fid: 0, learn: 0};
       vlans[1] = '{member: 12'hFFF, untag: 12'hFFF, fid: 1, learn: 1};
       macs.delete();
       sid.delete();
-      foreach (filters[f]) filters[f] = '{valid: 0, block_en: 0, blocked: 0, pmask: 0, max_sdu: 0};
-      foreach (generators[g]) generators[g] = '{gen_en: 0, rcv_en: 0, rcv_index: 0, seq: 0, split: 0, strip: 0};
+      foreach (filters[f]) filters[f] = '{default: 0};
+      foreach (gates[g]) gates[g] = '{open: 1, ipv_valid: 0, ipv: 0};
+      foreach (meters[m]) meters[m] = '{committed: 0, excess: 0, drop_yellow: 0};
+      foreach (generators[g])
+      generators[g] = '{gen_en: 0, rcv_en: 0, rcv_index: 0, seq: 0, split: 0, strip: 0};
       foreach (recoveries[i]) begin
-        recoveries[i] = '{en: 0, match: 0, take_no_seq: 0, hist_len: 2, take_any: 1, seq: 0, history: 0};
+        recoveries[i] = '{
+            en: 0,
+            match: 0,
+            take_no_seq: 0,
+            hist_len: 2,
+            take_any: 1,
+            seq: 0,
+            history: 0
+        };
         recovery_passed[i] = 0;
         recovery_discarded[i] = 0;
         recovery_rogue[i] = 0;
@@ -218,6 +250,8 @@ package wts_model_pkg;
         filter_matching[f] = 0;
         filter_passing[f] = 0;
         filter_sdu_drop[f] = 0;
+        filter_gate_drop[f] = 0;
+        filter_meter_drop[f] = 0;
         generated[f] = 0;
       end
       learn_fail = 0;
@@ -377,10 +411,10 @@ package wts_model_pkg;
         bit [60:0] smac_key = {1'b1, 12'(h.vid), sa};
         if (sid.exists(null_key)) begin
           h.sid_hit = 1;
-          h.handle = sid[null_key];
+          h.handle  = sid[null_key];
         end else if (sid.exists(smac_key)) begin
           h.sid_hit = 1;
-          h.handle = sid[smac_key];
+          h.handle  = sid[smac_key];
         end
       end
       return h;
@@ -411,7 +445,7 @@ package wts_model_pkg;
         int at = 12 + 4 * t;
         for (int i = 0; i < 4; i++) copy.data.push_back(stored[at+i]);
         copy.tags.push_back('{tpid: {stored[at], stored[at+1]}, pcp: stored[at+2] >> 5,
-                              dei: stored[at+2][4], vid: {stored[at+2][3:0], stored[at+3]}});
+                            dei: stored[at+2][4], vid: {stored[at+2][3:0], stored[at+3]}});
       end
 
       // R-TAG inserted, kept or stripped
@@ -439,7 +473,7 @@ package wts_model_pkg;
       while (copy.data.size() < 60) copy.data.push_back(8'h00);
 
       copy.etype = h.etype;
-      copy.ptp = h.ptp;
+      copy.ptp   = h.ptp;
       if (h.ptp) begin
         bit [63:0] field;
         for (int i = 0; i < 8; i++) field = {field[55:0], stored[h.ptp_offset+8+i]};
@@ -475,6 +509,9 @@ package wts_model_pkg;
       bit [59:0] da_key;
       bit cut_through;
       bit header_drop;
+      bit gated;
+      bit meter_drop;
+      int prio;
 
       verdict.ingress_stream = stream;
       verdict.frame_id = frame.id;
@@ -483,16 +520,16 @@ package wts_model_pkg;
       // Receive checks
       if (total < WTS_MIN_FRAME) begin
         rx_runts[p]++;
-        verdict.runt = 1;
+        verdict.runt   = 1;
         verdict.reason = -1;
         return verdict;
       end
       oversize = total > max_len[p];
-      stored = frame.data;
+      stored   = frame.data;
       if (oversize) while (stored.size() > max_len[p] - FCS_BYTES) void'(stored.pop_back());
       fcs_error = frame.bad_fcs && !oversize;
       mac_error = frame.mac_error && !oversize;
-      rx_error = oversize || fcs_error || mac_error;
+      rx_error  = oversize || fcs_error || mac_error;
       if (oversize) rx_oversize[p]++;
       if (fcs_error) rx_fcs[p]++;
       if (mac_error) rx_macerr[p]++;
@@ -519,7 +556,7 @@ package wts_model_pkg;
         bit [11:0] ports;
         bit hit_static = 0;
         da_key = {vlan.fid, frame.da()};
-        state = mac_state(da_key, now);
+        state  = mac_state(da_key, now);
         if (state == 2) verdict.uncertain = 1;
         if (state != 0) begin
           ports = macs[da_key].ports;
@@ -535,7 +572,7 @@ package wts_model_pkg;
           fdb_untag = vlan.untag & fdb_dest;
         end
         if (fdb_reason != WTS_DROP_NONE) begin
-          fdb_dest = 0;
+          fdb_dest  = 0;
           fdb_untag = 0;
         end
       end
@@ -552,30 +589,42 @@ package wts_model_pkg;
           macs[sa_key].last_seen = now;
         end else if (set_fill(vlan.fid, frame.sa()) < FDB_WAYS) begin
           macs[sa_key] = '{ports: 12'(1) << p, is_static: 0, last_seen: now};
-          verdict.learned = 1;
         end else begin
           learn_fail++;
         end
       end
 
-      // Stream filter at header time
+      // Stream filter and gate at header time
       applies = h.sid_hit && filters[h.handle].valid && filters[h.handle].pmask[h.pcp];
       blocked = applies && filters[h.handle].blocked;
+      gated = applies && !blocked && filters[h.handle].gate_en && !gates[filters[h.handle].gate_id].open;
+      prio = h.pcp;
+      if (applies && !blocked && !gated && filters[h.handle].gate_en &&
+          gates[filters[h.handle].gate_id].ipv_valid)
+        prio = gates[filters[h.handle].gate_id].ipv;
 
       // Replication and decision
-      gen = h.sid_hit ? generators[h.handle] : '{gen_en: 0, rcv_en: 0, rcv_index: 0, seq: 0, split: 0, strip: 0};
+      gen = h.sid_hit ? generators[h.handle] : '{
+          gen_en: 0,
+          rcv_en: 0,
+          rcv_index: 0,
+          seq: 0,
+          split: 0,
+          strip: 0
+      };
       if (gen.split != 0) dest = gen.split & ~(12'(1) << p) & port_mask;
       else dest = fdb_dest;
       if (h.parse_drop) reason = WTS_DROP_PARSE;
       else if (fdb_reason != WTS_DROP_NONE && fdb_reason != WTS_DROP_NO_DEST) reason = fdb_reason;
       else if (blocked) reason = WTS_DROP_PSFP_BLOCKED;
+      else if (gated) reason = WTS_DROP_PSFP_GATE;
       else if (dest == 0) reason = WTS_DROP_NO_DEST;
       else reason = WTS_DROP_NONE;
       seq = h.rtag_seq;
       if (gen.gen_en && !h.rtag && reason == WTS_DROP_NONE) begin
         seq = generators[h.handle].seq;
         generators[h.handle].seq++;
-        generated[h.handle & 255]++;
+        generated[h.handle]++;
       end
       untag = (reason == WTS_DROP_NONE) ? fdb_untag : 0;
       if (reason != WTS_DROP_NONE) dest = 0;
@@ -583,7 +632,7 @@ package wts_model_pkg;
       // Cut-through rule, checked at the decision
       cut_through = reason == WTS_DROP_NONE && stream % 2 == 0 && !gen.rcv_en;
       for (int egress = 0; egress < num_ports; egress++) begin
-        int tc = traffic_class(egress, h.pcp);
+        int tc = traffic_class(egress, prio);
         if (!dest[egress]) continue;
         if (!port_ctrl[egress][WTS_PORT_CTRL_CUT_THROUGH] ||
             port_ctrl[egress][WTS_PORT_CTRL_SPEED_LSB+:2] > port_ctrl[p][WTS_PORT_CTRL_SPEED_LSB+:2] ||
@@ -594,13 +643,28 @@ package wts_model_pkg;
       strip_mask = h.rtag ? (gen.strip & dest) : 0;
       insert_mask = (gen.gen_en && !h.rtag) ? dest : 0;
 
-      // Stream filter at the end of the frame
+      // Stream filter and meter at the end of the frame
       sdu_over = applies && !rx_error && filters[h.handle].max_sdu != 0 &&
           stored.size() > filters[h.handle].max_sdu;
+      meter_drop = 0;
+      if (applies && filters[h.handle].meter_en && !blocked && !gated && !sdu_over && !rx_error) begin
+        int m = filters[h.handle].meter_id;
+        longint charge = 1024 * longint'(stored.size() + FCS_BYTES);
+        if (charge <= meters[m].committed) begin
+          meters[m].committed -= charge;
+        end else if (charge <= meters[m].excess) begin
+          meters[m].excess -= charge;
+          meter_drop = meters[m].drop_yellow;
+        end else begin
+          meter_drop = 1;
+        end
+      end
       if (applies) begin
         filter_matching[h.handle]++;
-        if (!blocked && !sdu_over && !rx_error) filter_passing[h.handle]++;
+        if (!blocked && !gated && !sdu_over && !meter_drop && !rx_error) filter_passing[h.handle]++;
         if (sdu_over) filter_sdu_drop[h.handle]++;
+        if (gated && !sdu_over) filter_gate_drop[h.handle]++;
+        if (meter_drop) filter_meter_drop[h.handle]++;
       end
       if (sdu_over && filters[h.handle].block_en) begin
         if (!filters[h.handle].blocked) blocked_events++;
@@ -611,8 +675,10 @@ package wts_model_pkg;
       if (reason == WTS_DROP_NONE) begin
         if (rx_error) reason = WTS_DROP_RX_ERROR;
         else if (sdu_over) reason = WTS_DROP_PSFP_SDU;
-        else if (gen.rcv_en && recoveries[gen.rcv_index].en &&
-                 !recover(gen.rcv_index, h.rtag, h.rtag_seq))
+        else if (meter_drop) reason = WTS_DROP_PSFP_METER;
+        else if (gen.rcv_en && recoveries[gen.rcv_index].en && !recover(
+                gen.rcv_index, h.rtag, h.rtag_seq
+            ))
           reason = WTS_DROP_FRER_DISCARD;
       end
       verdict.reason = reason;
@@ -631,7 +697,7 @@ package wts_model_pkg;
         if (!dest[egress]) continue;
         copy = new();
         copy.port = egress;
-        copy.tc = traffic_class(egress, h.pcp);
+        copy.tc = traffic_class(egress, prio);
         copy.ingress_stream = stream;
         copy.frame_id = frame.id;
         copy.cut_through = cut_through;
@@ -698,13 +764,29 @@ package wts_model_pkg;
       if (found < 0) begin
         int other = s ^ 1;
         string where = "";
-        foreach (expected[other][i]) if (same(expected[other][i].data, frame.data)) where = " (expected on the other stream)";
+        foreach (expected[other][i])
+        if (same(expected[other][i].data, frame.data)) where = " (expected on the other stream)";
         unexpected++;
-        check(0, $sformatf("tx stream %0d: unexpected frame%s, %0d bytes, err %0d: %s", s, where,
-                           frame.data.size(), frame.err, frame.hex(96)));
+        check(0, $sformatf(
+              "tx stream %0d: unexpected frame%s, %0d bytes, err %0d: %s",
+              s,
+              where,
+              frame.data.size(),
+              frame.err,
+              frame.hex(
+                  96
+              )
+              ));
         if (expected[s].size() != 0)
-          note($sformatf("  oldest expected on stream %0d: frame %0d, %0d bytes: %s", s,
-                         expected[s][0].frame_id, expected[s][0].data.size(), hex_of(expected[s][0].data)));
+          note($sformatf(
+               "  oldest expected on stream %0d: frame %0d, %0d bytes: %s",
+               s,
+               expected[s][0].frame_id,
+               expected[s][0].data.size(),
+               hex_of(
+                   expected[s][0].data
+               )
+               ));
         return;
       end
 
@@ -712,9 +794,13 @@ package wts_model_pkg;
       for (int i = 0; i < found; i++) begin
         if (expected[s][i].ingress_stream == expected[s][found].ingress_stream &&
             expected[s][i].tc == expected[s][found].tc) begin
-          check(0, $sformatf("tx stream %0d: frame %0d from stream %0d left before frame %0d", s,
-                             expected[s][found].frame_id, expected[s][found].ingress_stream,
-                             expected[s][i].frame_id));
+          check(0, $sformatf(
+                "tx stream %0d: frame %0d from stream %0d left before frame %0d",
+                s,
+                expected[s][found].frame_id,
+                expected[s][found].ingress_stream,
+                expected[s][i].frame_id
+                ));
           break;
         end
       end
@@ -756,9 +842,13 @@ package wts_model_pkg;
     function void report_missing();
       foreach (expected[s]) begin
         foreach (expected[s][i]) begin
-          check(0, $sformatf("tx stream %0d: frame %0d from stream %0d never left (%0d bytes)", s,
-                             expected[s][i].frame_id, expected[s][i].ingress_stream,
-                             expected[s][i].data.size()));
+          check(0, $sformatf(
+                "tx stream %0d: frame %0d from stream %0d never left (%0d bytes)",
+                s,
+                expected[s][i].frame_id,
+                expected[s][i].ingress_stream,
+                expected[s][i].data.size()
+                ));
         end
         expected[s] = {};
       end

@@ -15,18 +15,14 @@ package wts_top_tests_pkg;
     bit [31:0] untagged[$];
     bit [47:0] mixed_groups[2] = '{48'h0100_5E00_0101, 48'h0100_5E00_0102};
 
-    function new(input int ports, input int cells, input int fast_base, input wts_model model_handle,
-                 input wts_scoreboard board_handle, input string name, input string folder);
+    function new(input int ports, input int cells, input int fast_base,
+                 input wts_model model_handle, input wts_scoreboard board_handle, input string name,
+                 input string folder);
       super.new(ports, cells, fast_base, model_handle, board_handle, name, folder);
     endfunction
 
-
     function int last_port();
       return num_ports - 1;
-    endfunction
-
-    function bit [31:0] one_tag(input bit [31:0] tag);
-      return tag;
     endfunction
 
     // Every port sends a broadcast from its own station so that the switch learns it.
@@ -67,7 +63,7 @@ package wts_top_tests_pkg;
 
     // Learned stations receive unicast on their own port only
     task test_unicast_learning();
-      logic [3:0] status;
+      logic [  3:0] status;
       logic [127:0] result;
       check_learn_fail = 1;
       wait_init();
@@ -77,10 +73,16 @@ package wts_top_tests_pkg;
       // The table holds each station on its port
       for (int p = 0; p < num_ports; p++) begin
         mac_lookup(1, station(100 + p), status, result);
-        check(status == WTS_TBL_OK && result[WTS_FDB_TD_PORTS_LSB+:12] == 12'(1 << p) &&
+        check(
+            status == WTS_TBL_OK && result[WTS_FDB_TD_PORTS_LSB+:12] == 12'(1 << p) &&
                   !result[WTS_FDB_TD_STATIC_LSB],
-              $sformatf("station %0d learned on port %0d: status %0d, ports %03x", 100 + p, p, status,
-                        result[WTS_FDB_TD_PORTS_LSB+:12]));
+            $sformatf(
+            "station %0d learned on port %0d: status %0d, ports %03x",
+            100 + p,
+            p,
+            status,
+            result[WTS_FDB_TD_PORTS_LSB+:12]
+            ));
       end
 
       note("unicast between learned stations");
@@ -89,9 +91,16 @@ package wts_top_tests_pkg;
         int target = $urandom_range(0, num_ports - 2);
         wts_verdict verdict;
         if (target >= source) target++;
-        verdict = send(source, $urandom_range(0, 1), frame_of(station(100 + target), station(100 + source), untagged,
-                                                            $urandom_range(60, 700)));
-        check(verdict.dest == 12'(1 << target), $sformatf("model sends frame %0d to port %0d only", verdict.frame_id, target));
+        verdict = send(
+            source,
+            $urandom_range(
+                0, 1
+            ),
+            frame_of(
+                station(100 + target), station(100 + source), untagged, $urandom_range(60, 700))
+        );
+        check(verdict.dest == 12'(1 << target), $sformatf(
+              "model sends frame %0d to port %0d only", verdict.frame_id, target));
       end
       drain();
       expect_delivered("unicast");
@@ -139,7 +148,9 @@ package wts_top_tests_pkg;
       for (int k = 0; k < 3; k++) begin
         void'(send(0, 0, frame_of(station(600 + k), station(610), untagged, 64 + 64 * k)));
         void'(send(5, 0, frame_of(BROADCAST, station(611), {ctag(k, 10)}, 120)));
-        void'(send(last_port(), 0, frame_of(48'h3333_0000_0001, station(612), {ctag(7 - k, 10)}, 72)));
+        void'(send(
+            last_port(), 0, frame_of(48'h3333_0000_0001, station(612), {ctag(7 - k, 10)}, 72)
+        ));
       end
 
       // VLAN 1 still floods everywhere
@@ -151,28 +162,33 @@ package wts_top_tests_pkg;
 
     // A station that moves is followed by the table
     task test_station_move();
-      logic [3:0] status;
+      logic [  3:0] status;
       logic [127:0] result;
-      bit [47:0] mover = station(200);
+      bit   [ 47:0] mover = station(200);
       check_learn_fail = 1;
       wait_init();
 
       note("station learned on port 1");
       void'(send(1, 0, frame_of(station(299), mover, untagged, 64)));
       drain();
-      for (int k = 0; k < 4; k++) void'(send(4, 0, frame_of(mover, station(201), untagged, 64 + k)));
+      for (int k = 0; k < 4; k++)
+        void'(send(4, 0, frame_of(mover, station(201), untagged, 64 + k)));
       drain();
       expect_delivered("before the move");
 
       note("station moves to port 3");
       void'(send(3, 1, frame_of(station(299), mover, untagged, 64)));
       drain();
-      for (int k = 0; k < 4; k++) void'(send(4, 0, frame_of(mover, station(201), untagged, 70 + k)));
+      for (int k = 0; k < 4; k++)
+        void'(send(4, 0, frame_of(mover, station(201), untagged, 70 + k)));
       drain();
       expect_delivered("after the move");
       mac_lookup(1, mover, status, result);
-      check(status == WTS_TBL_OK && result[WTS_FDB_TD_PORTS_LSB+:12] == 12'(1 << 3),
-            $sformatf("moved station on port 3: status %0d, ports %03x", status, result[WTS_FDB_TD_PORTS_LSB+:12]));
+      check(status == WTS_TBL_OK && result[WTS_FDB_TD_PORTS_LSB+:12] == 12'(1 << 3), $sformatf(
+            "moved station on port 3: status %0d, ports %03x",
+            status,
+            result[WTS_FDB_TD_PORTS_LSB+:12]
+            ));
 
       note("frame to the station from its own port has no destination");
       void'(send(3, 0, frame_of(mover, station(202), untagged, 64)));
@@ -216,7 +232,8 @@ package wts_top_tests_pkg;
 
       note("quiet station aged out, busy station kept");
       mac_lookup(1, quiet, status, result);
-      check(status == WTS_TBL_NOT_FOUND, $sformatf("quiet station removed after 2P: status %0d", status));
+      check(status == WTS_TBL_NOT_FOUND, $sformatf(
+            "quiet station removed after 2P: status %0d", status));
       mac_lookup(1, busy, status, result);
       check(status == WTS_TBL_OK, $sformatf("busy station kept: status %0d", status));
       void'(send(0, 0, frame_of(quiet, station(702), untagged, 64)));
@@ -242,8 +259,10 @@ package wts_top_tests_pkg;
       void'(send(0, 0, frame_of(station(899), station(806), {ctag(4, 20)}, 300)));
       drain();
       expect_delivered("VLAN filtering");
-      check(model.drops[4][WTS_DROP_VLAN_INGRESS] == 1 && model.drops[6][WTS_DROP_VLAN_INGRESS] == 1 &&
-                model.drops[5][WTS_DROP_NO_DEST] == 1, "model drops as planned");
+      check(
+          model.drops[4][WTS_DROP_VLAN_INGRESS] == 1 && model.drops[6][WTS_DROP_VLAN_INGRESS] == 1 &&
+                model.drops[5][WTS_DROP_NO_DEST] == 1,
+          "model drops as planned");
       final_checks();
     endtask
 
@@ -280,7 +299,8 @@ package wts_top_tests_pkg;
       // Port 2 maps priority 5 to class 2, whose maximum SDU drops long copies
       note("class map seen through the queue maximum SDU");
       set_class_max_sdu(2, 2, 100);
-      for (int pcp = 0; pcp < 8; pcp++) void'(send(0, 0, frame_of(BROADCAST, station(903), {ctag(pcp, 30)}, 150)));
+      for (int pcp = 0; pcp < 8; pcp++)
+        void'(send(0, 0, frame_of(BROADCAST, station(903), {ctag(pcp, 30)}, 150)));
       drain();
       expect_delivered("class map");
       check(model.queue_drops[2][2] == 1, "model drops one copy in class 2 of port 2");
@@ -289,17 +309,35 @@ package wts_top_tests_pkg;
 
     // Frames from the scapy pcaps through every tag layout, decoded by tshark
     task test_pcap_edits();
-      string cases[$] = '{"tagged", "double_tagged", "rtag", "ptp", "multicast", "broadcast", "link_local"};
+      string cases[$] = '{
+          "tagged",
+          "double_tagged",
+          "rtag",
+          "ptp",
+          "multicast",
+          "broadcast",
+          "link_local"
+      };
       wts_frame frames[$];
       int count;
       int status;
 
       // The committed pcaps are exactly what the scapy generator writes
       note("regenerating the pcaps with scapy");
-      status = $system({"python3 dv/scripts/gen_pcaps.py --out ", out_dir, "/cases > ", out_dir, "/gen_pcaps.log 2>&1"});
-      check(status == 0, $sformatf("gen_pcaps.py exit status %0d (see %s/gen_pcaps.log)", status, out_dir));
+      status = $system(
+          {
+            "python3 dv/scripts/gen_pcaps.py --out ",
+            out_dir,
+            "/cases > ",
+            out_dir,
+            "/gen_pcaps.log 2>&1"
+          }
+      );
+      check(status == 0, $sformatf(
+            "gen_pcaps.py exit status %0d (see %s/gen_pcaps.log)", status, out_dir));
       foreach (cases[c]) begin
-        status = $system({"cmp -s ", out_dir, "/cases/", cases[c], ".pcap dv/tests/cases/", cases[c], ".pcap"});
+        status = $system({"cmp -s ", out_dir, "/cases/", cases[c], ".pcap dv/tests/cases/",
+                          cases[c], ".pcap"});
         check(status == 0, {"dv/tests/cases/", cases[c], ".pcap matches its generator"});
       end
 
@@ -353,7 +391,8 @@ package wts_top_tests_pkg;
       generator_write(8, 1, 500, 0, 0);
 
       note("generation with a sequence wrap");
-      for (int k = 0; k < 4; k++) void'(send(0, 0, frame_of(generated, station(320), untagged, 64 + 8 * k)));
+      for (int k = 0; k < 4; k++)
+        void'(send(0, 0, frame_of(generated, station(320), untagged, 64 + 8 * k)));
       drain();
 
       note("splitting to a port set");
@@ -382,19 +421,20 @@ package wts_top_tests_pkg;
       drain();
 
       note("source MAC identification");
-      for (int k = 0; k < 3; k++) void'(send(9 % num_ports, 0, frame_of(BROADCAST, talker, untagged, 64)));
+      for (int k = 0; k < 3; k++)
+        void'(send(9 % num_ports, 0, frame_of(BROADCAST, talker, untagged, 64)));
       drain();
       expect_delivered("R-TAG");
 
       // Counters of generated frames and the advanced sequence numbers
       table_command(WTS_TBL_GEN, WTS_TBL_OP_READ, 5, '0, status, result);
-      check(status == WTS_TBL_OK && result[WTS_GEN_T_SEQ_LSB+:16] == 16'd2,
-            $sformatf("generator 5 sequence after wrap: %0d", result[WTS_GEN_T_SEQ_LSB+:16]));
+      check(status == WTS_TBL_OK && result[WTS_GEN_T_SEQ_LSB+:16] == 16'd2, $sformatf(
+            "generator 5 sequence after wrap: %0d", result[WTS_GEN_T_SEQ_LSB+:16]));
       foreach (model.generated[h]) begin
         if (h >= 5 && h <= 8) begin
-          stat_read(WTS_WIN_STAT_FRER + 20'(h * WTS_STAT_FRER_STRIDE) + 20'(8 * WTS_FRER_GEN_FRAME), value);
-          check(value == model.generated[h], $sformatf("GEN_FRAME of %0d: %0d, expected %0d", h, value,
-                                                        model.generated[h]));
+          stat_read(WTS_WIN_STAT_GEN + 20'(h * WTS_STAT_GEN_STRIDE), value);
+          check(value == model.generated[h], $sformatf(
+                "GEN_FRAME of %0d: %0d, expected %0d", h, value, model.generated[h]));
         end
       end
       tshark_check();
@@ -403,11 +443,11 @@ package wts_top_tests_pkg;
 
     // Maximum SDU of a stream filter with and without latched blocking
     task test_max_sdu();
-      bit [47:0] blocking = station(400);
-      bit [47:0] plain = station(401);
-      bit [47:0] masked = station(402);
+      bit   [ 47:0] blocking = station(400);
+      bit   [ 47:0] plain = station(401);
+      bit   [ 47:0] masked = station(402);
       logic [127:0] result;
-      logic [31:0] irq_status;
+      logic [ 31:0] irq_status;
       wait_init();
       sid_write(0, 1, blocking, 9);
       filter_write(9, 1, 0, 8'hFF, 200);
@@ -417,7 +457,8 @@ package wts_top_tests_pkg;
       filter_write(11, 1, 0, 8'hFE, 100);
 
       note("frames up to the maximum SDU pass");
-      for (int k = 0; k < 3; k++) void'(send(0, 0, frame_of(blocking, station(410), untagged, 198 + k)));
+      for (int k = 0; k < 3; k++)
+        void'(send(0, 0, frame_of(blocking, station(410), untagged, 198 + k)));
       drain();
 
       note("one oversize frame blocks the stream");
@@ -426,8 +467,10 @@ package wts_top_tests_pkg;
       filter_read(9, result);
       check(result[WTS_FILTER_T_BLOCKED_LSB], "filter 9 blocked after an oversize frame");
       reg_read(WTS_WIN_GLOBAL + 20'(WTS_REG_IRQ_STATUS), irq_status);
-      check(irq_status[WTS_IRQ_PSFP_BLOCKED], $sformatf("IRQ_STATUS.PSFP_BLOCKED set: %03x", irq_status));
-      for (int k = 0; k < 3; k++) void'(send(1, 0, frame_of(blocking, station(411), untagged, 64 + k)));
+      check(irq_status[WTS_IRQ_PSFP_BLOCKED] && model.blocked_events == 1, $sformatf(
+            "IRQ_STATUS.PSFP_BLOCKED set: %03x", irq_status));
+      for (int k = 0; k < 3; k++)
+        void'(send(1, 0, frame_of(blocking, station(411), untagged, 64 + k)));
       drain();
 
       note("unblocking by a table write");
@@ -446,9 +489,12 @@ package wts_top_tests_pkg;
       // Per-filter counters
       for (int h = 9; h <= 11; h++) begin
         logic [19:0] base = WTS_WIN_STAT_FILTER + 20'(h * WTS_STAT_FILTER_STRIDE);
-        expect_stat(base + 20'(WTS_STAT_FILTER_MATCHING), model.filter_matching[h], $sformatf("filter %0d MATCHING", h));
-        expect_stat(base + 20'(WTS_STAT_FILTER_PASSING), model.filter_passing[h], $sformatf("filter %0d PASSING", h));
-        expect_stat(base + 20'(WTS_STAT_FILTER_SDU_DROP), model.filter_sdu_drop[h], $sformatf("filter %0d SDU_DROP", h));
+        expect_stat(base + 20'(WTS_STAT_FILTER_MATCHING), model.filter_matching[h], $sformatf(
+                    "filter %0d MATCHING", h));
+        expect_stat(base + 20'(WTS_STAT_FILTER_PASSING), model.filter_passing[h], $sformatf(
+                    "filter %0d PASSING", h));
+        expect_stat(base + 20'(WTS_STAT_FILTER_SDU_DROP), model.filter_sdu_drop[h], $sformatf(
+                    "filter %0d SDU_DROP", h));
       end
       final_checks();
     endtask
@@ -546,13 +592,52 @@ package wts_top_tests_pkg;
       generator_recovery(13, 3);
       recovery_write(3, 0, 0, 4);
       foreach (recovery_sequence[k]) begin
-        frame = make_frame(station(1120), station(1121), rtag_only, 16'(recovery_sequence[k]), 90, next_id);
+        frame = make_frame(station(1120), station(1121), rtag_only, 16'(recovery_sequence[k]), 90,
+                           next_id);
         next_id++;
         frame.data[18] = 8'h88;
         frame.data[19] = 8'hB5;
         void'(send(2, 0, frame));
       end
       drain();
+
+      expect_stat(WTS_WIN_STAT_FRER + 20'(3 * WTS_STAT_FRER_STRIDE + 8 * WTS_FRER_PASSED),
+                  model.recovery_passed[3], "recovery 3 PASSED");
+      expect_stat(WTS_WIN_STAT_FRER + 20'(3 * WTS_STAT_FRER_STRIDE + 8 * WTS_FRER_DISCARDED),
+                  model.recovery_discarded[3], "recovery 3 DISCARDED");
+      expect_stat(WTS_WIN_STAT_FRER + 20'(3 * WTS_STAT_FRER_STRIDE + 8 * WTS_FRER_ROGUE),
+                  model.recovery_rogue[3], "recovery 3 ROGUE");
+      expect_stat(WTS_WIN_STAT_FRER + 20'(3 * WTS_STAT_FRER_STRIDE + 8 * WTS_FRER_OUT_OF_ORDER), 0,
+                  "recovery 3 OUT_OF_ORDER");
+
+      // A closed gate drops, an open gate with an IPV moves the copy to class 5,
+      // where a short maximum SDU shows the class
+      note("PSFP_GATE, the IPV of an open gate, and PSFP_METER");
+      sid_write(0, 1, station(1130), 14);
+      filter_write_full(14, 0, 0, 8'hFF, 0, 1, 7, 0, 0);
+      stream_gate_state(7, 0, 0, 0);
+      void'(send(4, 0, frame_of(station(1130), station(1131), untagged, 100)));
+      drain();
+      stream_gate_state(7, 1, 1, 5);
+      set_class_max_sdu(9, 5, 100);
+      void'(send(4, 0, frame_of(station(1130), station(1131), untagged, 150)));
+      drain();
+      set_class_max_sdu(9, 5, 0);
+      sid_write(0, 1, station(1132), 15);
+      filter_write_full(15, 0, 0, 8'hFF, 0, 0, 0, 1, 20);
+      meter_write(20, 300, 150, 0);
+      for (int k = 0; k < 5; k++)
+        void'(send(4, 0, frame_of(station(1132), station(1131), untagged, 100)));
+      drain();
+      for (int h = 14; h <= 15; h++) begin
+        logic [19:0] base = WTS_WIN_STAT_FILTER + 20'(h * WTS_STAT_FILTER_STRIDE);
+        expect_stat(base + 20'(WTS_STAT_FILTER_PASSING), model.filter_passing[h], $sformatf(
+                    "filter %0d PASSING", h));
+        expect_stat(base + 20'(WTS_STAT_FILTER_GATE_DROP), model.filter_gate_drop[h], $sformatf(
+                    "filter %0d GATE_DROP", h));
+        expect_stat(base + 20'(WTS_STAT_FILTER_METER_DROP), model.filter_meter_drop[h], $sformatf(
+                    "filter %0d METER_DROP", h));
+      end
 
       note("QUEUE_MAX_SDU at the queue head");
       set_class_max_sdu(6, 0, 100);
@@ -576,7 +661,7 @@ package wts_top_tests_pkg;
       note("ADMIT_DESC by a class descriptor limit with the MAC blocked");
       reg_write(class_reg(7, 2, WTS_REG_CLASS_DESC_LIMIT), 1);
       tx_blocked[7] = 1;
-      rx_gap_cycles[2 * (8 % num_ports)] = 300;
+      rx_gap_cycles[2*(8%num_ports)] = 300;
       for (int k = 0; k < 4; k++) begin
         verdict = send(8 % num_ports, 0, frame_of(to_seven, station(1116), {ctag(2, 1)}, 1400));
         if (k >= 2) begin
@@ -588,7 +673,7 @@ package wts_top_tests_pkg;
       end
       wait_rx_idle(500);
       tx_blocked[7] = 0;
-      rx_gap_cycles[2 * (8 % num_ports)] = 0;
+      rx_gap_cycles[2*(8%num_ports)] = 0;
       drain();
       reg_write(class_reg(7, 2, WTS_REG_CLASS_DESC_LIMIT), num_cells);
       expect_delivered("drop reasons");
@@ -607,7 +692,9 @@ package wts_top_tests_pkg;
 
       note("three long frames to port 7 while its MAC takes nothing");
       tx_blocked[7] = 1;
-      for (int k = 0; k < 3; k++) verdicts.push_back(send(8 % num_ports, 0, frame_of(to_seven, station(1201), untagged, 1000)));
+      for (int k = 0; k < 3; k++)
+        verdicts.push_back(send(8 % num_ports, 0, frame_of(to_seven, station(1201), untagged, 1000)
+                           ));
       wait_rx_idle(500);
 
       // The first frame ends with its current word and a one-byte error word
@@ -664,7 +751,8 @@ package wts_top_tests_pkg;
       check(!status[7], "port 7 out of reset");
       rx_expect_ready[7] = 1;
       reg_read(WTS_WIN_GLOBAL + 20'(WTS_REG_IRQ_STATUS), status);
-      check(status[WTS_IRQ_PORT_RESET_DONE], $sformatf("IRQ_STATUS.PORT_RESET_DONE set: %03x", status));
+      check(status[WTS_IRQ_PORT_RESET_DONE], $sformatf(
+            "IRQ_STATUS.PORT_RESET_DONE set: %03x", status));
       void'(send(0, 0, frame_of(to_seven, station(1203), untagged, 300)));
       void'(send(7, 0, frame_of(BROADCAST, station(1204), untagged, 300)));
       drain();
@@ -675,12 +763,13 @@ package wts_top_tests_pkg;
     // Core reset in mid-traffic, then a clean start
     task test_core_reset();
       logic [31:0] data;
-      logic [1:0] resp;
+      logic [ 1:0] resp;
       check_learn_fail = 1;
       wait_init();
       note("traffic on every port");
       for (int k = 0; k < 4; k++) begin
-        for (int p = 0; p < num_ports; p++) void'(send(p, k % 2, frame_of(BROADCAST, station(1300 + p), untagged, 300 + 100 * k)));
+        for (int p = 0; p < num_ports; p++)
+        void'(send(p, k % 2, frame_of(BROADCAST, station(1300 + p), untagged, 300 + 100 * k)));
       end
       wait_cycles(700);
 
@@ -698,7 +787,8 @@ package wts_top_tests_pkg;
       // An access in the first cycle after the reset is answered normally
       data = '0;
       axil_access(0, WTS_WIN_GLOBAL + 20'(WTS_REG_SCRATCH), data, 4'h0, resp, 1);
-      check(resp == WTS_AXI_OKAY && data == 0, $sformatf("SCRATCH read first after reset: %08x, response %0d", data, resp));
+      check(resp == WTS_AXI_OKAY && data == 0, $sformatf(
+            "SCRATCH read first after reset: %08x, response %0d", data, resp));
       wait_init();
       learn_stations(1400, "after reset", untagged);
       final_checks();
@@ -710,21 +800,31 @@ package wts_top_tests_pkg;
         wts_frame ingress = sent[verdicts[v].frame_id];
         foreach (verdicts[v].copies[c]) begin
           wts_copy copy = verdicts[v].copies[c];
-          longint latency;
+          longint  latency;
           if (copy.seen == null) continue;
           latency = copy.seen.valid_cycle - ingress.byte64_cycle;
           if (copy.cut_through) begin
-            check(latency <= CUT_THROUGH_BUDGET,
-                  $sformatf("%s: frame %0d to port %0d, first word %0d cycles after byte 64", phase,
-                            copy.frame_id, copy.port, latency));
+            check(latency <= CUT_THROUGH_BUDGET, $sformatf(
+                  "%s: frame %0d to port %0d, first word %0d cycles after byte 64",
+                  phase,
+                  copy.frame_id,
+                  copy.port,
+                  latency
+                  ));
             if (ingress.data.size() >= 512)
-              check(copy.seen.valid_cycle < ingress.last_cycle,
-                    $sformatf("%s: frame %0d to port %0d starts before its ingress ends", phase,
-                              copy.frame_id, copy.port));
+              check(copy.seen.valid_cycle < ingress.last_cycle, $sformatf(
+                    "%s: frame %0d to port %0d starts before its ingress ends",
+                    phase,
+                    copy.frame_id,
+                    copy.port
+                    ));
           end else begin
-            check(copy.seen.valid_cycle > ingress.last_cycle,
-                  $sformatf("%s: stored frame %0d to port %0d starts after its ingress ends", phase,
-                            copy.frame_id, copy.port));
+            check(copy.seen.valid_cycle > ingress.last_cycle, $sformatf(
+                  "%s: stored frame %0d to port %0d starts after its ingress ends",
+                  phase,
+                  copy.frame_id,
+                  copy.port
+                  ));
           end
         end
       end
@@ -745,29 +845,38 @@ package wts_top_tests_pkg;
 
       note("unicast between cut-through ports");
       foreach (lengths[k]) begin
-        verdict = send(fast, 0, frame_of(station(1801 + fast), station(1800 + fast), untagged, lengths[k]));
+        verdict = send(fast, 0,
+                       frame_of(station(1801 + fast), station(1800 + fast), untagged, lengths[k]));
         check(verdict.cut_through, $sformatf("model cuts frame %0d through", verdict.frame_id));
         verdicts.push_back(verdict);
         wait_rx_idle(300);
       end
 
       note("broadcast in a VLAN of cut-through ports, and in VLAN 1");
-      verdicts.push_back(send(fast, 0, frame_of(BROADCAST, station(1800 + fast), {ctag(0, 40)}, 800)));
+      verdicts.push_back(send(fast, 0, frame_of(BROADCAST, station(1800 + fast), {ctag(0, 40)}, 800)
+                         ));
       wait_rx_idle(600);
       verdicts.push_back(send(fast, 0, frame_of(BROADCAST, station(1800 + fast), untagged, 800)));
       wait_rx_idle(600);
 
       note("preemptable ingress, slower ingress and a short class maximum SDU are stored");
-      verdicts.push_back(send(fast, 1, frame_of(station(1801 + fast), station(1800 + fast), untagged, 900)));
+      verdicts.push_back(
+          send(fast, 1, frame_of(station(1801 + fast), station(1800 + fast), untagged, 900)));
       wait_rx_idle(600);
-      set_port_ctrl(fast + 2, (model.port_ctrl[fast + 2] & ~32'h300) | (32'(WTS_SPEED_5G) << WTS_PORT_CTRL_SPEED_LSB));
-      verdicts.push_back(send(fast + 2, 0, frame_of(station(1801 + fast), station(1802 + fast), untagged, 900)));
+      set_port_ctrl(
+          fast + 2,
+          (model.port_ctrl[fast+2] & ~32'h300) | (32'(WTS_SPEED_5G) << WTS_PORT_CTRL_SPEED_LSB));
+      verdicts.push_back(
+          send(fast + 2, 0, frame_of(station(1801 + fast), station(1802 + fast), untagged, 900)));
       wait_rx_idle(600);
-      verdicts.push_back(send(fast, 0, frame_of(station(1802 + fast), station(1800 + fast), untagged, 900)));
+      verdicts.push_back(
+          send(fast, 0, frame_of(station(1802 + fast), station(1800 + fast), untagged, 900)));
       wait_rx_idle(600);
       set_class_max_sdu(fast + 3, 0, 256);
-      verdicts.push_back(send(fast, 0, frame_of(station(1803 + fast), station(1800 + fast), untagged, 1000)));
-      verdicts.push_back(send(fast, 0, frame_of(station(1803 + fast), station(1800 + fast), untagged, 200)));
+      verdicts.push_back(
+          send(fast, 0, frame_of(station(1803 + fast), station(1800 + fast), untagged, 1000)));
+      verdicts.push_back(
+          send(fast, 0, frame_of(station(1803 + fast), station(1800 + fast), untagged, 200)));
       wait_rx_idle(600);
 
       note("receive errors of cut-through frames leave with the error marker");
@@ -779,7 +888,8 @@ package wts_top_tests_pkg;
       frame.mac_error = 1;
       verdicts.push_back(send(fast, 0, frame));
       wait_rx_idle(600);
-      verdicts.push_back(send(fast, 0, frame_of(station(1801 + fast), station(1800 + fast), untagged, 1600)));
+      verdicts.push_back(
+          send(fast, 0, frame_of(station(1801 + fast), station(1800 + fast), untagged, 1600)));
       drain();
       expect_delivered("cut-through");
       check_cut_through(verdicts, "cut-through");
@@ -804,7 +914,13 @@ package wts_top_tests_pkg;
         for (int p = 0; p < num_ports; p++) begin
           int kind = $urandom_range(0, 9);
           int target = $urandom_range(0, num_ports - 1);
-          int length = ($urandom_range(0, 9) == 0) ? $urandom_range(64, 1518) : $urandom_range(60, 300);
+          int length = ($urandom_range(
+              0, 9
+          ) == 0) ? $urandom_range(
+              64, 1518
+          ) : $urandom_range(
+              60, 300
+          );
           bit with_tag = $urandom_range(0, 1);
           bit [31:0] tags[$];
           bit [47:0] da;
@@ -813,7 +929,7 @@ package wts_top_tests_pkg;
           else if (model.pvid[p] == 100) base = 1600;
           case (kind)
             0: da = BROADCAST;
-            1: da = mixed_groups[with_tag || model.pvid[p] == 100];
+            1: da = mixed_groups[with_tag||model.pvid[p]==100];
             2: da = station(1700 + $urandom_range(0, 20));
             default: da = station(base + target);
           endcase
@@ -858,10 +974,16 @@ package wts_top_tests_pkg;
       wait_cycles(20);
       for (int p = 0; p < num_ports; p++) begin
         reg_read(port_reg(p, WTS_REG_PORT_STATUS), status);
-        check(status[WTS_PORT_STATUS_PREEMPT_ACTIVE] == model.preempt_active(p) &&
-                  status[WTS_PORT_STATUS_VERIFY_LSB+:2] == tx_verify_status[p],
-              $sformatf("port %0d PORT_STATUS %02x, preemption active %0d, verify %0d", p, status,
-                        model.preempt_active(p), tx_verify_status[p]));
+        check(status[WTS_PORT_STATUS_PREEMPT_ACTIVE] == model.preempt_active(p
+              ) && status[WTS_PORT_STATUS_VERIFY_LSB+:2] == tx_verify_status[p], $sformatf(
+              "port %0d PORT_STATUS %02x, preemption active %0d, verify %0d",
+              p,
+              status,
+              model.preempt_active(
+                  p
+              ),
+              tx_verify_status[p]
+              ));
       end
       mixed_setup();
 
@@ -872,7 +994,10 @@ package wts_top_tests_pkg;
       expect_delivered("preemption traffic");
       for (int p = 0; p < num_ports; p++) begin
         tx_stall_percent[p] = 0;
-        if (tx_preemptions[p] != 0) note($sformatf("port %0d: %0d pMAC frames preempted", p, tx_preemptions[p]));
+        check(tx_hold_cycles[p] == 0, $sformatf("port %0d: mac_hold_req low without a gate list", p
+              ));
+        if (tx_preemptions[p] != 0)
+          note($sformatf("port %0d: %0d pMAC frames preempted", p, tx_preemptions[p]));
       end
       final_checks();
     endtask
