@@ -1,0 +1,26 @@
+# Winterthur-TSN core clock constraints
+
+set clk_period 2604
+
+# Define the core clock
+create_clock -name core_clock -period $clk_period [get_ports clk]
+
+# Set the port budgets
+set input_max [expr {0.2 * $clk_period}]
+set input_min [expr {0.05 * $clk_period}]
+set output_max [expr {0.2 * $clk_period}]
+set output_min 0
+
+# Constrain the inputs
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock core_clock -max $input_max $data_inputs
+set_input_delay -clock core_clock -min $input_min $data_inputs
+
+# Constrain the outputs
+set_output_delay -clock core_clock -max $output_max [all_outputs]
+set_output_delay -clock core_clock -min $output_min [all_outputs]
+
+# The reset net has no buffer tree before placement, so its recovery and
+# removal checks would only measure one unbuffered net. Exclude it until the
+# tree is built.
+set_false_path -from [get_ports rst_n]

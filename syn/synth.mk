@@ -1,0 +1,68 @@
+# Synthesis and early timing
+
+FLOW_HOME ?= /opt/orfs/flow
+SYN_DIR := $(BUILD_DIR)/syn
+SYN_CONFIG := $(CURDIR)/syn/config.mk
+SYN_UNITS := rx ptp prs psfp frer qm tas pre tx csr fdb bm
+
+syn_params = $(subst =, ,$(patsubst -G%,%,$(filter -G%,$(shell cat $(1)))))
+
+# Units that use another unit's modules
+SYN_EXTRA_rx := rtl/ptp/wts_ptp_time_add.v
+SYN_EXTRA_tx := rtl/ptp/wts_ptp_time_add.v
+
+syn_unit_files = $(abspath $(wildcard rtl/common/*.v rtl/$(1)/*.v) $(SYN_EXTRA_$(1)))
+
+# Yosys runs with TMPDIR=/tmp because its ABC hangs on a long temporary
+# path. The flow runs serially because its synthesis rule has two targets,
+# which a parallel make would build twice at once.
+SYN_FLOW = TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=2
+syn_query = $$($(SYN_FLOW) -s print-$(1) | sed 's/^$(1): //')
+
+# Time one synthesized design, $(1) its name and $(2) its work folder. sta
+# times the netlist as written, then openroad times it again after
+# buffering its high-fanout nets.
+syn_timing = export SYN_TOP=$(1) SYN_REPORT_DIR=$(2) \
+    SYN_SDC=$(CURDIR)/syn/constraint.sdc \
+    SYN_NETLIST=$(2)/results/asap7/$(1)/base/1_2_yosys.v \
+    SYN_ODB=$(2)/results/asap7/$(1)/base/1_synth.odb \
+    SYN_LIBS="$(call syn_query,LIB_FILES)" \
+    SYN_DONT_USE="$(call syn_query,DONT_USE_CELLS)"; \
+  sta -no_init -no_splash -exit syn/timing.tcl > $(2)/sta.log 2>&1 \
+    || { tail -n 20 $(2)/sta.log; exit 1; }; \
+  openroad -no_init -no_splash -exit syn/timing.tcl > $(2)/openroad.log 2>&1 \
+    || { tail -n 20 $(2)/openroad.log; exit 1; }
+
+syn_result = paste $(2)/synth.txt $(2)/buffered.txt \
+  | awk '{printf "%-10s %8d %7d %6d %9.1f %11.1f %9.1f %11.1f\n", "$(1)", $$1, $$2, $$3, $$4, $$5, $$9, $$10}'
+
+SYN_HEADER := printf '%-10s %8s %7s %6s %9s %11s %9s %11s\n' \
+  design cells flops macros wns tns buf_wns buf_tns
+
+.PHONY: synth synth-units $(addprefix synth-,$(SYN_UNITS))
+
+# Synthesize the full design at full size
+synth:
+	@mkdir -p $(SYN_DIR)/full
+	@echo "synth: wts_top at $(call syn_params,rtl/wts_full.f), log $(SYN_DIR)/full/flow.log"
+	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_DIR)/full) synth \
+	  > $(SYN_DIR)/full/flow.log 2>&1 || { tail -n 30 $(SYN_DIR)/full/flow.log; exit 1; }
+	@echo "synth: timing wts_top at the slow corner"
+	@$(call syn_timing,wts_top,$(SYN_DIR)/full)
+	@$(SYN_HEADER); $(call syn_result,wts_top,$(SYN_DIR)/full)
+
+# Synthesize each unit alone at layout size
+synth-units: $(addprefix synth-,$(SYN_UNITS))
+	@$(SYN_HEADER); $(foreach unit,$(SYN_UNITS),$(call syn_result,wts_$(unit),$(SYN_DIR)/$(unit));)
+
+$(addprefix synth-,$(SYN_UNITS)): synth-%:
+	@mkdir -p $(SYN_DIR)/$*
+	@echo "synth: wts_$* at $(call syn_params,rtl/wts_layout.f), log $(SYN_DIR)/$*/flow.log"
+	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_DIR)/$*) DESIGN_NAME=wts_$* \
+	  VERILOG_FILES='$(call syn_unit_files,$*)' \
+	  VERILOG_TOP_PARAMS='$(call syn_params,rtl/wts_layout.f)' synth \
+	  > $(SYN_DIR)/$*/flow.log 2>&1 || { tail -n 30 $(SYN_DIR)/$*/flow.log; exit 1; }
+	@echo "synth: timing wts_$* at the slow corner"
+	@$(call syn_timing,wts_$*,$(SYN_DIR)/$*)
+	@echo "synth: $$($(call syn_result,wts_$*,$(SYN_DIR)/$*))"
