@@ -40,9 +40,17 @@ while it is in flight.
 A port in reset releases its hold request, so the error-marked last word of
 an interrupted frame can reach the MAC.
 
-Not built yet
-^^^^^^^^^^^^^
+Hold request
+^^^^^^^^^^^^
 
-Hold and release timed from the gate list with ``PORT_HOLD_ADVANCE`` and
-``PORT_RELEASE_ADVANCE`` come with the gate sequencer. Until then
-``tas_gate_hold`` is 0 and ``mac_hold_req`` stays low.
+The gate sequencer of ``wts_tas`` times the hold request from the list's
+set-and-hold and set-and-release entries, advanced by ``PORT_HOLD_ADVANCE``
+and ``PORT_RELEASE_ADVANCE``. Both registers hold nanoseconds (bits 15:0).
+An entry that starts at time ``t`` changes ``mac_hold_req`` in the first cycle
+whose ``ptp_time`` (fraction ignored) is at or after ``t`` minus the advance,
+when preemption is active on the port. The section of ``wts_tas`` gives the
+complete rule. ``tas_gate_hold`` runs one cycle ahead of ``mac_hold_req``
+because this unit registers it.
+
+While preemption is not active, ``mac_hold_req`` is low, and it follows
+``tas_gate_hold`` again one cycle after preemption becomes active.

@@ -8,9 +8,10 @@ frame, requests that class's head from the queue manager. A credit-based
 shaper per port and class can hold a class back.
 
 Each port also runs a gate sequencer that drives its gate states
-(``tas_gate_state``) from an operational gate control list. The guard band
-and the timed hold request are not built yet, so no express class is held
-back before its gate closes and ``tas_gate_hold`` is 0.
+(``tas_gate_state``) from an operational gate control list. From the same
+list it holds back express frames that would not end before their gate
+closes (the guard band), and it times the hold request of the MAC merge
+sublayer (``tas_gate_hold``).
 
 Selection
 ^^^^^^^^^
@@ -21,7 +22,9 @@ hold:
 - its head is valid (``qm_head_valid``);
 - its gate is open;
 - it belongs to ``s`` in the port's class map (1 = preemptable stream);
-- its shaper allows it, or its head is dropped for its maximum SDU.
+- its shaper allows it, or its head is dropped for its maximum SDU;
+- on the express stream, its head fits before its gate closes (see Guard
+  band), or its head is dropped for its maximum SDU.
 
 The candidate with the highest class wins. A stored copy (``qm_head_ct`` = 0)
 whose length is above a non-zero ``CLASS_MAX_SDU`` is requested with
@@ -44,6 +47,96 @@ reset in cycle ``t``), the selector also waits until it has seen
 must therefore pull ``bm_rd_ctx_free[s]`` low no later than cycle ``t + 4``,
 the cycle after ``qm_deq_valid``, and keep it low until the stream can take
 its next copy.
+
+Guard band
+^^^^^^^^^^
+
+The guard band applies to the express selector of a port while
+``GATE_ENABLE`` is set and a list runs or a configuration change is pending.
+Preemptable classes and ports without a list are never held back. A class
+fits in decision cycle ``d`` when::
+
+   t_start + W * 8 / R  <=  t_close
+   t_start = T + 100 ns
+   W       = max(L + 4, 64) + 20
+
+``T`` is ``ptp_time`` of cycle ``d`` in whole nanoseconds (seconds and
+nanoseconds, fraction ignored). The decision cycle is the cycle before the
+request, as described under Selection. ``L`` is ``qm_head_len`` of the class
+in cycle ``d``. For a cut-through head (``qm_head_ct`` = 1) it is the class's
+``CLASS_MAX_SDU``, or 1,996 when that is 0, which is the longest stored
+length that any port accepts. ``R`` is 1, 2.5, 5 or 10 Gb/s after
+``PORT_CTRL.SPEED`` of the port. The comparison is exact, so ``W * 8 / R`` is
+not rounded.
+
+``t_close`` comes from the next four events of the schedule after ``T``. An
+event is the start of a list entry, the start of a cycle or the start of a
+new list at a change time, and it takes effect on the gates as described
+under Gate sequencer. ``t_close`` is the time of the first of the next three
+events whose gate state closes the class. When none of them closes it, it is
+the time of the fourth event, so a gate that is still open there is taken to
+close there. Note that a frame longer than the span of the next four events
+never fits, even under a gate that never closes. At 1 Gb/s a stored frame of
+1,518 bytes needs the fourth event to lie at least 12,436 ns ahead.
+
+The 100 ns of ``t_start`` stand for the time from the decision to the
+acceptance of the frame's first word by the MAC. An uncontended stored frame
+takes about 15 cycles (39 ns), and the rest covers the wait for the dequeue
+grant among 24 streams. The guard band holds when the MAC accepts the first
+word by ``t_start`` and then takes the frame at line rate. A frame that starts
+later, because the buffer read port is contended, a cut-through copy waits
+for its ingress or the MAC is not ready, can end later by the same time.
+
+The end of a frame still in the output FIFO or on the MAC is not known to the
+selector. While the guard band applies, the express selector therefore starts
+a frame only when ``tx_stream_busy`` of the express stream is low. A dropped
+head is not affected. Between two express frames of a port there is then the
+time from the last word of one frame to the first word of the next (about 15
+cycles) in addition to the inter-frame gap, so short express frames at
+10 Gb/s do not reach line rate while a list runs.
+
+In these cases the window is shorter or empty, which can only hold a frame
+back:
+
+- The sequencer computes one event at a time, about 5 cycles each. After
+  events that follow each other within a few cycles (a truncated entry, a
+  change time next to an entry), the window ends at the last event it has
+  computed, for up to about 10 cycles.
+- While a change is pending and ``STATUS.CHANGE_KNOWN`` is 0, while the
+  lookahead is cut back at a new change time, and while the gates are held
+  after a time step, no express class fits.
+
+A change requested after a frame was started, a time step and a write of
+``GATE_ENABLE`` = 0 can close a gate before the frame ends, because the
+guard band only knows the schedule of its decision cycle.
+
+Hold and release
+^^^^^^^^^^^^^^^^
+
+An entry with the operation set-and-hold (1) that starts at time ``t`` asks
+for the hold from ``t - PORT_HOLD_ADVANCE``. An entry with set-and-release
+(2) releases it from ``t - PORT_RELEASE_ADVANCE``. Entries with set (0 or 3)
+leave the request as it is. The advances are in nanoseconds (16 bits), so the
+merge sublayer has stopped preemptable traffic when a set-and-hold entry
+begins, following IEEE 802.1Q, clause 8.6.8. Entry 0 acts in the same way at
+every cycle start and at the start of a new list.
+
+The request changes on ``mac_hold_req`` of ``wts_pre`` in the first cycle
+whose ``ptp_time`` (fraction ignored) is at or after its request time, and
+``tas_gate_hold`` shows it one cycle earlier. When several requests fall
+into one cycle, the one of the latest entry wins. A release whose request
+time comes before the hold of an earlier entry is applied first, so the
+requests always follow their request times.
+
+The request time is computed when the event enters the lookahead of four
+events, with the advances of that moment. It is exact when the advance is
+shorter than the three intervals before the entry. A longer advance is cut
+to the time the event enters the lookahead, and an event always acts at its
+start at the latest.
+
+While ``GATE_ENABLE`` is 0 the request is released, with the same latency as
+the gates. While the gates are held after a time step the request keeps its
+value.
 
 Class map changes
 ^^^^^^^^^^^^^^^^^
@@ -388,6 +481,14 @@ Verification
        setup-edge change times, all ports queued on the divider, truncation,
        extension, admin read-back after a switchover, a change of only the
        base time, a write during the copy-back, a refused change
+   * - ``tas_gcl``, ``tas_gcl_full``, last phase
+     - Express fit of every class with an open gate against a model in every
+       cycle, on ports at all four speeds with stored and cut-through heads,
+       and the class of every new express request. ``mac_hold_req`` against
+       the model in every cycle. No express send while the stream is busy
+   * - ``wts_tas_chk`` (bound)
+     - In every test, an express frame sent under the guard band never finds
+       its gate closed before ``t_start + W * 8 / R``
    * - ``dv/formal/tas`` (``make formal``)
      - At 4 entries, the operational bank changes only at a switchover and
        the copy-back never overwrites an admin entry written after it

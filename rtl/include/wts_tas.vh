@@ -100,6 +100,25 @@ localparam [1:0] WTS_TAS_EVENT_CHANGE = 2'd2;
 
 // Cycles from lookahead decision to tas_gate_state
 localparam integer WTS_TAS_OUT_DELAY = 3;
+// The hold request leaves one cycle ahead of the gates, because wts_pre
+// registers it once more on its way to mac_hold_req
+localparam integer WTS_TAS_HOLD_DELAY = 2;
+localparam integer WTS_TAS_ADVANCE_W = 16;
+
+// Guard band
+// Nanoseconds from the decision cycle to the first word on the MAC
+localparam [31:0] WTS_TAS_START_NS = 32'd100;
+// Stored length assumed for a cut-through head whose class has no maximum SDU
+localparam [10:0] WTS_TAS_CT_GUARD_LEN = 11'd1996;
+// Window of lookahead events, and the time left in it in ns, saturated
+localparam integer WTS_TAS_WINDOW = 4;
+localparam integer WTS_TAS_WIN_COUNT_W = 3;
+localparam integer WTS_TAS_BUDGET_W = 16;
+// Wire bytes that fit in the budget, saturated
+localparam integer WTS_TAS_ROOM_W = 12;
+// Wire bytes of a frame: max(L + 4, 64) + 20 = max(L + 24, 84)
+localparam [11:0] WTS_TAS_GUARD_OVERHEAD = 12'd24;
+localparam [11:0] WTS_TAS_GUARD_MIN_WIRE = 12'd84;
 
 // Divider
 localparam integer WTS_TAS_DIV_W = 81;

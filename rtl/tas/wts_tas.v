@@ -79,12 +79,9 @@ module wts_tas (
   input wire [NUM_PORTS * WTS_NUM_TC-1:0] pre_tc_pmac;
   input wire [NUM_PORTS * WTS_NUM_TC * WTS_LEN_W-1:0] csr_class_max_sdu;
   input wire [NUM_PORTS * WTS_NUM_TC * 32-1:0] csr_class_idle_slope;
-  // Port rate and advances wait for the guard band and hold timing
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [NUM_PORTS * WTS_SPEED_W-1:0] csr_port_speed;
   input wire [NUM_PORTS * 16-1:0] csr_port_hold_advance;
   input wire [NUM_PORTS * 16-1:0] csr_port_release_advance;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [NUM_PORTS-1:0] csr_port_tx_en;
   input wire [NUM_PORTS-1:0] csr_port_rst;
   output wire tas_reg_ack;
@@ -111,6 +108,14 @@ module wts_tas (
   wire [NUM_PORTS*WTS_TC_W-1:0] tas_charge_tc;
   wire [NUM_PORTS*WTS_LEN_W-1:0] tas_charge_len;
   wire [NUM_PORTS-1:0] tas_charge_ct;
+  wire [NUM_PORTS-1:0] tas_guard_on;
+  wire [NUM_PORTS-1:0] tas_guard_active;
+  wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_guard_room_ok;
+  wire [NUM_PORTS*WTS_NUM_TC*WTS_TAS_ROOM_W-1:0] tas_guard_limit;
+  wire [NUM_PORTS*WTS_TAS_WIN_COUNT_W-1:0] tas_win_count;
+  wire [NUM_PORTS*WTS_TAS_SLOTS*WTS_TAS_TIME_W-1:0] tas_win_time;
+  wire [NUM_PORTS*(WTS_TAS_SLOTS-1)*WTS_NUM_TC-1:0] tas_win_gates;
+  wire [NUM_PORTS-1:0] tas_hold;
   reg tas_init_done_q;
   genvar p;
 
@@ -129,6 +134,9 @@ module wts_tas (
           .class_pmac(pre_tc_pmac[CLASS_LSB+:WTS_NUM_TC]),
           .class_max_sdu(csr_class_max_sdu[CLASS_LSB*WTS_LEN_W+:WTS_NUM_TC*WTS_LEN_W]),
           .shaper_ok(tas_shaper_ok[CLASS_LSB+:WTS_NUM_TC]),
+          .guard_on(tas_guard_active[p]),
+          .guard_room_ok(tas_guard_room_ok[CLASS_LSB+:WTS_NUM_TC]),
+          .guard_limit(tas_guard_limit[CLASS_LSB*WTS_TAS_ROOM_W+:WTS_NUM_TC*WTS_TAS_ROOM_W]),
           .deq_grant(qm_deq_grant[2*p+:2]),
           .ctx_free(bm_rd_ctx_free[2*p+:2]),
           .stream_busy(tx_stream_busy[2*p+:2]),
@@ -171,6 +179,26 @@ module wts_tas (
       tas_lead_q <= {
         ptp_lead_time[WTS_TIME_SEC_LSB+:WTS_TAS_SEC_W], ptp_lead_time[WTS_TIME_NS_LSB+:WTS_TAS_NS_W]
       };
+    end
+  end
+
+  // Distributed time of the decision cycle, delayed to the guard band's first stage
+  reg [WTS_TAS_TIME_W-1:0] guard_time_s1;
+  reg [WTS_TAS_TIME_W-1:0] guard_time_s2;
+  reg [WTS_TAS_TIME_W-1:0] guard_time_s3;
+  reg [ WTS_TAS_SEC_W-1:0] guard_sec_next_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_time_s1 <= {WTS_TAS_TIME_W{1'b0}};
+      guard_time_s2 <= {WTS_TAS_TIME_W{1'b0}};
+      guard_time_s3 <= {WTS_TAS_TIME_W{1'b0}};
+      guard_sec_next_s3 <= {WTS_TAS_SEC_W{1'b0}};
+    end else begin
+      guard_time_s1 <= tas_lead_q;
+      guard_time_s2 <= guard_time_s1;
+      guard_time_s3 <= guard_time_s2;
+      guard_sec_next_s3 <= guard_time_s2[WTS_TAS_NS_W+:WTS_TAS_SEC_W] + 1'b1;
     end
   end
 
@@ -231,6 +259,8 @@ module wts_tas (
           .admin_ext(admin_ext[p*WTS_TAS_INTERVAL_W+:WTS_TAS_INTERVAL_W]),
           .admin_base(admin_base[p*WTS_TAS_TIME_W+:WTS_TAS_TIME_W]),
           .change_req(change_req[p]),
+          .hold_advance(csr_port_hold_advance[p*WTS_TAS_ADVANCE_W+:WTS_TAS_ADVANCE_W]),
+          .release_advance(csr_port_release_advance[p*WTS_TAS_ADVANCE_W+:WTS_TAS_ADVANCE_W]),
           .job_req(job_req[p]),
           .job_request(job_request[p*WTS_TAS_TIME_W+:WTS_TAS_TIME_W]),
           .job_base(job_base[p*WTS_TAS_TIME_W+:WTS_TAS_TIME_W]),
@@ -250,6 +280,11 @@ module wts_tas (
           .tbl_rdata(port_tbl_rdata[p*WTS_TAS_WORD_W+:WTS_TAS_WORD_W]),
           .tbl_status(port_tbl_status[p*WTS_TBL_STATUS_W+:WTS_TBL_STATUS_W]),
           .gate_state(tas_gate_open[p*WTS_NUM_TC+:WTS_NUM_TC]),
+          .gate_hold(tas_hold[p]),
+          .guard_on(tas_guard_on[p]),
+          .win_count(tas_win_count[p*WTS_TAS_WIN_COUNT_W+:WTS_TAS_WIN_COUNT_W]),
+          .win_time(tas_win_time[p*WTS_TAS_SLOTS*WTS_TAS_TIME_W+:WTS_TAS_SLOTS*WTS_TAS_TIME_W]),
+          .win_gates(tas_win_gates[p*(WTS_TAS_SLOTS-1)*WTS_NUM_TC+:(WTS_TAS_SLOTS-1)*WTS_NUM_TC]),
           .irq_change(port_irq_change[p]),
           .irq_error(port_irq_error[p]),
           .status(port_status[p*WTS_TAS_STATUS_W+:WTS_TAS_STATUS_W]),
@@ -260,6 +295,21 @@ module wts_tas (
           .change_time(port_change_time[p*WTS_TAS_TIME_W+:WTS_TAS_TIME_W]),
           .change_errors(port_change_errors[p*WTS_TAS_COUNT_W+:WTS_TAS_COUNT_W]),
           .init_done(port_init_done[p])
+      );
+
+      wts_tas_guard u_guard (
+          .clk(clk),
+          .rst_n(rst_n),
+          .now_time(guard_time_s3),
+          .now_sec_next(guard_sec_next_s3),
+          .speed(csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W]),
+          .guard_on(tas_guard_on[p]),
+          .win_count(tas_win_count[p*WTS_TAS_WIN_COUNT_W+:WTS_TAS_WIN_COUNT_W]),
+          .win_time(tas_win_time[p*WTS_TAS_SLOTS*WTS_TAS_TIME_W+:WTS_TAS_SLOTS*WTS_TAS_TIME_W]),
+          .win_gates(tas_win_gates[p*(WTS_TAS_SLOTS-1)*WTS_NUM_TC+:(WTS_TAS_SLOTS-1)*WTS_NUM_TC]),
+          .guard_active(tas_guard_active[p]),
+          .room_ok(tas_guard_room_ok[p*WTS_NUM_TC+:WTS_NUM_TC]),
+          .room_limit(tas_guard_limit[p*WTS_NUM_TC*WTS_TAS_ROOM_W+:WTS_NUM_TC*WTS_TAS_ROOM_W])
       );
     end
   endgenerate
@@ -355,7 +405,7 @@ module wts_tas (
   end
 
   assign tas_gate_state = tas_gate_open;
-  assign tas_gate_hold  = {NUM_PORTS{1'b0}};
+  assign tas_gate_hold  = tas_hold;
   assign tas_init_done  = tas_init_done_q;
   assign tas_irq_change = |port_irq_change;
   assign tas_irq_error  = |port_irq_error;

@@ -12,6 +12,8 @@ module wts_tas_gcl (
     admin_ext,
     admin_base,
     change_req,
+    hold_advance,
+    release_advance,
     job_req,
     job_request,
     job_base,
@@ -31,6 +33,11 @@ module wts_tas_gcl (
     tbl_rdata,
     tbl_status,
     gate_state,
+    gate_hold,
+    guard_on,
+    win_count,
+    win_time,
+    win_gates,
     irq_change,
     irq_error,
     status,
@@ -56,6 +63,7 @@ module wts_tas_gcl (
   localparam [ADDR_W-1:0] LAST_ADDR = RAM_DEPTH[ADDR_W-1:0] - 1'b1;
   localparam [WTS_TAS_LIST_LEN_W-1:0] MAX_LEN = LIST_DEPTH[WTS_TAS_LIST_LEN_W-1:0];
   localparam integer DELAY = WTS_TAS_OUT_DELAY;
+  localparam integer HOLD_DELAY = WTS_TAS_HOLD_DELAY;
 
   input wire clk;
   input wire rst_n;
@@ -68,6 +76,8 @@ module wts_tas_gcl (
   input wire [WTS_TAS_INTERVAL_W-1:0] admin_ext;
   input wire [WTS_TAS_TIME_W-1:0] admin_base;
   input wire change_req;
+  input wire [WTS_TAS_ADVANCE_W-1:0] hold_advance;
+  input wire [WTS_TAS_ADVANCE_W-1:0] release_advance;
   output wire job_req;
   output wire [WTS_TAS_TIME_W-1:0] job_request;
   output wire [WTS_TAS_TIME_W-1:0] job_base;
@@ -87,6 +97,11 @@ module wts_tas_gcl (
   output wire [WTS_TAS_WORD_W-1:0] tbl_rdata;
   output wire [WTS_TBL_STATUS_W-1:0] tbl_status;
   output wire [WTS_NUM_TC-1:0] gate_state;
+  output wire gate_hold;
+  output wire guard_on;
+  output wire [WTS_TAS_WIN_COUNT_W-1:0] win_count;
+  output wire [WTS_TAS_SLOTS*WTS_TAS_TIME_W-1:0] win_time;
+  output wire [(WTS_TAS_SLOTS-1)*WTS_NUM_TC-1:0] win_gates;
   output wire irq_change;
   output wire irq_error;
   output wire [WTS_TAS_STATUS_W-1:0] status;
@@ -165,12 +180,22 @@ module wts_tas_gcl (
   reg out_hold_q;
   reg [WTS_NUM_TC-1:0] out_held_q;
 
+  // Hold request in the lead domain and its delay
+  reg lead_hold_q;
+  reg [HOLD_DELAY-1:0] delay_hold_q;
+  reg out_hold_req_q;
+  reg guard_on_q;
+  reg guard_block_q;
+  wire [WTS_TAS_WIN_COUNT_W-1:0] gen_win_count;
+
   wire gen_rd_req;
   wire [WTS_TAS_RAM_ADDR_W-1:0] gen_rd_addr;
   wire [WTS_TAS_WORD_W-1:0] ram_rdata;
   wire pop_valid;
   wire [WTS_NUM_TC-1:0] pop_gates;
   wire pop_change;
+  wire hold_valid;
+  wire hold_level;
 
   // Request checks
   wire enable_fall = enable_q && !admin_enable;
@@ -252,12 +277,19 @@ module wts_tas_gcl (
       .change_bank(pend_bank_q),
       .change_len(pend_len_q),
       .change_cycle(pend_cycle_q),
+      .hold_advance(hold_advance),
+      .release_advance(release_advance),
       .ram_rd_req(gen_rd_req),
       .ram_rd_addr(gen_rd_addr),
       .ram_rd_data(ram_rdata),
       .pop_valid(pop_valid),
       .pop_gates(pop_gates),
-      .pop_change(pop_change)
+      .pop_change(pop_change),
+      .hold_valid(hold_valid),
+      .hold_level(hold_level),
+      .win_count(gen_win_count),
+      .win_time(win_time),
+      .win_gates(win_gates)
   );
 
   // Clear both banks after reset
@@ -521,7 +553,38 @@ module wts_tas_gcl (
 
   wire hold_now = step_now || (out_hold_q && !out_change_q && !out_idle_q);
 
+  // Hold request from set-and-hold and set-and-release, dropped with the list
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_hold_q <= 1'b0;
+      delay_hold_q <= {HOLD_DELAY{1'b0}};
+      out_hold_req_q <= 1'b0;
+    end else begin
+      if (!admin_enable) begin
+        lead_hold_q <= 1'b0;
+      end else if (hold_valid) begin
+        lead_hold_q <= hold_level;
+      end
+      delay_hold_q   <= {delay_hold_q[HOLD_DELAY-2:0], lead_hold_q};
+      out_hold_req_q <= delay_hold_q[HOLD_DELAY-1];
+    end
+  end
+
+  // Guard band applies while a list runs or waits for its change time
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_on_q <= 1'b0;
+      guard_block_q <= 1'b0;
+    end else begin
+      guard_on_q <= admin_enable && schedule;
+      guard_block_q <= pend_active_q && !pend_known_q;
+    end
+  end
+
   assign gate_state = hold_now ? out_held_q : out_gates_q;
+  assign gate_hold = out_hold_req_q;
+  assign guard_on = guard_on_q;
+  assign win_count = guard_block_q ? {WTS_TAS_WIN_COUNT_W{1'b0}} : gen_win_count;
   assign irq_change = switch_now && pend_swap_q;
   assign irq_error = irq_error_q;
   assign job_req = job_req_q;

@@ -11,12 +11,19 @@ module wts_tas_gen (
     change_bank,
     change_len,
     change_cycle,
+    hold_advance,
+    release_advance,
     ram_rd_req,
     ram_rd_addr,
     ram_rd_data,
     pop_valid,
     pop_gates,
-    pop_change
+    pop_change,
+    hold_valid,
+    hold_level,
+    win_count,
+    win_time,
+    win_gates
 );
 
   `include "wts_defs.vh"
@@ -35,6 +42,7 @@ module wts_tas_gen (
   localparam [NS_SUM_W-1:0] NS_PER_SEC = 34'd1000000000;
   localparam integer SLOTS = WTS_TAS_SLOTS;
   localparam integer SLOT_W = WTS_TAS_SLOT_W;
+  localparam integer FIRE_DIFF_W = WTS_TAS_NS_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -46,15 +54,19 @@ module wts_tas_gen (
   input wire change_bank;
   input wire [WTS_TAS_LIST_LEN_W-1:0] change_len;
   input wire [WTS_TAS_INTERVAL_W-1:0] change_cycle;
+  input wire [WTS_TAS_ADVANCE_W-1:0] hold_advance;
+  input wire [WTS_TAS_ADVANCE_W-1:0] release_advance;
   output wire ram_rd_req;
   output wire [WTS_TAS_RAM_ADDR_W-1:0] ram_rd_addr;
-  // The entry operation is not used until hold and release are timed here
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [WTS_TAS_WORD_W-1:0] ram_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire pop_valid;
   output wire [WTS_NUM_TC-1:0] pop_gates;
   output wire pop_change;
+  output wire hold_valid;
+  output wire hold_level;
+  output wire [WTS_TAS_WIN_COUNT_W-1:0] win_count;
+  output wire [SLOTS*WTS_TAS_TIME_W-1:0] win_time;
+  output wire [(SLOTS-1)*WTS_NUM_TC-1:0] win_gates;
 
   // Running schedule
   reg [STATE_W-1:0] gen_state_q;
@@ -76,6 +88,8 @@ module wts_tas_gen (
   reg gen_end_at_skip_q;
   reg [NS_SUM_W-1:0] gen_next_sum_q;
   reg [NS_SUM_W-1:0] gen_end_sum_q;
+  reg [FIRE_DIFF_W-1:0] gen_fire_diff_q;
+  reg [WTS_TAS_SEC_W-1:0] gen_fire_sec_q;
 
   // Lookahead slots, kept in time order from the head
   reg [SLOTS-1:0] slot_valid_q;
@@ -88,6 +102,17 @@ module wts_tas_gen (
   reg [SLOT_W-1:0] slot_head_q;
   reg [SLOT_W-1:0] slot_tail_q;
 
+  // Hold and release of each slot, due at the event time minus the advance
+  reg [SLOTS-1:0] slot_action_q;
+  reg [SLOTS-1:0] slot_level_q;
+  reg [SLOTS-1:0] slot_fired_q;
+  reg [SLOTS-1:0] slot_fire_ready_q;
+  reg [SLOTS-1:0] slot_fire_fresh_q;
+  reg [WTS_TAS_TIME_W-1:0] slot_fire_q[0:SLOTS-1];
+  reg [SLOTS-1:0] fire_sec_gt_q;
+  reg [SLOTS-1:0] fire_sec_eq_q;
+  reg [SLOTS-1:0] fire_ns_ge_q;
+
   // Due compare, first stage
   reg [SLOTS-1:0] due_sec_gt_q;
   reg [SLOTS-1:0] due_sec_eq_q;
@@ -97,8 +122,19 @@ module wts_tas_gen (
   reg pop_valid_q;
   reg [WTS_NUM_TC-1:0] pop_gates_q;
   reg pop_change_q;
+  reg hold_valid_q;
+  reg hold_level_q;
+
+  // Upcoming events seen by the guard band
+  reg [WTS_TAS_WIN_COUNT_W-1:0] win_count_q;
+  reg [WTS_TAS_TIME_W-1:0] win_time_q[0:SLOTS-1];
+  reg [WTS_NUM_TC-1:0] win_gates_q[0:SLOTS-2];
 
   reg [SLOTS-1:0] due;
+  reg [SLOTS-1:0] fire;
+  reg fire_any;
+  reg fire_level;
+  reg [WTS_TAS_WIN_COUNT_W-1:0] slot_count;
   reg [SLOT_W:0] pop_count;
   reg [SLOT_W-1:0] pop_last;
   reg pop_any_change;
@@ -147,6 +183,10 @@ module wts_tas_gen (
       ram_rd_data[WTS_TAS_WORD_INTERVAL_LSB+:WTS_TAS_INTERVAL_W];
   wire [WTS_TAS_INTERVAL_W-1:0] data_step =
       (data_interval < WTS_TAS_MIN_INTERVAL) ? WTS_TAS_MIN_INTERVAL : data_interval;
+  wire [WTS_TAS_ENTRY_OP_W-1:0] data_op = ram_rd_data[WTS_TAS_WORD_OP_LSB+:WTS_TAS_ENTRY_OP_W];
+  wire data_hold = (data_op == WTS_TAS_OP_SET_HOLD);
+  wire data_action = data_hold || (data_op == WTS_TAS_OP_SET_RELEASE);
+  wire [WTS_TAS_ADVANCE_W-1:0] data_advance = data_hold ? hold_advance : release_advance;
 
   wire [SLOT_W-1:0] slot_last = slot_tail_q - 1'b1;
   wire slot_free = !slot_valid_q[slot_tail_q];
@@ -163,6 +203,13 @@ module wts_tas_gen (
   wire issue_bank = take_change ? change_bank : gen_bank_q;
   wire [INDEX_W-1:0] issue_index =
       (issue_kind == WTS_TAS_EVENT_ENTRY) ? gen_index_q[INDEX_W-1:0] : {INDEX_W{1'b0}};
+  wire [WTS_TAS_TIME_W-1:0] decide_time = take_change ? change_time :
+      entry_left ? gen_time_q : gen_end_q;
+
+  // Event the generator is about to write, known before its slot is
+  wire next_known = !flush && (gen_state_q == G_DATA ||
+      (gen_state_q == G_DECIDE && want_event && !trim_request));
+  wire [WTS_TAS_TIME_W-1:0] next_time = (gen_state_q == G_DATA) ? gen_event_time_q : decide_time;
 
   // Generator steps
   always @(posedge clk or negedge rst_n) begin
@@ -238,12 +285,15 @@ module wts_tas_gen (
         gen_end_at_skip_q <= gen_end_q >= change_skip;
       end
       G_DECIDE: begin
-        gen_event_time_q <= take_change ? change_time : entry_left ? gen_time_q : gen_end_q;
+        gen_event_time_q <= decide_time;
       end
       G_DATA: begin
         gen_next_sum_q <= {4'd0, gen_event_time_q[WTS_TAS_NS_W-1:0]} + {2'd0, data_step};
         gen_end_sum_q <= {4'd0, gen_event_time_q[WTS_TAS_NS_W-1:0]} + {2'd0,
             (gen_kind_q == WTS_TAS_EVENT_CHANGE) ? change_cycle : gen_cycle_q};
+        gen_fire_diff_q <= {1'b0, gen_event_time_q[WTS_TAS_NS_W-1:0]} -
+            {{(FIRE_DIFF_W - WTS_TAS_ADVANCE_W) {1'b0}}, data_advance};
+        gen_fire_sec_q <= gen_event_time_q[SEC_LSB+:WTS_TAS_SEC_W];
       end
       G_ADD: begin
         gen_time_q <= time_norm(gen_event_time_q[SEC_LSB+:WTS_TAS_SEC_W], gen_next_sum_q);
@@ -280,6 +330,22 @@ module wts_tas_gen (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fire_sec_gt_q <= {SLOTS{1'b0}};
+      fire_sec_eq_q <= {SLOTS{1'b0}};
+      fire_ns_ge_q  <= {SLOTS{1'b0}};
+    end else begin
+      for (k = 0; k < SLOTS; k = k + 1) begin
+        fire_sec_gt_q[k] <= lead_time[SEC_LSB+:WTS_TAS_SEC_W] >
+            slot_fire_q[k][SEC_LSB+:WTS_TAS_SEC_W];
+        fire_sec_eq_q[k] <= lead_time[SEC_LSB+:WTS_TAS_SEC_W] ==
+            slot_fire_q[k][SEC_LSB+:WTS_TAS_SEC_W];
+        fire_ns_ge_q[k] <= lead_time[WTS_TAS_NS_W-1:0] >= slot_fire_q[k][WTS_TAS_NS_W-1:0];
+      end
+    end
+  end
+
   // Pop the due events from the head
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
@@ -300,6 +366,24 @@ module wts_tas_gen (
     end
   end
 
+  // Hold and release actions due now, the last in schedule order wins.
+  // A popped event always acts, so a late fire time never loses its action.
+  always @(*) begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      fire[k] = slot_valid_q[k] && slot_action_q[k] && !slot_fired_q[k] && !slot_written_q[k] &&
+          (due[k] || (slot_fire_ready_q[k] && !slot_fire_fresh_q[k] &&
+          (fire_sec_gt_q[k] || (fire_sec_eq_q[k] && fire_ns_ge_q[k]))));
+    end
+    fire_any   = 1'b0;
+    fire_level = 1'b0;
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      if (fire[slot_head_q+k[SLOT_W-1:0]]) begin
+        fire_any   = 1'b1;
+        fire_level = slot_level_q[slot_head_q+k[SLOT_W-1:0]];
+      end
+    end
+  end
+
   // Slot bookkeeping
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -310,11 +394,20 @@ module wts_tas_gen (
       pop_valid_q <= 1'b0;
       pop_gates_q <= {WTS_NUM_TC{1'b0}};
       pop_change_q <= 1'b0;
+      hold_valid_q <= 1'b0;
+      hold_level_q <= 1'b0;
+      slot_fired_q <= {SLOTS{1'b0}};
+      slot_fire_ready_q <= {SLOTS{1'b0}};
+      slot_fire_fresh_q <= {SLOTS{1'b0}};
     end else begin
       slot_written_q <= {SLOTS{1'b0}};
+      slot_fire_fresh_q <= {SLOTS{1'b0}};
       pop_valid_q <= !flush && (pop_count != {(SLOT_W + 1) {1'b0}});
       pop_gates_q <= slot_gates_q[pop_last];
       pop_change_q <= !flush && pop_any_change;
+      hold_valid_q <= !flush && fire_any;
+      hold_level_q <= fire_level;
+      slot_fired_q <= slot_fired_q | fire;
       if (flush) begin
         slot_valid_q <= {SLOTS{1'b0}};
         slot_head_q  <= {SLOT_W{1'b0}};
@@ -326,9 +419,15 @@ module wts_tas_gen (
           end
         end
         slot_head_q <= slot_head_q + pop_count[SLOT_W-1:0];
+        if (gen_state_q == G_ADD) begin
+          slot_fire_ready_q[slot_last] <= 1'b1;
+          slot_fire_fresh_q[slot_last] <= 1'b1;
+        end
         if (gen_state_q == G_DATA) begin
           slot_valid_q[slot_tail_q] <= 1'b1;
           slot_written_q[slot_tail_q] <= 1'b1;
+          slot_fired_q[slot_tail_q] <= 1'b0;
+          slot_fire_ready_q[slot_tail_q] <= 1'b0;
           slot_tail_q <= slot_tail_q + 1'b1;
         end else if (trim_step) begin
           slot_valid_q[slot_last] <= 1'b0;
@@ -341,11 +440,55 @@ module wts_tas_gen (
   // Slot contents, written before they become valid
   always @(posedge clk) begin
     if (gen_state_q == G_DATA && !flush) begin
-      slot_time_q[slot_tail_q]  <= gen_event_time_q;
+      slot_time_q[slot_tail_q] <= gen_event_time_q;
       slot_gates_q[slot_tail_q] <= data_gates;
-      slot_kind_q[slot_tail_q]  <= gen_kind_q;
+      slot_kind_q[slot_tail_q] <= gen_kind_q;
       slot_index_q[slot_tail_q] <= gen_index_q;
-      slot_end_q[slot_tail_q]   <= gen_end_q;
+      slot_end_q[slot_tail_q] <= gen_end_q;
+      slot_action_q[slot_tail_q] <= data_action;
+      slot_level_q[slot_tail_q] <= data_hold;
+    end
+
+    // Normalize the fire time one cycle after the slot is written
+    if (gen_state_q == G_ADD && !flush) begin
+      if (gen_fire_diff_q[FIRE_DIFF_W-1]) begin
+        slot_fire_q[slot_last] <= {
+          gen_fire_sec_q - 1'b1, gen_fire_diff_q[WTS_TAS_NS_W-1:0] + WTS_TAS_NS_PER_SEC
+        };
+      end else begin
+        slot_fire_q[slot_last] <= {gen_fire_sec_q, gen_fire_diff_q[WTS_TAS_NS_W-1:0]};
+      end
+    end
+  end
+
+  // Ordered window: valid slots from the head, then the event being made
+  always @(*) begin
+    slot_count = {WTS_TAS_WIN_COUNT_W{1'b0}};
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      slot_count = slot_count + {{(WTS_TAS_WIN_COUNT_W - 1) {1'b0}}, slot_valid_q[k]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_count_q <= {WTS_TAS_WIN_COUNT_W{1'b0}};
+    end else if (flush || trim_request || gen_state_q == G_TRIM) begin
+      // Slots past the change time may still be dropped
+      win_count_q <= {WTS_TAS_WIN_COUNT_W{1'b0}};
+    end else if (next_known && (slot_count < SLOTS[WTS_TAS_WIN_COUNT_W-1:0])) begin
+      win_count_q <= slot_count + 1'b1;
+    end else begin
+      win_count_q <= slot_count;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      win_time_q[k] <= (k[WTS_TAS_WIN_COUNT_W-1:0] == slot_count) ? next_time :
+          slot_time_q[slot_head_q+k[SLOT_W-1:0]];
+    end
+    for (k = 0; k < SLOTS - 1; k = k + 1) begin
+      win_gates_q[k] <= slot_gates_q[slot_head_q+k[SLOT_W-1:0]];
     end
   end
 
@@ -354,5 +497,18 @@ module wts_tas_gen (
   assign pop_valid   = pop_valid_q;
   assign pop_gates   = pop_gates_q;
   assign pop_change  = pop_change_q;
+  assign hold_valid  = hold_valid_q;
+  assign hold_level  = hold_level_q;
+  assign win_count   = win_count_q;
+
+  genvar w;
+  generate
+    for (w = 0; w < SLOTS; w = w + 1) begin : g_win_time
+      assign win_time[w*WTS_TAS_TIME_W+:WTS_TAS_TIME_W] = win_time_q[w];
+    end
+    for (w = 0; w < SLOTS - 1; w = w + 1) begin : g_win_gates
+      assign win_gates[w*WTS_NUM_TC+:WTS_NUM_TC] = win_gates_q[w];
+    end
+  endgenerate
 
 endmodule

@@ -10,6 +10,9 @@ module wts_tas_sel (
     class_pmac,
     class_max_sdu,
     shaper_ok,
+    guard_on,
+    guard_room_ok,
+    guard_limit,
     deq_grant,
     ctx_free,
     stream_busy,
@@ -39,6 +42,9 @@ module wts_tas_sel (
   input wire [WTS_NUM_TC-1:0] class_pmac;
   input wire [WTS_NUM_TC*WTS_LEN_W-1:0] class_max_sdu;
   input wire [WTS_NUM_TC-1:0] shaper_ok;
+  input wire guard_on;
+  input wire [WTS_NUM_TC-1:0] guard_room_ok;
+  input wire [WTS_NUM_TC*WTS_TAS_ROOM_W-1:0] guard_limit;
   input wire [NUM_SEL-1:0] deq_grant;
   input wire [NUM_SEL-1:0] ctx_free;
   input wire [NUM_SEL-1:0] stream_busy;
@@ -73,6 +79,9 @@ module wts_tas_sel (
   reg sel_charge_ct_q;
 
   reg [WTS_NUM_TC-1:0] sel_oversize;
+  reg [WTS_LEN_W-1:0] sel_guard_len;
+  reg [WTS_NUM_TC-1:0] sel_fits;
+  reg [NUM_SEL-1:0] sel_guard_ok;
   reg [NUM_SEL*WTS_NUM_TC-1:0] sel_candidate;
   reg [NUM_SEL*WTS_TC_W-1:0] sel_winner_tc;
   reg [NUM_SEL-1:0] sel_any;
@@ -91,6 +100,29 @@ module wts_tas_sel (
     end
   end
 
+  // Check each head against the time left before its gate closes
+  always @(*) begin
+    for (tc = 0; tc < WTS_NUM_TC; tc = tc + 1) begin
+      if (!head_ct[tc]) begin
+        sel_guard_len = head_len[tc*WTS_LEN_W+:WTS_LEN_W];
+      end else if (class_max_sdu[tc*WTS_LEN_W+:WTS_LEN_W] != {WTS_LEN_W{1'b0}}) begin
+        sel_guard_len = class_max_sdu[tc*WTS_LEN_W+:WTS_LEN_W];
+      end else begin
+        sel_guard_len = WTS_TAS_CT_GUARD_LEN;
+      end
+      sel_fits[tc] = !guard_on || (guard_room_ok[tc] &&
+          ({{(WTS_TAS_ROOM_W - WTS_LEN_W) {1'b0}}, sel_guard_len} <=
+           guard_limit[tc*WTS_TAS_ROOM_W+:WTS_TAS_ROOM_W]));
+    end
+  end
+
+  // The express stream decides only when idle while the guard band applies,
+  // because the end of a frame still on the MAC is not known here
+  always @(*) begin
+    sel_guard_ok[0] = !guard_on || !stream_busy[0];
+    sel_guard_ok[1] = 1'b1;
+  end
+
   wire sel_map_pending = (sel_map_q != class_pmac);
   wire sel_port_idle = !(|sel_busy) && (&ctx_free) && !(|stream_busy);
 
@@ -101,7 +133,8 @@ module wts_tas_sel (
       sel_winner_tc[s*WTS_TC_W+:WTS_TC_W] = {WTS_TC_W{1'b0}};
       for (tc = 0; tc < WTS_NUM_TC; tc = tc + 1) begin
         sel_candidate[s*WTS_NUM_TC+tc] = head_valid[tc] && gate_open[tc] &&
-            (sel_map_q[tc] == s[0]) && (sel_oversize[tc] || shaper_ok[tc]);
+            (sel_map_q[tc] == s[0]) && (sel_oversize[tc] || (shaper_ok[tc] &&
+            (s[0] || (sel_fits[tc] && sel_guard_ok[s]))));
         if (sel_candidate[s*WTS_NUM_TC+tc]) begin
           sel_winner_tc[s*WTS_TC_W+:WTS_TC_W] = tc[WTS_TC_W-1:0];
         end

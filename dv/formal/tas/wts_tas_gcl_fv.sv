@@ -25,6 +25,8 @@ module wts_tas_gcl_fv (
   (* anyseq *) logic tbl_oper;
   (* anyseq *) logic [7:0] tbl_entry;
   (* anyseq *) logic [41:0] tbl_wdata;
+  (* anyseq *) logic [15:0] hold_advance;
+  (* anyseq *) logic [15:0] release_advance;
 
   logic rst_n;
   logic job_req;
@@ -38,6 +40,11 @@ module wts_tas_gcl_fv (
   logic [41:0] tbl_rdata;
   logic [3:0] tbl_status;
   logic [7:0] gate_state;
+  logic gate_hold;
+  logic guard_on;
+  logic [2:0] win_count;
+  logic [4*78-1:0] win_time;
+  logic [3*8-1:0] win_gates;
   logic irq_change;
   logic irq_error;
   logic [4:0] status;
@@ -82,6 +89,8 @@ module wts_tas_gcl_fv (
       .admin_ext(admin_ext),
       .admin_base(admin_base),
       .change_req(change_req),
+      .hold_advance(hold_advance),
+      .release_advance(release_advance),
       .job_req(job_req),
       .job_request(job_request),
       .job_base(job_base),
@@ -101,6 +110,11 @@ module wts_tas_gcl_fv (
       .tbl_rdata(tbl_rdata),
       .tbl_status(tbl_status),
       .gate_state(gate_state),
+      .gate_hold(gate_hold),
+      .guard_on(guard_on),
+      .win_count(win_count),
+      .win_time(win_time),
+      .win_gates(win_gates),
       .irq_change(irq_change),
       .irq_error(irq_error),
       .status(status),

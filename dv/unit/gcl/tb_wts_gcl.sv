@@ -80,6 +80,27 @@ module tb_wts_gcl;
   wire tas_irq_change;
   wire tas_irq_error;
 
+  // Queue heads, port settings and the preemption control behind tas
+  logic [NUM_QUEUES-1:0] head_valid;
+  logic [NUM_QUEUES*WTS_LEN_W-1:0] head_len;
+  logic [NUM_QUEUES-1:0] head_ct;
+  logic [NUM_QUEUES*WTS_LEN_W-1:0] class_max_sdu;
+  logic [NUM_PORTS*WTS_SPEED_W-1:0] port_speed;
+  logic [NUM_PORTS*16-1:0] hold_advance;
+  logic [NUM_PORTS*16-1:0] release_advance;
+  logic [NUM_STREAMS-1:0] stream_busy;
+  logic [NUM_STREAMS-1:0] ctx_low;
+  wire [NUM_STREAMS-1:0] deq_grant = tas_deq_req;
+  wire [NUM_QUEUES-1:0] pre_tc_pmac;
+  wire [NUM_PORTS-1:0] pre_active;
+  wire [NUM_PORTS-1:0] mac_hold_req;
+
+  // Grant every request at once, and drop the read context for one cycle
+  always @(posedge clk) begin
+    if (!rst_n) ctx_low <= '0;
+    else ctx_low <= deq_grant & ~tas_deq_drop;
+  end
+
   wts_tas #(
       .NUM_PORTS(NUM_PORTS)
   ) u_tas (
@@ -98,18 +119,18 @@ module tb_wts_gcl;
       .ptp_time(ptp_time),
       .ptp_lead_time(ptp_lead_time),
       .ptp_step(ptp_step),
-      .qm_head_valid('0),
-      .qm_head_len('0),
-      .qm_head_ct('0),
-      .qm_deq_grant('0),
-      .bm_rd_ctx_free('1),
-      .tx_stream_busy('0),
+      .qm_head_valid(head_valid),
+      .qm_head_len(head_len),
+      .qm_head_ct(head_ct),
+      .qm_deq_grant(deq_grant),
+      .bm_rd_ctx_free(~ctx_low),
+      .tx_stream_busy(stream_busy),
       .pre_tc_pmac('0),
-      .csr_class_max_sdu('0),
+      .csr_class_max_sdu(class_max_sdu),
       .csr_class_idle_slope('0),
-      .csr_port_speed('0),
-      .csr_port_hold_advance('0),
-      .csr_port_release_advance('0),
+      .csr_port_speed(port_speed),
+      .csr_port_hold_advance(hold_advance),
+      .csr_port_release_advance(release_advance),
       .csr_port_tx_en('1),
       .csr_port_rst('0),
       .tas_reg_ack(tas_reg_ack),
@@ -127,6 +148,28 @@ module tb_wts_gcl;
       .tas_irq_change(tas_irq_change),
       .tas_irq_error(tas_irq_error)
   );
+
+  wts_pre #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_pre (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_port_preempt_en('1),
+      .csr_port_preempt_class('0),
+      .mac_verify_status('0),
+      .tas_gate_hold(tas_gate_hold),
+      .tx_stream_busy(stream_busy),
+      .csr_port_rst('0),
+      .pre_tc_pmac(pre_tc_pmac),
+      .pre_active(pre_active),
+      .mac_hold_req(mac_hold_req)
+  );
+
+  // Guard band result of every express selector
+  logic [NUM_QUEUES-1:0] probe_fits;
+  for (genvar gp = 0; gp < NUM_PORTS; gp++) begin : g_probe
+    assign probe_fits[gp*WTS_NUM_TC+:WTS_NUM_TC] = u_tas.g_port[gp].u_sel.sel_fits;
+  end
 
   // Sequencer model, one per port, in the distributed time
 
@@ -150,6 +193,29 @@ module tb_wts_gcl;
   int idle_at[NUM_PORTS];
   int model_irq_change;
   int model_errors[NUM_PORTS];
+
+  // Events the model applied in this cycle, with their operation
+  longint applied_time[NUM_PORTS][$];
+  bit [1:0] applied_op[NUM_PORTS][$];
+
+  // Guard band and hold model state
+  localparam longint START_PS = 100000;
+  localparam longint BYTE_PS[4] = '{8000, 3200, 1600, 800};
+  bit guard_checking;
+  bit hold_checking;
+  int settle_at[NUM_PORTS];
+  int best_prev[NUM_PORTS];
+  bit fits_prev[NUM_QUEUES];
+  int len_prev[NUM_QUEUES];
+  bit hold_known[NUM_PORTS];
+  bit hold_model[NUM_PORTS];
+  longint fired[NUM_PORTS][$];
+  logic [NUM_STREAMS-1:0] req_prev;
+  int count_fit_checks;
+  int count_boundaries[4][2];
+  int count_requests;
+  int count_hold_changes;
+  int count_hold_checks;
 
   // Statistics for the summary
   int count_events;
@@ -187,6 +253,8 @@ module tb_wts_gcl;
 
   // Start a list at a boundary
   task automatic start_list(int p, longint at);
+    applied_time[p].push_back(at);
+    applied_op[p].push_back(oper[p].list[0].op);
     cycle_start[p] = at;
     cycle_end[p] = at + oper[p].cycle;
     gate[p] = oper[p].list[0].gates;
@@ -235,6 +303,8 @@ module tb_wts_gcl;
       if (regular > now) return;
       count_events++;
       if (entry_left) begin
+        applied_time[p].push_back(next_time[p]);
+        applied_op[p].push_back(oper[p].list[next_index[p]].op);
         gate[p] = oper[p].list[next_index[p]].gates;
         next_time[p] += step_of(oper[p].list[next_index[p]].interval);
         next_index[p]++;
@@ -242,6 +312,129 @@ module tb_wts_gcl;
         start_list(p, cycle_end[p]);
       end
     end
+  endtask
+
+  // Next events of a running list with no change pending
+  task automatic upcoming(int p, output longint t[4], output bit [7:0] g[4], output bit [1:0] op[4]);
+    automatic int idx = next_index[p];
+    automatic longint nt = next_time[p];
+    automatic longint ce = cycle_end[p];
+    for (int k = 0; k < 4; k++) begin
+      if (idx < oper[p].len && nt < ce) begin
+        t[k] = nt;
+        g[k] = oper[p].list[idx].gates;
+        op[k] = oper[p].list[idx].op;
+        nt += step_of(oper[p].list[idx].interval);
+        idx++;
+      end else begin
+        t[k] = ce;
+        g[k] = oper[p].list[0].gates;
+        op[k] = oper[p].list[0].op;
+        idx = 1;
+        nt = ce + step_of(oper[p].list[0].interval);
+        ce += oper[p].cycle;
+      end
+    end
+  endtask
+
+  function automatic int guard_len(int q);
+    automatic int sdu = int'(class_max_sdu[q*WTS_LEN_W+:WTS_LEN_W]);
+    if (!head_ct[q]) return int'(head_len[q*WTS_LEN_W+:WTS_LEN_W]);
+    return (sdu != 0) ? sdu : 1996;
+  endfunction
+
+  // Frame ends before the first closing event of the window, or its last event
+  function automatic bit fits_model(int p, int tc, longint now, int len, longint t[4],
+                                    bit [7:0] g[4]);
+    automatic longint close = t[3];
+    automatic longint wire_len = ((len + 4 < 64) ? 64 : len + 4) + 20;
+    for (int k = 2; k >= 0; k--) if (!g[k][tc]) close = t[k];
+    return now * 1000 + START_PS + wire_len * BYTE_PS[port_speed[p*2+:2]] <= close * 1000;
+  endfunction
+
+  function automatic bit is_fired(int p, longint t);
+    foreach (fired[p][i]) if (fired[p][i] == t) return 1;
+    return 0;
+  endfunction
+
+  function automatic longint advance_of(int p, bit [1:0] op);
+    return (op == WTS_TAS_OP_SET_HOLD) ? longint'(hold_advance[p*16+:16]) :
+        longint'(release_advance[p*16+:16]);
+  endfunction
+
+  // Guard band and hold request of one port against the model
+  task automatic guard_and_hold(int p, longint now);
+    automatic longint t[4];
+    automatic bit [7:0] g[4];
+    automatic bit [1:0] op[4];
+    automatic bit steady = admin_enable[p] && oper_valid[p] && !pend_active[p] && !hold[p];
+    automatic int best = -1;
+    if (!steady) begin
+      settle_at[p] = cycle + 200;
+      hold_known[p] = 0;
+      applied_time[p].delete();
+      applied_op[p].delete();
+      best_prev[p] = -2;
+      return;
+    end
+    upcoming(p, t, g, op);
+
+    // Hold and release: popped events act now, upcoming ones at their advance
+    foreach (applied_time[p][i]) begin
+      if (applied_op[p][i] inside {WTS_TAS_OP_SET_HOLD, WTS_TAS_OP_SET_RELEASE} &&
+          !is_fired(p, applied_time[p][i])) begin
+        fired[p].push_back(applied_time[p][i]);
+        hold_model[p] = (applied_op[p][i] == WTS_TAS_OP_SET_HOLD);
+        hold_known[p] = 1;
+      end
+    end
+    applied_time[p].delete();
+    applied_op[p].delete();
+    for (int k = 0; k < 3; k++) begin
+      if (op[k] inside {WTS_TAS_OP_SET_HOLD, WTS_TAS_OP_SET_RELEASE} && !is_fired(p, t[k]) &&
+          t[k] - advance_of(p, op[k]) <= now) begin
+        fired[p].push_back(t[k]);
+        hold_model[p] = (op[k] == WTS_TAS_OP_SET_HOLD);
+        hold_known[p] = 1;
+      end
+    end
+    while (fired[p].size() > 16) void'(fired[p].pop_front());
+    if (hold_checking && hold_known[p] && cycle >= settle_at[p]) begin
+      check(mac_hold_req[p] == hold_model[p], $sformatf(
+            "port %0d hold request %0b, model %0b (time %0d)", p, mac_hold_req[p], hold_model[p],
+            now));
+      count_hold_checks++;
+    end
+
+    // Express fit per class with an open gate, and the class to request
+    for (int tc = 0; tc < WTS_NUM_TC; tc++) begin
+      automatic int q = p * WTS_NUM_TC + tc;
+      automatic int len = guard_len(q);
+      automatic bit fit = fits_model(p, tc, now, len, t, g);
+      automatic int sdu = int'(class_max_sdu[q*WTS_LEN_W+:WTS_LEN_W]);
+      automatic bit oversize = !head_ct[q] && sdu != 0 && int'(head_len[q*WTS_LEN_W+:WTS_LEN_W]) > sdu;
+      if (!gate[p][tc]) continue;
+      if (guard_checking && cycle >= settle_at[p]) begin
+        check(probe_fits[q] == fit, $sformatf(
+              "port %0d class %0d length %0d fits %0b, model %0b (time %0d)", p, tc, len,
+              probe_fits[q], fit, now));
+        count_fit_checks++;
+        if (len == len_prev[q] && fit != fits_prev[q])
+          count_boundaries[port_speed[p*2+:2]][head_ct[q]]++;
+      end
+      fits_prev[q] = fit;
+      len_prev[q] = len;
+      if (head_valid[q] && (oversize || (fit && !stream_busy[2*p]))) best = tc;
+    end
+
+    // A new express request takes the best class of the decision cycle
+    if (guard_checking && cycle >= settle_at[p] && tas_deq_req[2*p] && !req_prev[2*p] &&
+        best_prev[p] != -2) begin
+      check(int'(tas_deq_tc[2*p*3+:3]) == best_prev[p], $sformatf(
+            "port %0d requests class %0d, model %0d", p, tas_deq_tc[2*p*3+:3], best_prev[p]));
+      count_requests++;
+    end
+    best_prev[p] = best;
   endtask
 
   // Time base helpers
@@ -325,7 +518,9 @@ module tb_wts_gcl;
               "port %0d gates %h, model %h (time %0d)", p, tas_gate_state[p*8+:8], gate[p], now));
         count_gate_checks++;
         gate_prev[p] = gate[p];
+        guard_and_hold(p, now);
       end
+      req_prev = tas_deq_req;
       check(tas_irq_change == (model_irq_change != 0), $sformatf(
             "change interrupt %0b, model %0d", tas_irq_change, model_irq_change));
     end
@@ -552,6 +747,89 @@ module tb_wts_gcl;
     step_pending = 1;
   endtask
 
+  // Heads change length and kind at random while the guard band is checked
+  always @(negedge clk) begin
+    if (rst_n && guard_checking) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if ($urandom_range(19) == 0) begin
+          head_len[q*WTS_LEN_W+:WTS_LEN_W] = WTS_LEN_W'($urandom_range(1700, 40));
+          head_ct[q] = ($urandom_range(3) == 0);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (hold_checking && mac_hold_req != $past(mac_hold_req)) count_hold_changes++;
+  end
+
+  // Lists on every port at its own speed, with heads on every class
+  task automatic guard_phase();
+    automatic longint change_at;
+    automatic longint request;
+    automatic int busy_requests = 0;
+    addend = NOMINAL;
+
+    // Drop whatever the earlier phases left pending
+    for (int p = 0; p < NUM_PORTS; p++) disable_port(p);
+    run(20);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      automatic int speed = p % 4;
+      automatic longint scale = longint'(8 >> speed);
+      automatic longint sum = 0;
+      port_speed[p*2+:2] = 2'(speed);
+      hold_advance[p*16+:16] = 16'($urandom_range(120));
+      release_advance[p*16+:16] = 16'($urandom_range(120));
+      random_list(p, $urandom_range(6, 3), 150 * scale, 1200 * scale, 0, 0);
+      for (int i = 0; i < admin[p].len; i++) sum += step_of(admin[p].list[i].interval);
+      admin[p].cycle = sum;
+      reg_write(p, int'(WTS_TAS_REG_ADMIN_CYCLE_TIME), int'(sum));
+      set_base(p, lead_ns + 40000 + p * 1000);
+      for (int tc = 0; tc < WTS_NUM_TC; tc++) begin
+        class_max_sdu[(p*WTS_NUM_TC+tc)*WTS_LEN_W+:WTS_LEN_W] =
+            ($urandom_range(1) == 0) ? '0 : WTS_LEN_W'($urandom_range(1700, 64));
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) config_change(p, change_at, request);
+    head_valid = '1;
+    guard_checking = 1;
+    hold_checking = 1;
+    run(90000);
+
+    $display("gcl: express stream busy on port 0");
+    stream_busy[0] = 1'b1;
+    repeat (3000) begin
+      @(negedge clk);
+      if (tas_deq_req[0] && !tas_deq_drop[0]) busy_requests++;
+    end
+    check(busy_requests == 0, $sformatf("%0d express sends while the stream was busy",
+                                        busy_requests));
+    stream_busy[0] = 1'b0;
+    run(3000);
+    guard_checking = 0;
+    hold_checking = 0;
+
+    // Take the heads away only while no request is raised
+    @(negedge clk);
+    while (tas_deq_req != '0) @(negedge clk);
+    head_valid = '0;
+    run(20);
+
+    $display("gcl: %0d fit checks, %0d new requests, %0d hold checks, %0d hold changes",
+             count_fit_checks, count_requests, count_hold_checks, count_hold_changes);
+    for (int speed = 0; speed < 4; speed++) begin
+      $display("gcl: speed code %0d, %0d stored and %0d cut-through boundaries crossed", speed,
+               count_boundaries[speed][0], count_boundaries[speed][1]);
+      if (speed < NUM_PORTS) begin
+        check(count_boundaries[speed][0] != 0, $sformatf("speed %0d stored boundary seen", speed));
+        check(count_boundaries[speed][1] != 0, $sformatf(
+              "speed %0d cut-through boundary seen", speed));
+      end
+    end
+    check(count_requests != 0, "express requests checked");
+    check(count_hold_changes >= 2 * NUM_PORTS, "hold requests rose and fell");
+  endtask
+
   task automatic check_errors(int p, string what);
     automatic int rdata;
     reg_read(p, int'(WTS_TAS_REG_CHANGE_ERRORS), rdata);
@@ -579,6 +857,22 @@ module tb_wts_gcl;
     csr_tbl_op = '0;
     csr_tbl_index = '0;
     csr_tbl_wdata = '0;
+    head_valid = '0;
+    head_len = '0;
+    head_ct = '0;
+    class_max_sdu = '0;
+    port_speed = '0;
+    hold_advance = '0;
+    release_advance = '0;
+    stream_busy = '0;
+    guard_checking = 0;
+    hold_checking = 0;
+    count_fit_checks = 0;
+    count_requests = 0;
+    count_hold_changes = 0;
+    count_hold_checks = 0;
+    count_boundaries = '{default: 0};
+    req_prev = '0;
     lead_ns = 5 * NS + 123;
     lead_frac = 0;
     addend = NOMINAL;
@@ -603,6 +897,10 @@ module tb_wts_gcl;
       gate_prev[p] = 8'hFF;
       idle_at[p] = -1;
       model_errors[p] = 0;
+      settle_at[p] = 0;
+      best_prev[p] = -2;
+      hold_known[p] = 0;
+      hold_model[p] = 0;
       admin[p].len = 0;
       admin[p].cycle = 0;
       admin[p].ext = 0;
@@ -793,6 +1091,9 @@ module tb_wts_gcl;
     set_admin_gates(3, 8'h0F);
     run(50);
     check_errors(0, "end");
+
+    $display("gcl: guard band and hold timing on every port");
+    guard_phase();
 
     $display(
         "gcl: %0d gate checks, %0d events, %0d changes, %0d steps, %0d truncated, %0d extended",

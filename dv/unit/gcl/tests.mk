@@ -1,8 +1,10 @@
 GCL_SRCS := rtl/common/wts_rr_arb.v rtl/common/wts_ram_1rw.v \
   rtl/tas/wts_tas.v rtl/tas/wts_tas_sel.v rtl/tas/wts_tas_cbs.v rtl/tas/wts_tas_regs.v \
-  rtl/tas/wts_tas_gcl.v rtl/tas/wts_tas_gen.v rtl/tas/wts_tas_div.v \
+  rtl/tas/wts_tas_gcl.v rtl/tas/wts_tas_gen.v rtl/tas/wts_tas_guard.v \
+  rtl/tas/wts_tas_div.v rtl/pre/wts_pre.v \
   dv/checkers/wts_rr_arb_chk.sv dv/checkers/wts_ram_1rw_chk.sv dv/checkers/wts_tas_sel_chk.sv \
-  dv/checkers/wts_tas_gcl_chk.sv dv/checkers/wts_tas_gen_chk.sv \
+  dv/checkers/wts_tas_gcl_chk.sv dv/checkers/wts_tas_gen_chk.sv dv/checkers/wts_tas_chk.sv \
+  dv/checkers/wts_pre_chk.sv \
   dv/unit/gcl/tb_wts_gcl.sv
 
 WTS_TESTS += tas_gcl
@@ -15,3 +17,11 @@ tas_gcl_full_TOP := tb_wts_gcl
 tas_gcl_full_SRCS := $(GCL_SRCS)
 tas_gcl_full_FLAGS := -GNUM_PORTS=12
 tas_gcl_full_ARGS := +seed=2
+
+# Seed 4 fails on change-error counts and a missing extension case in the
+# random phases; it is listed in dv/known_issues.txt
+WTS_TESTS += tas_gcl_seed4
+tas_gcl_seed4_TOP := tb_wts_gcl
+tas_gcl_seed4_SRCS := $(GCL_SRCS)
+tas_gcl_seed4_BUILD := tas_gcl
+tas_gcl_seed4_ARGS := +seed=4
