@@ -10,11 +10,6 @@ without failing.
 Not built
 ---------
 
-- Guard bands of the gate sequencer are not built, so an express frame can
-  start when it no longer fits before its gate closes.
-- The timed hold and release (``mac_hold_req`` following set-and-hold and
-  set-and-release with ``PORT_HOLD_ADVANCE`` and ``PORT_RELEASE_ADVANCE``)
-  are not built, and ``tas_gate_hold`` is always 0.
 - The express prefetch of design review finding 1 is not built, because
   ``wts_tx`` starts a frame as soon as its start rule is met and has no
   input that holds a prefetched frame until it is eligible.
@@ -26,6 +21,11 @@ Not built
 
 Failing or missing checks
 -------------------------
+
+- ``tas_gcl_seed4`` fails: with seed 4 the random phases of the gate list
+  test count a configuration change error and miss an extended cycle that
+  the model expects. Seeds 5 and 6 fail the same way. The cause is not found
+  yet.
 
 - ``system_headroom`` fails: one scheduled frame of 194 is lost while bulk
   traffic fills the shared pool on every stream (design review finding 3).
@@ -51,6 +51,20 @@ Failing or missing checks
 Weaknesses
 ----------
 
+- While a gate control list runs, the express selector starts a frame only
+  when its stream is idle, because the end of a frame still on the MAC is
+  not known exactly. This adds about 15 cycles between express frames, so
+  short express frames at 10 Gb/s miss line rate while a list runs.
+- The guard band assumes 100 ns from the decision to the first word on the
+  MAC. A later start (read-port contention, a cut-through copy waiting for
+  its ingress, a MAC that is not ready) can end a frame up to that much
+  later than the guard band allowed.
+- The guard band looks ahead four schedule events, so a frame longer than
+  the span of the next four events never fits, even under a gate that stays
+  open.
+- A hold advance longer than the three intervals before its entry is applied
+  when the event enters the lookahead, later than requested.
+
 - The receive staging of ``wts_rx`` is built from flops, about 150,000 of
   them in the full build. A RAM-based staging would be far smaller.
 - The output FIFOs of ``wts_tx`` are flops (about 77,000 bits in the full
@@ -61,9 +75,6 @@ Weaknesses
 - A table request to the stream identification table or the MAC table waits
   for a slot without a header token, so under a header in every slot it
   waits until traffic leaves a gap.
-- ``wts_bm`` queues up to 16 decisions' worth of copy drop events. Sustained
-  broadcast drops at the header rate could overflow that queue, which the
-  bound checker would flag.
 - The maximum SDU check at the end of a frame uses the stream filter as it
   was read at header time, so a table write between the two does not change
   that frame's check.
