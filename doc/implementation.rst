@@ -167,12 +167,12 @@ must change.
      - Worst slack
      - Worst slack, buffered
    * - ``wts_rx``
-     - ``make synth-units``
-     - 306,466
-     - 59,914
+     - ``make synth-rx``
+     - 310,326
+     - 59,767
      - 0
-     - 803
-     - 564
+     - 1,110
+     - 981
    * - ``wts_ptp``
      - ``make synth-units``
      - 14,633
@@ -188,12 +188,12 @@ must change.
      - -1,208
      - 1,335
    * - ``wts_psfp``
-     - ``make synth-units``
-     - 93,969
-     - 9,642
+     - ``make synth-psfp``
+     - 95,216
+     - 9,837
      - 189
-     - -2,595
-     - 83
+     - -2,539
+     - 502
    * - ``wts_frer``
      - ``make synth-units``
      - 15,978
@@ -275,22 +275,22 @@ without wires, so placement will take part of the margin.
      - Start
      - End
      - Slack (ps)
-   * - ``wts_psfp``
-     - ``u_gate.eng_next``
-     - ``u_gate.eng_next_min``
-     - 83
-   * - ``wts_psfp``
-     - ``u_meter.meter_p1``
-     - ``u_meter.word_p2``
-     - 249
    * - ``wts_bm``
      - ``u_admit.s2_dest``
      - ``bm_inflight_count``, ``u_admit.port_cells``
      - 415
+   * - ``wts_psfp``
+     - ``u_meter.u_meters`` read row
+     - ``u_meter.word_p2``
+     - 502
+   * - ``wts_psfp``
+     - ``u_gate.u_store.u_context``
+     - ``u_gate.u_time.time_next_ns_s1``
+     - 688
    * - ``wts_rx``
-     - ``g_stream[*].u_stream.in_offset_s1``
-     - ``u_stamp.stamp_part_lo_s1``
-     - 564
+     - ``g_stream[*].u_stream.bq_rd``
+     - ``u_arb.rx_hdr``
+     - 981
 
 ``make synth`` stops in the flow's memory check at full size. The egress
 edit stage infers ``u_tx.u_edit.st_carry`` as a memory of 24 words of 256

@@ -25,6 +25,9 @@ rtl/fdb/wts_fdb_ways.v
 rtl/psfp/wts_psfp.v
 rtl/psfp/wts_psfp_filter.v
 rtl/psfp/wts_psfp_gate.v
+rtl/psfp/wts_psfp_gate_regs.v
+rtl/psfp/wts_psfp_gate_store.v
+rtl/psfp/wts_psfp_gate_time.v
 rtl/psfp/wts_psfp_meter.v
 rtl/frer/wts_frer.v
 rtl/frer/wts_frer_dec.v

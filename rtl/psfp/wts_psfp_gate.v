@@ -30,8 +30,6 @@ module wts_psfp_gate (
   localparam integer GATES = WTS_NUM_SGATES;
   localparam integer TW = WTS_SGATE_TIME_W;
   localparam integer NSW = WTS_SGATE_NS_W;
-  localparam integer ROW_W = WTS_SGATE_LIST_ROW_W;
-  localparam [ROW_W-1:0] LAST_ROW = WTS_SGATE_LIST_ROWS[ROW_W-1:0] - 1'b1;
   localparam [5:0] LAST_REG = WTS_SGATE_REG_STATUS;
 
   input wire clk;
@@ -53,26 +51,7 @@ module wts_psfp_gate (
   output reg [WTS_TBL_DATA_W-1:0] gate_tbl_rdata;
   output reg [WTS_TBL_STATUS_W-1:0] gate_tbl_status;
   output wire [GATES*WTS_SGATE_STATE_W-1:0] gate_state;
-  output reg gate_init_done;
-
-  // Time sum {sec, ns} + d for d below one second
-  function [TW-1:0] time_add;
-    input [TW-1:0] base;
-    input [NSW-1:0] delta;
-    reg [NSW:0] sum;
-    reg [NSW:0] wrapped;
-    reg unused_carry;
-    begin
-      sum = {1'b0, base[NSW-1:0]} + {1'b0, delta};
-      wrapped = sum - {1'b0, WTS_SGATE_NS_PER_SEC};
-      unused_carry = wrapped[NSW];
-      if (sum >= {1'b0, WTS_SGATE_NS_PER_SEC}) begin
-        time_add = {base[TW-1:NSW] + 1'b1, wrapped[NSW-1:0]};
-      end else begin
-        time_add = {base[TW-1:NSW], sum[NSW-1:0]};
-      end
-    end
-  endfunction
+  output wire gate_init_done;
 
   // Per-gate event registers
   reg [TW-1:0] next_time[0:GATES-1];
@@ -143,10 +122,6 @@ module wts_psfp_gate (
   reg [WTS_SGATE_W-1:0] eng_gate;
   reg [WTS_SGATE_C_W-1:0] eng_word;
   reg [TW-1:0] eng_time;
-  reg [TW-1:0] eng_next;
-  reg [TW-1:0] eng_end;
-  reg [TW-1:0] eng_next_min;
-  reg [TW-1:0] eng_end_min;
   reg [TW-1:0] eng_event;
   reg [1:0] eng_kind;
   reg eng_load;
@@ -185,11 +160,61 @@ module wts_psfp_gate (
   wire [TW-1:0] word_base = eng_word[WTS_SGATE_C_ADMIN_BASE_LSB+:TW];
   wire [WTS_SGATE_LEN_W-1:0] admin_len = eng_word[WTS_SGATE_C_ADMIN_LEN_LSB+:WTS_SGATE_LEN_W];
   wire [NSW-1:0] admin_cycle = eng_word[WTS_SGATE_C_ADMIN_CYCLE_LSB+:NSW];
-  wire [NSW-1:0] word_interval = eng_word[WTS_SGATE_C_INTERVAL_LSB+:NSW];
-  wire [NSW-1:0] step = (word_interval < WTS_SGATE_MIN_INTERVAL) ? WTS_SGATE_MIN_INTERVAL :
-      word_interval;
   wire [WTS_SGATE_ENTRY_W-1:0] word_index = eng_word[WTS_SGATE_C_INDEX_LSB+:WTS_SGATE_ENTRY_W];
   wire [WTS_SGATE_LEN_W-1:0] next_index = {1'b0, word_index} + 1'b1;
+
+  // List RAM port
+  reg list_en;
+  reg list_we;
+  reg [WTS_SGATE_LIST_ADDR_W-1:0] list_addr;
+  reg [WTS_SGATE_WORD_W-1:0] list_wdata;
+  wire [WTS_SGATE_WORD_W-1:0] list_rdata;
+  wire [WTS_SGATE_STATE_W-1:0] list_state = list_rdata[WTS_SGATE_STATE_W-1:0];
+  wire [NSW-1:0] list_interval = list_rdata[WTS_SGATE_STATE_W+:NSW];
+
+  // Context RAM port
+  reg ctx_en;
+  reg ctx_we;
+  reg [WTS_SGATE_W-1:0] ctx_addr;
+  reg [WTS_SGATE_C_W-1:0] ctx_wdata;
+  wire [WTS_SGATE_C_W-1:0] ctx_rdata;
+
+  // Event time operands, straight from the context RAM
+  wire refill_job = (eng_job == WTS_SGATE_JOB_REFILL);
+  wire ctx_switch = (ctx_rdata[WTS_SGATE_C_KIND_LSB+:WTS_SGATE_KIND_W] == WTS_SGATE_KIND_SWITCH) &&
+      ctx_rdata[WTS_SGATE_C_PENDING_LSB];
+  wire [NSW-1:0] ctx_interval = ctx_rdata[WTS_SGATE_C_INTERVAL_LSB+:NSW];
+  wire [NSW-1:0] ctx_step = (ctx_interval < WTS_SGATE_MIN_INTERVAL) ? WTS_SGATE_MIN_INTERVAL :
+      ctx_interval;
+  wire [NSW-1:0] next_delta = refill_job ? ctx_step : {NSW{1'b0}};
+  wire [TW-1:0] end_base = !refill_job ? reg_request_time :
+      ctx_switch ? ctx_rdata[WTS_SGATE_C_CHANGE_LSB+:TW] : ctx_rdata[WTS_SGATE_C_START_LSB+:TW];
+  wire [NSW-1:0] end_delta = !refill_job ? WTS_SGATE_SETUP_NS :
+      ctx_switch ? ctx_rdata[WTS_SGATE_C_ADMIN_CYCLE_LSB+:NSW] :
+      ctx_rdata[WTS_SGATE_C_OPER_CYCLE_LSB+:NSW];
+
+  // Next entry time and cycle end, and both plus the minimum interval. The
+  // nanoseconds are added in the context cycle, so every value is ready when
+  // the job reaches the decide state.
+  wire [TW-1:0] eng_next;
+  wire [TW-1:0] eng_end;
+  wire [TW-1:0] eng_next_min;
+  wire [TW-1:0] eng_end_min;
+
+  wts_psfp_gate_time u_time (
+      .clk(clk),
+      .time_add_ns(eng_state == WTS_SGATE_ENG_CONTEXT),
+      .time_add_carry(eng_state == WTS_SGATE_ENG_ADD),
+      .time_add_min(eng_state == WTS_SGATE_ENG_ADD_MIN),
+      .next_base(eng_time),
+      .next_delta(next_delta),
+      .end_base(end_base),
+      .end_delta(end_delta),
+      .time_next(eng_next),
+      .time_end(eng_end),
+      .time_next_min(eng_next_min),
+      .time_end_min(eng_end_min)
+  );
 
   // Job decisions
   wire change_known = word_pending && word_known;
@@ -209,90 +234,20 @@ module wts_psfp_gate (
   wire replace_known = !word_running || (eng_next_min > change_time);
   wire replace_boundary = (word_kind == WTS_SGATE_KIND_CYCLE) && (eng_time >= eng_end);
 
-  // List RAM port
-  reg list_en;
-  reg list_we;
-  reg [WTS_SGATE_LIST_ADDR_W-1:0] list_addr;
-  reg [WTS_SGATE_WORD_W-1:0] list_wdata;
-  wire [WTS_SGATE_WORD_W-1:0] list_rdata;
-  wire [WTS_SGATE_STATE_W-1:0] list_state = list_rdata[WTS_SGATE_STATE_W-1:0];
-  wire [NSW-1:0] list_interval = list_rdata[WTS_SGATE_STATE_W+:NSW];
+  // Register view of the context word
+  wire [WTS_AXI_DATA_W-1:0] read_value;
+  wire [WTS_SGATE_C_W-1:0] written_word;
 
-  // Context RAM port
-  reg ctx_en;
-  reg ctx_we;
-  reg [WTS_SGATE_W-1:0] ctx_addr;
-  reg [WTS_SGATE_C_W-1:0] ctx_wdata;
-  wire [WTS_SGATE_C_W-1:0] ctx_rdata;
-  reg [ROW_W-1:0] sweep_row;
-  wire sweep = !gate_init_done;
-
-  reg [WTS_SGATE_C_W-1:0] reset_word;
-
-  always @(*) begin
-    reset_word = {WTS_SGATE_C_W{1'b0}};
-    reset_word[WTS_SGATE_C_ADMIN_STATE_LSB+:WTS_SGATE_STATE_W] = WTS_SGATE_STATE_RESET;
-  end
-
-  // Register read data from the context
-  reg [WTS_AXI_DATA_W-1:0] read_value;
-
-  always @(*) begin
-    read_value = {WTS_AXI_DATA_W{1'b0}};
-    case (reg_offset)
-      WTS_SGATE_REG_CTRL: read_value[WTS_SGATE_CTRL_ENABLE] = eng_word[WTS_SGATE_C_ENABLE_LSB];
-      WTS_SGATE_REG_ADMIN_STATE:
-      read_value[WTS_SGATE_STATE_W-1:0] = eng_word[WTS_SGATE_C_ADMIN_STATE_LSB+:WTS_SGATE_STATE_W];
-      WTS_SGATE_REG_ADMIN_LIST_LEN: read_value[WTS_SGATE_LEN_W-1:0] = admin_len;
-      WTS_SGATE_REG_ADMIN_CYCLE_TIME: read_value[NSW-1:0] = admin_cycle;
-      WTS_SGATE_REG_ADMIN_BASE_NS: read_value[NSW-1:0] = word_base[NSW-1:0];
-      WTS_SGATE_REG_ADMIN_BASE_SEC_LO: read_value = word_base[NSW+:32];
-      WTS_SGATE_REG_ADMIN_BASE_SEC_HI: read_value[15:0] = word_base[TW-1-:16];
-      WTS_SGATE_REG_OPER_STATE: read_value[WTS_SGATE_STATE_W-1:0] = state_q[eng_gate];
-      WTS_SGATE_REG_OPER_LIST_LEN:
-      read_value[WTS_SGATE_LEN_W-1:0] = eng_word[WTS_SGATE_C_OPER_LEN_LSB+:WTS_SGATE_LEN_W];
-      WTS_SGATE_REG_OPER_CYCLE_TIME:
-      read_value[NSW-1:0] = eng_word[WTS_SGATE_C_OPER_CYCLE_LSB+:NSW];
-      WTS_SGATE_REG_CHANGE_TIME_NS: read_value[NSW-1:0] = word_change[NSW-1:0];
-      WTS_SGATE_REG_CHANGE_TIME_SEC_LO: read_value = word_change[NSW+:32];
-      WTS_SGATE_REG_CHANGE_TIME_SEC_HI: read_value[15:0] = word_change[TW-1-:16];
-      WTS_SGATE_REG_STATUS: begin
-        read_value[WTS_SGATE_STATUS_PENDING] = word_pending;
-        read_value[WTS_SGATE_STATUS_RUNNING] = word_running;
-        read_value[WTS_SGATE_STATUS_KNOWN] = word_pending && word_known;
-        read_value[WTS_SGATE_STATUS_COPY_BACK] = copy_req[eng_gate];
-      end
-      default: read_value = {WTS_AXI_DATA_W{1'b0}};
-    endcase
-  end
-
-  // Register writes into the context word
-  wire [NSW-1:0] wdata_ns = (reg_wdata[NSW-1:0] > WTS_SGATE_NS_MAX) ? WTS_SGATE_NS_MAX :
-      reg_wdata[NSW-1:0];
-  wire wdata_ns_high = (reg_wdata[31:NSW] != 0);
-  wire [NSW-1:0] write_ns = wdata_ns_high ? WTS_SGATE_NS_MAX : wdata_ns;
-  reg [WTS_SGATE_C_W-1:0] written_word;
-
-  always @(*) begin
-    written_word = eng_word;
-    if (reg_write) begin
-      case (reg_offset)
-        WTS_SGATE_REG_ADMIN_STATE:
-        written_word[WTS_SGATE_C_ADMIN_STATE_LSB+:WTS_SGATE_STATE_W] =
-            reg_wdata[WTS_SGATE_STATE_W-1:0];
-        WTS_SGATE_REG_ADMIN_LIST_LEN:
-        written_word[WTS_SGATE_C_ADMIN_LEN_LSB+:WTS_SGATE_LEN_W] = reg_wdata[WTS_SGATE_LEN_W-1:0];
-        WTS_SGATE_REG_ADMIN_CYCLE_TIME: written_word[WTS_SGATE_C_ADMIN_CYCLE_LSB+:NSW] = write_ns;
-        WTS_SGATE_REG_ADMIN_BASE_NS: written_word[WTS_SGATE_C_ADMIN_BASE_LSB+:NSW] = write_ns;
-        WTS_SGATE_REG_ADMIN_BASE_SEC_LO:
-        written_word[WTS_SGATE_C_ADMIN_BASE_LSB+NSW+:32] = reg_wdata;
-        WTS_SGATE_REG_ADMIN_BASE_SEC_HI:
-        written_word[WTS_SGATE_C_ADMIN_BASE_LSB+TW-16+:16] = reg_wdata[15:0];
-        default: begin
-        end
-      endcase
-    end
-  end
+  wts_psfp_gate_regs u_regs (
+      .reg_write(reg_write),
+      .reg_offset(reg_offset),
+      .reg_wdata(reg_wdata),
+      .eng_word(eng_word),
+      .oper_state(state_q[eng_gate]),
+      .copy_back(copy_req[eng_gate]),
+      .read_value(read_value),
+      .written_word(written_word)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -316,10 +271,6 @@ module wts_psfp_gate (
       gate_tbl_status <= WTS_TBL_OK;
       eng_word <= {WTS_SGATE_C_W{1'b0}};
       eng_time <= {TW{1'b0}};
-      eng_next <= {TW{1'b0}};
-      eng_end <= {TW{1'b0}};
-      eng_next_min <= {TW{1'b0}};
-      eng_end_min <= {TW{1'b0}};
       eng_event <= {TW{1'b0}};
       eng_kind <= WTS_SGATE_KIND_ENTRY;
       eng_rdata <= {WTS_AXI_DATA_W{1'b0}};
@@ -394,35 +345,23 @@ module wts_psfp_gate (
           eng_state <= (eng_job == WTS_SGATE_JOB_TABLE) ? WTS_SGATE_ENG_TABLE : WTS_SGATE_ENG_ADD;
         end
 
-        // Apply a fired switch, then form the next entry time and the cycle end
+        // Apply a fired switch while the event times form
         WTS_SGATE_ENG_ADD: begin
-          if (eng_job == WTS_SGATE_JOB_REFILL) begin
-            if (word_kind == WTS_SGATE_KIND_SWITCH && word_pending) begin
-              eng_word[WTS_SGATE_C_START_LSB+:TW] <= word_change;
-              eng_word[WTS_SGATE_C_INDEX_LSB+:WTS_SGATE_ENTRY_W] <= {WTS_SGATE_ENTRY_W{1'b0}};
-              eng_word[WTS_SGATE_C_OPER_LEN_LSB+:WTS_SGATE_LEN_W] <= admin_len;
-              eng_word[WTS_SGATE_C_OPER_CYCLE_LSB+:NSW] <= admin_cycle;
-              eng_word[WTS_SGATE_C_RUNNING_LSB] <= 1'b1;
-              eng_word[WTS_SGATE_C_PENDING_LSB] <= 1'b0;
-              eng_word[WTS_SGATE_C_KNOWN_LSB] <= 1'b0;
-              eng_end <= time_add(word_change, admin_cycle);
-              bank_q[eng_gate] <= !bank_q[eng_gate];
-              copy_req[eng_gate] <= 1'b1;
-            end else begin
-              eng_end <= time_add(eng_word[WTS_SGATE_C_START_LSB+:TW],
-                                  eng_word[WTS_SGATE_C_OPER_CYCLE_LSB+:NSW]);
-            end
-            eng_next <= time_add(eng_time, step);
-          end else begin
-            eng_end  <= time_add(reg_request_time, WTS_SGATE_SETUP_NS);
-            eng_next <= eng_time;
+          if (refill_job && word_kind == WTS_SGATE_KIND_SWITCH && word_pending) begin
+            eng_word[WTS_SGATE_C_START_LSB+:TW] <= word_change;
+            eng_word[WTS_SGATE_C_INDEX_LSB+:WTS_SGATE_ENTRY_W] <= {WTS_SGATE_ENTRY_W{1'b0}};
+            eng_word[WTS_SGATE_C_OPER_LEN_LSB+:WTS_SGATE_LEN_W] <= admin_len;
+            eng_word[WTS_SGATE_C_OPER_CYCLE_LSB+:NSW] <= admin_cycle;
+            eng_word[WTS_SGATE_C_RUNNING_LSB] <= 1'b1;
+            eng_word[WTS_SGATE_C_PENDING_LSB] <= 1'b0;
+            eng_word[WTS_SGATE_C_KNOWN_LSB] <= 1'b0;
+            bank_q[eng_gate] <= !bank_q[eng_gate];
+            copy_req[eng_gate] <= 1'b1;
           end
           eng_state <= WTS_SGATE_ENG_ADD_MIN;
         end
 
         WTS_SGATE_ENG_ADD_MIN: begin
-          eng_next_min <= time_add(eng_next, WTS_SGATE_MIN_INTERVAL);
-          eng_end_min <= time_add(eng_end, WTS_SGATE_MIN_INTERVAL);
           eng_state <= WTS_SGATE_ENG_DECIDE;
         end
 
@@ -572,20 +511,17 @@ module wts_psfp_gate (
       eng_job == WTS_SGATE_JOB_REFILL) ? !bank_q[eng_gate] : bank_q[eng_gate];
 
   always @(*) begin
-    ctx_en = sweep;
-    ctx_we = sweep;
-    ctx_addr = sweep_row[WTS_SGATE_W-1:0];
-    ctx_wdata = reset_word;
+    ctx_en = 1'b0;
+    ctx_we = 1'b0;
+    ctx_addr = pick_gate;
+    ctx_wdata = load_word;
     list_en = 1'b0;
     list_we = 1'b0;
     list_addr = {1'b0, list_gate, copy_entry};
     list_wdata = {WTS_SGATE_WORD_W{1'b0}};
     case (eng_state)
       WTS_SGATE_ENG_IDLE: begin
-        ctx_en = sweep || pick_refill || pick_reg || pick_table;
-        if (!sweep) begin
-          ctx_addr = pick_gate;
-        end
+        ctx_en = pick_refill || pick_reg || pick_table;
         if (pick_copy) begin
           list_en   = 1'b1;
           list_addr = {bank_q[copy_gate], copy_gate, copy_entry};
@@ -606,10 +542,9 @@ module wts_psfp_gate (
         end
       end
       WTS_SGATE_ENG_LOAD: begin
-        ctx_en = 1'b1;
-        ctx_we = 1'b1;
+        ctx_en   = 1'b1;
+        ctx_we   = 1'b1;
         ctx_addr = eng_gate;
-        ctx_wdata = load_word;
       end
       WTS_SGATE_ENG_COPY: begin
         list_en = 1'b1;
@@ -631,60 +566,20 @@ module wts_psfp_gate (
     endcase
   end
 
-  wts_ram_1rw #(
-      .WIDTH(WTS_SGATE_C_W),
-      .DEPTH(GATES)
-  ) u_context (
-      .clk  (clk),
-      .en   (ctx_en),
-      .we   (ctx_we),
-      .addr (ctx_addr),
-      .wdata(ctx_wdata),
-      .rdata(ctx_rdata)
+  wts_psfp_gate_store u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctx_en(ctx_en),
+      .ctx_we(ctx_we),
+      .ctx_addr(ctx_addr),
+      .ctx_wdata(ctx_wdata),
+      .ctx_rdata(ctx_rdata),
+      .list_en(list_en),
+      .list_we(list_we),
+      .list_addr(list_addr),
+      .list_wdata(list_wdata),
+      .list_rdata(list_rdata),
+      .store_init_done(gate_init_done)
   );
-
-  // List banks, four ways by the low entry bits
-  wire [1:0] list_way = list_addr[1:0];
-  wire [ROW_W-1:0] list_row = list_addr[WTS_SGATE_LIST_ADDR_W-1:2];
-  reg [1:0] list_way_q;
-  wire [WTS_SGATE_LIST_WAYS*WTS_SGATE_WORD_W-1:0] way_rdata;
-
-  always @(posedge clk) begin
-    if (list_en) begin
-      list_way_q <= list_way;
-    end
-  end
-
-  generate
-    for (gi = 0; gi < WTS_SGATE_LIST_WAYS; gi = gi + 1) begin : g_list
-      wire way_sel = list_en && (list_way == gi);
-      wts_ram_1rw #(
-          .WIDTH(WTS_SGATE_WORD_W),
-          .DEPTH(WTS_SGATE_LIST_ROWS)
-      ) u_list (
-          .clk  (clk),
-          .en   (sweep || way_sel),
-          .we   (sweep || (way_sel && list_we)),
-          .addr (sweep ? sweep_row : list_row),
-          .wdata(sweep ? {WTS_SGATE_WORD_W{1'b0}} : list_wdata),
-          .rdata(way_rdata[gi*WTS_SGATE_WORD_W+:WTS_SGATE_WORD_W])
-      );
-    end
-  endgenerate
-
-  assign list_rdata = way_rdata[list_way_q*WTS_SGATE_WORD_W+:WTS_SGATE_WORD_W];
-
-  // Init sweep
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_row <= {ROW_W{1'b0}};
-      gate_init_done <= 1'b0;
-    end else if (sweep) begin
-      sweep_row <= sweep_row + 1'b1;
-      if (sweep_row == LAST_ROW) begin
-        gate_init_done <= 1'b1;
-      end
-    end
-  end
 
 endmodule

@@ -26,7 +26,7 @@ module wts_psfp_meter (
 
   localparam [WTS_METER_W-1:0] LAST_METER = WTS_NUM_METERS[WTS_METER_W-1:0] - 1'b1;
   localparam integer LEN_UNITS_W = WTS_LEN_W + 1 + WTS_METER_FRAC_W;
-  localparam integer SUM_W = WTS_METER_BUCKET_W + 2;
+  localparam integer SUM_W = WTS_METER_BUCKET_W + 4;
 
   // Management states
   localparam [1:0] MGMT_IDLE = 2'd0;
@@ -122,22 +122,29 @@ module wts_psfp_meter (
   reg write_p3;
   reg [WTS_METER_W-1:0] meter_p3;
   reg [WTS_METER_E_W-1:0] word_p3;
-  reg write_p4;
-  reg [WTS_METER_W-1:0] meter_p4;
   reg [WTS_METER_E_W-1:0] word_p4;
+  reg forward_p2;
+  reg forward_p3;
+  reg forward_p4;
   wire [WTS_METER_E_W-1:0] ram_rdata;
 
+  // Match the meter against the operations ahead a cycle early, so that the
+  // forwarding selects come from flops.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       op_p1 <= WTS_METER_OP_NONE;
       op_p2 <= WTS_METER_OP_NONE;
       write_p3 <= 1'b0;
-      write_p4 <= 1'b0;
+      forward_p2 <= 1'b0;
+      forward_p3 <= 1'b0;
+      forward_p4 <= 1'b0;
     end else begin
       op_p1 <= op_p0;
       op_p2 <= op_p1;
       write_p3 <= (op_p2 != WTS_METER_OP_NONE);
-      write_p4 <= write_p3;
+      forward_p2 <= (op_p1 == WTS_METER_OP_REFRESH) && (meter_p1 == meter_p0);
+      forward_p3 <= (op_p2 != WTS_METER_OP_NONE) && (meter_p2 == meter_p0);
+      forward_p4 <= write_p3 && (meter_p3 == meter_p0);
     end
   end
 
@@ -148,9 +155,6 @@ module wts_psfp_meter (
     fold_p1  <= fold_p0;
   end
 
-  wire forward_p2 = (op_p2 == WTS_METER_OP_REFRESH) && (meter_p2 == meter_p1);
-  wire forward_p3 = write_p3 && (meter_p3 == meter_p1);
-  wire forward_p4 = write_p4 && (meter_p4 == meter_p1);
   wire [WTS_METER_E_W-1:0] word_p1 = forward_p2 ? word_p2 : forward_p3 ? word_p3 :
       forward_p4 ? word_p4 : ram_rdata;
 
@@ -168,12 +172,36 @@ module wts_psfp_meter (
   wire [WTS_METER_BUCKET_W-1:0] e_p1 = word_p1[WTS_METER_E_E_LSB+:WTS_METER_BUCKET_W];
   wire coupling_p1 = word_p1[WTS_METER_E_COUPLING_LSB];
 
-  wire [SUM_W-1:0] c_sum_p1 = {2'b00, c_p1} + {{(SUM_W - WTS_METER_RATE_W) {1'b0}}, cir_p1};
-  wire c_full_p1 = (c_sum_p1 > {2'b00, cbs_units_p1});
-  wire [SUM_W-1:0] c_overflow_p1 = c_full_p1 ? (c_sum_p1 - {2'b00, cbs_units_p1}) : {SUM_W{1'b0}};
-  wire [SUM_W:0] e_sum_p1 = {3'b000, e_p1} + {{(SUM_W + 1 - WTS_METER_RATE_W) {1'b0}}, eir_p1} +
-      (coupling_p1 ? {1'b0, c_overflow_p1} : {(SUM_W + 1) {1'b0}});
-  wire e_full_p1 = (e_sum_p1 > {3'b000, ebs_units_p1});
+  // Widen the operands, so that ~x adds as -x - 1 and a margin is negative
+  // exactly when its sum does not exceed the burst size
+  wire [SUM_W-1:0] cir_wide_p1 = {{(SUM_W - WTS_METER_RATE_W) {1'b0}}, cir_p1};
+  wire [SUM_W-1:0] eir_wide_p1 = {{(SUM_W - WTS_METER_RATE_W) {1'b0}}, eir_p1};
+  wire [SUM_W-1:0] c_wide_p1 = {{(SUM_W - WTS_METER_BUCKET_W) {1'b0}}, c_p1};
+  wire [SUM_W-1:0] e_wide_p1 = {{(SUM_W - WTS_METER_BUCKET_W) {1'b0}}, e_p1};
+  wire [SUM_W-1:0] cbs_wide_p1 = {{(SUM_W - WTS_METER_BUCKET_W) {1'b0}}, cbs_units_p1};
+  wire [SUM_W-1:0] ebs_wide_p1 = {{(SUM_W - WTS_METER_BUCKET_W) {1'b0}}, ebs_units_p1};
+
+  // Form every candidate sum and margin in parallel and select by the signs,
+  // to keep the stage one add deep. A sum is only kept when it does not
+  // exceed its burst size, so its upper bits go unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SUM_W-1:0] c_sum_p1 = c_wide_p1 + cir_wide_p1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SUM_W-1:0] c_margin_p1 = c_wide_p1 + cir_wide_p1 + ~cbs_wide_p1;
+  wire [SUM_W-1:0] e_plain_p1 = e_wide_p1 + eir_wide_p1;
+  wire [SUM_W-1:0] e_plain_margin_p1 = e_wide_p1 + eir_wide_p1 + ~ebs_wide_p1;
+  wire [SUM_W-1:0] e_coupled_p1 = e_wide_p1 + eir_wide_p1 + c_wide_p1 + cir_wide_p1 +
+      ~cbs_wide_p1 + 1'b1;
+  wire [SUM_W-1:0] e_coupled_margin_p1 = e_wide_p1 + eir_wide_p1 + c_wide_p1 + cir_wide_p1 +
+      ~cbs_wide_p1 + ~ebs_wide_p1 + 1'b1;
+
+  // Choose the buckets by the signs of the margins
+  wire c_full_p1 = !c_margin_p1[SUM_W-1];
+  wire take_overflow_p1 = coupling_p1 && c_full_p1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SUM_W-1:0] e_sum_p1 = take_overflow_p1 ? e_coupled_p1 : e_plain_p1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire e_full_p1 = take_overflow_p1 ? !e_coupled_margin_p1[SUM_W-1] : !e_plain_margin_p1[SUM_W-1];
   wire refresh_p1 = (op_p1 == WTS_METER_OP_REFRESH) || fold_p1;
   reg [WTS_METER_E_W-1:0] refreshed_p1;
 
@@ -261,7 +289,6 @@ module wts_psfp_meter (
   always @(posedge clk) begin
     meter_p3 <= meter_p2;
     word_p3  <= result_p2;
-    meter_p4 <= meter_p3;
     word_p4  <= word_p3;
   end
 
