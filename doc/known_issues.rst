@@ -36,6 +36,9 @@ Failing or missing checks
 - ``system_port_reset`` and ``system_cells`` fail: receive ``tready`` of a
   port stays high in the first cycle of its per-port reset, and copies that
   ``wts_tx`` discards at the reset are not counted as drops.
+- ``tx_port_reset_discards`` fails: around a per-port reset ``wts_tx``
+  reports two more discarded copies than the testbench model counts, and it
+  is not yet known which side is wrong.
 - ``top_port_reset`` fails: ``wts_qm`` flushes a port's queue through a
   stream whose read context is still busy, which the ``wts_bm`` checker
   stops on.

@@ -61,7 +61,8 @@ Read side
 ~~~~~~~~~
 
 Each egress stream has one read context. ``bm_rd_ctx_free[s]`` is high while
-stream ``s`` has no copy being read and no dropped copy being released. A
+stream ``s`` has no copy being read, no dropped copy being released and no
+drop event of its own waiting (see Drops). A
 dequeue (``qm_deq_valid`` with ``qm_deq_drop`` low) loads the context, and
 its first beat can be read two cycles later. One beat is read per cycle over
 all streams. A context is eligible when it has a credit, is not waiting
@@ -227,21 +228,54 @@ descriptor's ``sched`` bit) lose 1. A cut-through copy does the same when its
 last beat has been read. ``Sc`` or ``Bc`` lose 1 for every cell freed by its
 last copy. All counters are 14 bits wide and reset to 0.
 
-The limits are read as 14-bit cell or descriptor counts. The unit assumes
-that the registers reset to 0, which leaves every limit and reserve off.
+The limits and reserves are read as 14-bit cell or descriptor counts. After
+reset every limit register holds ``NUM_CELLS`` and both reserves hold
+``NUM_CELLS / 8`` (see the csr section). A value of 0 turns the limit or
+reserve off.
 
 Drops
 ~~~~~
 
-Every drop gives one ``bm_drop`` event. A frame drop carries the ingress port
-and reason with ``qvalid`` low. A copy drop carries the ingress port, the
-reason, the egress port and the class with ``qvalid`` high. Events are queued
-per source and sent one per cycle.
+Drops are reported on ``bm_drop``, at most one event per cycle. An event
+carries up to one frame drop and up to one copy drop per egress port:
 
 .. list-table::
    :header-rows: 1
 
-   * - Event
+   * - Field
+     - Bits
+     - Meaning
+   * - ``PORT``
+     - 4
+     - Ingress port of the frame drop
+   * - ``REASON``
+     - 5
+     - Reason of the frame drop
+   * - ``FRAME``
+     - 1
+     - The event carries a frame drop
+   * - ``QMASK``
+     - 12
+     - Egress ports with a copy drop, bit ``p`` for port ``p``
+   * - ``QTC``
+     - 3 per port
+     - Class of the copy dropped at port ``p``, in bits ``[3p+2:3p]``
+   * - ``QREASON``
+     - 5 per port
+     - Reason of the copy dropped at port ``p``, in bits ``[5p+4:5p]``
+
+``wts_csr`` counts a frame drop once at its ingress port and reason, and every
+copy drop once in the queue of its egress port and class. A frame is counted
+as a frame drop when it is not forwarded at all for a reason that concerns
+the whole frame. A copy is counted as a copy drop when it is refused or
+discarded while other copies of the frame may still be forwarded. In
+particular, a frame whose every copy is refused at admission gives copy drops
+only, one per refused copy, and no frame drop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Drop
      - When
      - Reason
    * - frame
@@ -250,9 +284,9 @@ per source and sent one per cycle.
    * - frame
      - decision of a frame whose first beat found no free cell
      - ``BUFFER_FULL``
-   * - copy
-     - refused at admission
-     - ``PORT_FLUSH``, ``ADMIT_CELLS`` or ``ADMIT_DESC``
+   * - copy, every refused copy of the decision in one event
+     - admission
+     - ``PORT_FLUSH``, ``ADMIT_CELLS`` or ``ADMIT_DESC`` per copy
    * - frame
      - retirement of a frame with admitted copies that was cut after its
        decision
@@ -271,10 +305,23 @@ per source and sent one per cycle.
      - dequeue with ``qm_deq_drop``
      - ``PORT_FLUSH`` if the egress port is in reset, else ``QUEUE_MAX_SDU``
 
-A frame whose copies are all refused at admission gives only its copy
-events. Its remaining beats are not written and its cells are returned when
-it retires. A frame that finds no free cell in mid-frame is cut: its later
-beats are dropped and its cells are returned at retirement.
+No event is ever lost, whatever the load, because no two drops compete for
+one field of an event:
+
+- The frame drop of a decision leaves 2 cycles after ``frer_dec`` and the
+  frame drop of a retirement 1 cycle after the retirement. Retirement pauses
+  in the cycle after a decision that drops its frame, so the two never meet.
+- The refused copies of a decision all leave in its own event, 2 cycles after
+  ``frer_dec``.
+- A drop dequeue is held for its egress stream until a cycle in which the
+  decision has no refused copy at that port. The express stream of a port
+  goes before its preemptable stream. ``bm_rd_ctx_free[s]`` stays low until
+  the event has left, so each stream holds at most one.
+
+A frame whose copies are all refused at admission has its remaining beats
+discarded, and its cells are returned when it retires. A frame that finds no
+free cell in mid-frame is cut: its later beats are dropped and its cells are
+returned at retirement.
 
 Port reset
 ~~~~~~~~~~
@@ -283,8 +330,9 @@ While ``csr_port_rst[p]`` is high, new copies to port ``p`` are refused
 with ``PORT_FLUSH``. Stored copies that qm drains as drop dequeues are
 released by the walker, and cut-through copies are read to their end without
 output. ``bm_port_flushed[p]`` is high when no admitted copy to ``p`` is
-waiting, queued or being read, which is ``Pd[p] = 0`` and both read contexts
-of the port idle. It is also high outside reset when the port holds nothing.
+waiting, queued or being read and no drop event of the port is waiting, which
+is ``Pd[p] = 0`` and both read contexts of the port idle. It is also high
+outside reset when the port holds nothing.
 
 Latencies
 ~~~~~~~~~
@@ -314,7 +362,8 @@ Latencies
      - ``NUM_CELLS`` + 1 (count RAM sweep)
 
 Retirement serves one stream per cycle, round-robin among streams whose
-oldest frame is complete. The enqueue port serves cut-through, scheduled and
+oldest frame is complete, and skips the cycle after a decision that drops its
+frame. The enqueue port serves cut-through, scheduled and
 bulk jobs in that order, and a multicast job emits its copies in ascending
 port order.
 

@@ -467,6 +467,9 @@ Per-port counters sit at 0x40000 + 0x400 * p:
    * - 0x048
      - ``TX_ERRORS``
      - Transmitted frames with the error marker
+   * - 0x050
+     - ``TX_DISCARDS``
+     - Copies discarded by a per-port reset before they started on the MAC
    * - 0x080 + 8 * r
      - ``DROP[r]``
      - Frame drops with reason ``r`` (0 to 17) counted at the ingress port
@@ -475,9 +478,12 @@ Per-port counters sit at 0x40000 + 0x400 * p:
      - Copy drops of class ``tc`` counted at the egress port
 
 An ``rx_stat`` event with several error flags increments each of their
-counters. A ``bm_drop`` event with ``qvalid`` set counts as a copy drop at
-its egress port and class, otherwise as a frame drop at its ingress port and
-reason.
+counters, and one with the ``down`` flag increments ``DROP[PORT_DOWN]`` of its
+port. A ``tx_stat`` event with the ``discard`` flag increments only
+``TX_DISCARDS``. A ``bm_drop`` event with its frame flag set increments
+``DROP[r]`` of its ingress port and reason, and it increments
+``QUEUE_DROP[tc]`` of every egress port in its copy mask with that port's
+class, all in the same cycle.
 
 Per-filter counters sit at 0x60000 + 0x40 * f for filters 0 to 1023, at
 offsets 0x00 ``MATCHING``, 0x08 ``PASSING``, 0x10 ``GATE_DROP``, 0x18
@@ -500,7 +506,9 @@ Counter engines
 Each counter kind has its own engine with a two-port RAM, an 8-entry event
 FIFO and a three-stage read-modify-write pipeline with forwarding, so every
 source can deliver one event per cycle to any counter, repeated counters
-included, in the same cycle as every other source. A management read takes a
+included, in the same cycle as every other source. The queue drop counters
+have one engine per egress port, so one ``bm_drop`` event updates a queue of
+every port at once. A management read takes a
 cycle in which its engine has no event waiting. After 16 cycles of waiting it
 takes the next cycle as long as the FIFO can hold the event displaced by it,
 so no event is ever lost. A read of an engine that receives an event in every

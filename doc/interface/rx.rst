@@ -70,7 +70,7 @@ Frame outcomes
    * - ``PORT_CTRL.RX_EN`` clear at the first word
      - none
      - none
-     - none
+     - down, len 0
 
 An oversize frame ends as soon as its ``PORT_MAX_LEN + 1``-th byte arrives. Its
 FCS is not checked and the rest of the frame is discarded. Both fcs and macerr
@@ -163,10 +163,13 @@ its turn, in which a 10 Gb/s stream ends at most 5 frames.
 Resets and disabled ports
 -------------------------
 
-``tready`` is low in core reset, until ``csr_init_done``, and while
-``csr_port_rst`` is high for the port. A disabled port (``PORT_CTRL.RX_EN``
-clear) keeps ``tready`` high and drops whole frames, decided at each frame's
-first word, without a statistics record.
+``tready`` is low in core reset, until ``csr_init_done``, and in every cycle
+in which ``csr_port_rst`` is high for the port, starting with the first. It
+rises in the cycle after ``csr_port_rst`` falls. A disabled port
+(``PORT_CTRL.RX_EN`` clear) keeps ``tready`` high and drops whole frames,
+decided at each frame's first word. Each such frame gives one statistics
+record with the ``down`` flag, which ``wts_csr`` counts as a frame drop with
+reason ``PORT_DOWN``.
 
 When ``csr_port_rst`` rises, a frame in progress on that port ends. If it was
 committed, its last beat carries ``err``, holding the words received so far,

@@ -180,6 +180,13 @@ frame ended with ``tuser``). The event follows the acceptance of the last
 word by at least 2 cycles. Events of different streams are issued round
 robin, one per cycle, and each stream queues up to 4 of them.
 
+A copy that a per-port reset discards before its first word reached the MAC
+gives one ``tx_stat`` event with ``discard`` set, length 0 and ``err`` clear.
+This covers a copy whose first beat arrives while ``csr_port_rst_req`` or
+``csr_port_rst`` is high and a copy that waits in the FIFO when the reset
+empties it. A stream reports its sent frames before its discards, and it
+counts up to 31 pending discards.
+
 ``tx_stream_busy[s]`` is high while stream ``s`` has a beat in the edit
 pipeline, an open frame in the edit state, an entry in its FIFO or a word on
 the MAC interface.

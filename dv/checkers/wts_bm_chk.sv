@@ -88,7 +88,7 @@ module wts_bm_chk #(
 
   a_drop_events :
   assert property (!drop_overflow)
-  else $error("wts_bm: drop event queue overflowed");
+  else $error("wts_bm: two drop events met in one field");
 
   // Credits per egress stream
   int credits[NUM_STREAMS];

@@ -16,13 +16,13 @@ module wts_rx_chk #(
       csr_init_done
   ) |-> rx_e_tready == '0 && rx_p_tready == '0);
   a_tready_in_port_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) ((csr_port_rst | $past(
       csr_port_rst
-  ) & (rx_e_tready | rx_p_tready)) == '0);
+  )) & (rx_e_tready | rx_p_tready)) == '0);
   a_tready_in_operation :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       csr_init_done
-  ) |-> (rx_e_tready | $past(
+  ) |-> (rx_e_tready | csr_port_rst | $past(
       csr_port_rst
   )) == '1);
 

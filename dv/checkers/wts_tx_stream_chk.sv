@@ -21,7 +21,10 @@ module wts_tx_stream_chk (
     input logic ts_captured,
     input logic first_accept,
     input logic out_event,
-    input logic tsq_valid
+    input logic tsq_valid,
+    input logic discard_first,
+    input logic discard_head,
+    input logic [4:0] discard_count
 );
 
   `include "wts_defs.vh"
@@ -66,6 +69,10 @@ module wts_tx_stream_chk (
   assert property (first_accept && out_event && !port_reset |-> tsq_valid)
   else $error("wts_tx_stream: event frame started without its timestamp record");
 
+  a_discard_count :
+  assert property ((discard_first || discard_head) |-> discard_count < 5'd30)
+  else $error("wts_tx_stream: discard count %0d about to wrap", discard_count);
+
   a_capture_free :
   assert property (ts_capture |-> !ts_captured)
   else $error("wts_tx_stream: strobe captured over an unread capture");
@@ -93,5 +100,8 @@ bind wts_tx_stream wts_tx_stream_chk u_wts_tx_stream_chk (
     .ts_captured(ts_captured),
     .first_accept(first_accept),
     .out_event(out_event),
-    .tsq_valid(tsq_valid)
+    .tsq_valid(tsq_valid),
+    .discard_first(discard_first),
+    .discard_head(discard_head),
+    .discard_count(discard_count)
 );

@@ -158,7 +158,6 @@ module wts_bm (
   wire frame_overflow;
   wire walker_busy;
   wire drop_overflow;
-  wire [WTS_STREAM_W-1:0] deq_ingress_stream = qm_deq_desc[WTS_DESC_STREAM_LSB+:WTS_STREAM_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Admission
@@ -184,8 +183,8 @@ module wts_bm (
   wire dec_drop_valid;
   wire [WTS_PORT_W-1:0] dec_drop_port;
   wire [WTS_REASON_W-1:0] dec_drop_reason;
+  wire dec_drop_next;
   wire copy_drop_valid;
-  wire [WTS_PORT_W-1:0] copy_drop_port;
   wire [NUM_PORTS-1:0] copy_drop_mask;
   wire [NUM_PORTS*WTS_BM_OUTCOME_W-1:0] copy_drop_outcome;
   wire [NUM_PORTS*WTS_TC_W-1:0] copy_drop_tc;
@@ -240,6 +239,8 @@ module wts_bm (
   wire deq_release_sched;
   wire [FW-1:0] deq_release_cells;
   wire [NUM_STREAMS-1:0] ctx_busy;
+  wire [NUM_STREAMS-1:0] read_ctx_free;
+  wire [NUM_STREAMS-1:0] queue_drop_pending;
   wire end_rd_en;
   wire [CELL_W-1:0] end_rd_addr;
   wire [END_W-1:0] end_rd_data;
@@ -324,7 +325,7 @@ module wts_bm (
       .end_good(frer_end[WTS_END_GOOD_LSB]),
       .end_reason(frer_end[WTS_END_REASON_LSB+:WTS_REASON_W]),
       .end_len(frer_end[WTS_END_LEN_LSB+:WTS_LEN_W]),
-      .retire_ready(retire_ready),
+      .retire_ready(retire_ready && !dec_drop_next),
       .retire_valid(retire_valid),
       .retire_stream(retire_stream),
       .retire_head(retire_head),
@@ -384,8 +385,8 @@ module wts_bm (
       .frame_drop_valid(dec_drop_valid),
       .frame_drop_port(dec_drop_port),
       .frame_drop_reason(dec_drop_reason),
+      .frame_drop_next(dec_drop_next),
       .copy_drop_valid(copy_drop_valid),
-      .copy_drop_port(copy_drop_port),
       .copy_drop_mask(copy_drop_mask),
       .copy_drop_outcome(copy_drop_outcome),
       .copy_drop_tc(copy_drop_tc),
@@ -434,7 +435,7 @@ module wts_bm (
       .copy_wr_stream(commit_stream),
       .ct_full(ct_full),
       .stored_pending(stored_pending),
-      .retire_valid(retire_valid),
+      .retire_valid(retire_valid && !dec_drop_next),
       .retire_ready(retire_ready),
       .retire_stream(retire_stream),
       .retire_head(retire_head),
@@ -534,7 +535,7 @@ module wts_bm (
       .read_end_cells(read_end_cells),
       .bm_rd_valid(bm_rd_valid),
       .bm_rd(bm_rd),
-      .bm_rd_ctx_free(bm_rd_ctx_free),
+      .bm_rd_ctx_free(read_ctx_free),
       .ctx_busy(ctx_busy)
   );
 
@@ -596,7 +597,6 @@ module wts_bm (
       .clk(clk),
       .rst_n(rst_n),
       .copy_valid(copy_drop_valid),
-      .copy_port(copy_drop_port),
       .copy_mask(copy_drop_mask),
       .copy_outcome(copy_drop_outcome),
       .copy_tc(copy_drop_tc),
@@ -607,10 +607,10 @@ module wts_bm (
       .retire_port(retire_drop_port),
       .retire_reason(retire_drop_reason),
       .queue_valid(qm_deq_valid && qm_deq_drop),
-      .queue_port(deq_ingress_stream[WTS_STREAM_W-1:1]),
+      .queue_stream(qm_deq_stream),
       .queue_reason(deq_drop_reason),
-      .queue_egress_port(deq_egress_port),
       .queue_tc(qm_deq_desc[WTS_DESC_TC_LSB+:WTS_TC_W]),
+      .queue_pending(queue_drop_pending),
       .bm_drop_valid(bm_drop_valid),
       .bm_drop(bm_drop),
       .overflow(drop_overflow)
@@ -700,7 +700,7 @@ module wts_bm (
 
   // Stored size and verdict at the head cell, for cut-through copies
   // dequeued after their frame retired
-  wire retire_fire = retire_valid && retire_ready;
+  wire retire_fire = retire_valid && retire_ready && !dec_drop_next;
 
   wts_ram_1r1w #(
       .WIDTH(END_W),
@@ -737,11 +737,15 @@ module wts_bm (
   assign bm_used_count = used_count;
   assign bm_inflight_count = inflight_count;
 
+  // Keep a stream busy until its queue drop event has left
+  assign bm_rd_ctx_free = read_ctx_free & ~queue_drop_pending;
+
   // Port holds no copy
   genvar g;
   generate
     for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_flushed
-      assign bm_port_flushed[g] = port_empty[g] && !ctx_busy[2*g] && !ctx_busy[2*g+1];
+      assign bm_port_flushed[g] = port_empty[g] && !ctx_busy[2*g] && !ctx_busy[2*g+1] &&
+          !queue_drop_pending[2*g] && !queue_drop_pending[2*g+1];
     end
   endgenerate
 

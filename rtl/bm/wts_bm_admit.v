@@ -41,8 +41,8 @@ module wts_bm_admit (
     frame_drop_valid,
     frame_drop_port,
     frame_drop_reason,
+    frame_drop_next,
     copy_drop_valid,
-    copy_drop_port,
     copy_drop_mask,
     copy_drop_outcome,
     copy_drop_tc,
@@ -130,8 +130,8 @@ module wts_bm_admit (
   output wire frame_drop_valid;
   output wire [WTS_PORT_W-1:0] frame_drop_port;
   output wire [WTS_REASON_W-1:0] frame_drop_reason;
+  output wire frame_drop_next;
   output wire copy_drop_valid;
-  output wire [WTS_PORT_W-1:0] copy_drop_port;
   output wire [NUM_PORTS-1:0] copy_drop_mask;
   output wire [NUM_PORTS * OW-1:0] copy_drop_outcome;
   output wire [NUM_PORTS * WTS_TC_W-1:0] copy_drop_tc;
@@ -445,8 +445,8 @@ module wts_bm_admit (
   assign frame_drop_valid = s2_valid && (s2_drop || s2_cut);
   assign frame_drop_port = s2_stream[WTS_STREAM_W-1:1];
   assign frame_drop_reason = s2_drop ? s2_reason : WTS_DROP_BUFFER_FULL;
+  assign frame_drop_next = s1_valid && !s1_live;
   assign copy_drop_valid = s2_valid && (|(s2_dest & ~s2_admit));
-  assign copy_drop_port = s2_stream[WTS_STREAM_W-1:1];
   assign copy_drop_mask = s2_dest & ~s2_admit;
   assign copy_drop_outcome = s2_final;
   assign copy_drop_tc = s2_tc;

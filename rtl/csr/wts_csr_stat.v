@@ -30,7 +30,7 @@ module wts_csr_stat (
   `include "wts_csr.vh"
 
   localparam integer PORT_IDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam integer DROP_DEPTH = NUM_PORTS * WTS_STAT_PORT_SLOTS;
+  localparam integer DROP_DEPTH = NUM_PORTS * WTS_STAT_REASON_SLOTS;
   localparam integer DROP_ADDR_W = $clog2(DROP_DEPTH);
   localparam integer FILTER_ADDR_W = $clog2(WTS_STAT_FILTERS);
   localparam integer FRER_RECOVERY_DEPTH = WTS_STAT_FRER_INDICES * WTS_STAT_FRER_SLOTS;
@@ -46,6 +46,7 @@ module wts_csr_stat (
   localparam [3:0] FRER_KIND_LIMIT = WTS_STAT_FRER_KINDS[3:0];
   localparam [2:0] FILTER_SLOT_LIMIT = 3'd5;
   localparam [WTS_PORT_W-1:0] EVENT_PORT_LIMIT = NUM_PORTS[WTS_PORT_W-1:0];
+  localparam integer QUEUE_ADDR_W = PORT_IDX_W + WTS_TC_W;
 
   input wire clk;
   input wire rst_n;
@@ -75,8 +76,13 @@ module wts_csr_stat (
   reg [WTS_RXS_W-1:0] rx_q;
   reg tx_valid_q;
   reg [WTS_TXS_W-1:0] tx_q;
-  reg drop_valid_q;
+  reg drop_frame_q;
+  reg [NUM_PORTS-1:0] drop_queue_q;
+  // Copy drop reasons are not counted, and the mask and classes of ports
+  // above NUM_PORTS are always zero
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [WTS_DROPS_W-1:0] drop_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg psfp_valid_q;
   reg [WTS_PSFPS_W-1:0] psfp_q;
   reg frer_valid_q;
@@ -92,16 +98,17 @@ module wts_csr_stat (
     if (!rst_n) begin
       rx_valid_q   <= 1'b0;
       tx_valid_q   <= 1'b0;
-      drop_valid_q <= 1'b0;
+      drop_frame_q <= 1'b0;
+      drop_queue_q <= {NUM_PORTS{1'b0}};
       psfp_valid_q <= 1'b0;
       frer_valid_q <= 1'b0;
       learn_fail_q <= 1'b0;
     end else begin
       rx_valid_q <= rx_stat_valid && (rx_stat[WTS_RXS_PORT_LSB+:WTS_PORT_W] < EVENT_PORT_LIMIT);
       tx_valid_q <= tx_stat_valid && (tx_stat[WTS_TXS_PORT_LSB+:WTS_PORT_W] < EVENT_PORT_LIMIT);
-      drop_valid_q <= bm_drop_valid && (bm_drop[WTS_DROPS_QVALID_LSB]
-          ? (bm_drop[WTS_DROPS_QPORT_LSB+:WTS_PORT_W] < EVENT_PORT_LIMIT)
-          : (bm_drop[WTS_DROPS_PORT_LSB+:WTS_PORT_W] < EVENT_PORT_LIMIT));
+      drop_frame_q <= bm_drop_valid && bm_drop[WTS_DROPS_FRAME_LSB] &&
+          (bm_drop[WTS_DROPS_PORT_LSB+:WTS_PORT_W] < EVENT_PORT_LIMIT);
+      drop_queue_q <= {NUM_PORTS{bm_drop_valid}} & bm_drop[WTS_DROPS_QMASK_LSB+:NUM_PORTS];
       psfp_valid_q <= psfp_stat_valid;
       frer_valid_q <= frer_stat_valid;
       learn_fail_q <= fdb_learn_fail;
@@ -120,12 +127,13 @@ module wts_csr_stat (
   wire [PORT_IDX_W-1:0] rx_port = rx_q[WTS_RXS_PORT_LSB+:PORT_IDX_W];
   wire [OCTET_W-1:0] rx_octets = {1'b0, rx_q[WTS_RXS_LEN_LSB+:WTS_LEN_W]} + WTS_FCS_BYTES[OCTET_W-1:0];
   wire [PORT_IDX_W-1:0] tx_port = tx_q[WTS_TXS_PORT_LSB+:PORT_IDX_W];
-  wire tx_good = !tx_q[WTS_TXS_ERR_LSB];
+  wire tx_discard = tx_q[WTS_TXS_DISCARD_LSB];
+  wire tx_good = !tx_q[WTS_TXS_ERR_LSB] && !tx_discard;
+  wire tx_bad = tx_q[WTS_TXS_ERR_LSB] && !tx_discard;
   wire [OCTET_W-1:0] tx_octets = {1'b0, tx_q[WTS_TXS_LEN_LSB+:WTS_LEN_W]} + WTS_FCS_BYTES[OCTET_W-1:0];
-  wire drop_queue = drop_q[WTS_DROPS_QVALID_LSB];
-  wire [DROP_ADDR_W-1:0] drop_addr = drop_queue
-      ? {drop_q[WTS_DROPS_QPORT_LSB+:PORT_IDX_W], 1'b1, 2'b00, drop_q[WTS_DROPS_QTC_LSB+:WTS_TC_W]}
-      : {drop_q[WTS_DROPS_PORT_LSB+:PORT_IDX_W], 1'b0, drop_q[WTS_DROPS_REASON_LSB+:WTS_REASON_W]};
+  wire [DROP_ADDR_W-1:0] drop_addr = {
+    drop_q[WTS_DROPS_PORT_LSB+:PORT_IDX_W], drop_q[WTS_DROPS_REASON_LSB+:WTS_REASON_W]
+  };
   wire [FILTER_ADDR_W-1:0] filter_addr = psfp_q[WTS_PSFPS_FILTER_LSB+:FILTER_ADDR_W];
   // Generated-frame counters sit above the recovery counters, one per handle
   wire frer_gen = (frer_q[WTS_FRERS_KIND_LSB+:4] == WTS_FRER_GEN_FRAME);
@@ -292,7 +300,7 @@ module wts_csr_stat (
   ) u_tx_errors (
       .clk(clk),
       .rst_n(rst_n),
-      .event_valid(tx_valid_q && !tx_good),
+      .event_valid(tx_valid_q && tx_bad),
       .event_addr(tx_port),
       .event_inc(1'b1),
       .read_valid(lane_read_valid[WTS_LANE_TX_ERRORS]),
@@ -302,14 +310,47 @@ module wts_csr_stat (
       .init_done(lane_init_done[WTS_LANE_TX_ERRORS])
   );
 
-  // Frame and copy drops
+  wts_csr_counter #(
+      .DEPTH(NUM_PORTS),
+      .INC_W(1)
+  ) u_tx_discards (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(tx_valid_q && tx_discard),
+      .event_addr(tx_port),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_TX_DISCARDS]),
+      .read_addr(lane_read_addr[0+:PORT_IDX_W]),
+      .read_ack(lane_read_ack[WTS_LANE_TX_DISCARDS]),
+      .read_data(lane_read_data[WTS_LANE_TX_DISCARDS]),
+      .init_done(lane_init_done[WTS_LANE_TX_DISCARDS])
+  );
+
+  // Frames dropped while receive is disabled
+  wts_csr_counter #(
+      .DEPTH(NUM_PORTS),
+      .INC_W(1)
+  ) u_port_down (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(rx_valid_q && rx_q[WTS_RXS_DOWN_LSB]),
+      .event_addr(rx_port),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_PORT_DOWN]),
+      .read_addr(lane_read_addr[0+:PORT_IDX_W]),
+      .read_ack(lane_read_ack[WTS_LANE_PORT_DOWN]),
+      .read_data(lane_read_data[WTS_LANE_PORT_DOWN]),
+      .init_done(lane_init_done[WTS_LANE_PORT_DOWN])
+  );
+
+  // Frame drops per ingress port and reason
   wts_csr_counter #(
       .DEPTH(DROP_DEPTH),
       .INC_W(1)
   ) u_drops (
       .clk(clk),
       .rst_n(rst_n),
-      .event_valid(drop_valid_q),
+      .event_valid(drop_frame_q),
       .event_addr(drop_addr),
       .event_inc(1'b1),
       .read_valid(lane_read_valid[WTS_LANE_DROP]),
@@ -318,6 +359,49 @@ module wts_csr_stat (
       .read_data(lane_read_data[WTS_LANE_DROP]),
       .init_done(lane_init_done[WTS_LANE_DROP])
   );
+
+  // Copy drops, one bank per egress port so that one event can count a copy
+  // on every port in the same cycle
+  wire [NUM_PORTS-1:0] queue_read_ack;
+  wire [NUM_PORTS*WTS_CNT_W-1:0] queue_read_data;
+  wire [NUM_PORTS-1:0] queue_init_done;
+  wire [PORT_IDX_W-1:0] queue_read_port = lane_read_addr[WTS_TC_W+:PORT_IDX_W];
+  reg [WTS_CNT_W-1:0] queue_data_sel;
+  integer bank;
+
+  genvar g;
+  generate
+    for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_queue_drops
+      wts_csr_counter #(
+          .DEPTH(WTS_NUM_TC),
+          .INC_W(1)
+      ) u_queue_drops (
+          .clk(clk),
+          .rst_n(rst_n),
+          .event_valid(drop_queue_q[g]),
+          .event_addr(drop_q[WTS_DROPS_QTC_LSB+g*WTS_TC_W+:WTS_TC_W]),
+          .event_inc(1'b1),
+          .read_valid(lane_read_valid[WTS_LANE_QUEUE_DROP] &&
+                      (queue_read_port == g[PORT_IDX_W-1:0])),
+          .read_addr(lane_read_addr[0+:WTS_TC_W]),
+          .read_ack(queue_read_ack[g]),
+          .read_data(queue_read_data[g*WTS_CNT_W+:WTS_CNT_W]),
+          .init_done(queue_init_done[g])
+      );
+    end
+  endgenerate
+
+  always @(*) begin
+    queue_data_sel = {WTS_CNT_W{1'b0}};
+    for (bank = 0; bank < NUM_PORTS; bank = bank + 1) begin
+      queue_data_sel = queue_data_sel |
+          ({WTS_CNT_W{queue_read_ack[bank]}} & queue_read_data[bank*WTS_CNT_W+:WTS_CNT_W]);
+    end
+  end
+
+  assign lane_read_ack[WTS_LANE_QUEUE_DROP]  = |queue_read_ack;
+  assign lane_read_data[WTS_LANE_QUEUE_DROP] = queue_data_sel;
+  assign lane_init_done[WTS_LANE_QUEUE_DROP] = &queue_init_done;
 
   // Stream filter lanes
   wts_csr_counter #(
@@ -456,6 +540,7 @@ module wts_csr_stat (
   wire [SLOT_W-1:0] port_slot = access_addr[9:3];
   wire [SLOT_W-1:0] drop_reason = port_slot - DROP_SLOT;
   wire [SLOT_W-1:0] queue_tc = port_slot - QUEUE_SLOT;
+  wire [PORT_IDX_W-1:0] decode_port = stat_port[0+:PORT_IDX_W];
   wire [2:0] filter_slot = access_addr[5:3];
   wire [3:0] frer_kind = access_addr[6:3];
 
@@ -495,22 +580,19 @@ module wts_csr_stat (
         decode_lane = WTS_LANE_TX_OCTETS[WTS_LANE_ID_W-1:0];
       end else if (port_slot == WTS_STAT_TX_ERRORS[9:3]) begin
         decode_lane = WTS_LANE_TX_ERRORS[WTS_LANE_ID_W-1:0];
+      end else if (port_slot == WTS_STAT_TX_DISCARDS[9:3]) begin
+        decode_lane = WTS_LANE_TX_DISCARDS[WTS_LANE_ID_W-1:0];
+      end else if (drop_reason == {2'b00, WTS_DROP_PORT_DOWN}) begin
+        decode_lane = WTS_LANE_PORT_DOWN[WTS_LANE_ID_W-1:0];
       end else if (drop_reason < NUM_REASON_SLOTS) begin
         decode_lane = WTS_LANE_DROP[WTS_LANE_ID_W-1:0];
         decode_lane_addr = {
-          {(WTS_CNT_ADDR_W - DROP_ADDR_W) {1'b0}},
-          stat_port[0+:PORT_IDX_W],
-          1'b0,
-          drop_reason[0+:WTS_REASON_W]
+          {(WTS_CNT_ADDR_W - DROP_ADDR_W) {1'b0}}, decode_port, drop_reason[0+:WTS_REASON_W]
         };
       end else if (queue_tc < NUM_TC_SLOTS) begin
-        decode_lane = WTS_LANE_DROP[WTS_LANE_ID_W-1:0];
+        decode_lane = WTS_LANE_QUEUE_DROP[WTS_LANE_ID_W-1:0];
         decode_lane_addr = {
-          {(WTS_CNT_ADDR_W - DROP_ADDR_W) {1'b0}},
-          stat_port[0+:PORT_IDX_W],
-          1'b1,
-          2'b00,
-          queue_tc[0+:WTS_TC_W]
+          {(WTS_CNT_ADDR_W - QUEUE_ADDR_W) {1'b0}}, decode_port, queue_tc[0+:WTS_TC_W]
         };
       end else begin
         decode_mapped = 1'b0;
@@ -522,7 +604,7 @@ module wts_csr_stat (
       decode_mapped = (filter_slot < FILTER_SLOT_LIMIT);
     end else if (in_frer_window) begin
       decode_window = WTS_SNAP_FRER[WTS_SNAP_ID_W-1:0];
-      decode_lane = WTS_LANE_FRER[WTS_LANE_ID_W-1:0];
+      decode_lane   = WTS_LANE_FRER[WTS_LANE_ID_W-1:0];
       if (access_addr[15]) begin
         decode_lane_addr = FRER_RECOVERY_DEPTH[WTS_CNT_ADDR_W-1:0]
             + {{(WTS_CNT_ADDR_W - WTS_FRERS_INDEX_W) {1'b0}}, access_addr[3+:WTS_FRERS_INDEX_W]};

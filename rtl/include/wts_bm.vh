@@ -19,8 +19,6 @@ localparam integer WTS_BM_FRAME_FILL_W = 3;
 localparam integer WTS_BM_REPL_DEPTH = 8;
 localparam integer WTS_BM_DONE_DEPTH = 8;
 localparam integer WTS_BM_RETURN_DEPTH = 4;
-localparam integer WTS_BM_EVENT_DEPTH = 16;
-localparam integer WTS_BM_COPY_DROP_DEPTH = 16;
 
 // Frame pools
 localparam WTS_BM_POOL_BULK = 1'b0;

@@ -28,8 +28,7 @@ localparam integer WTS_STAT_FILTERS = 1024;
 localparam integer WTS_STAT_FRER_INDICES = 256;
 localparam integer WTS_STAT_FRER_KINDS = 9;
 localparam integer WTS_STAT_FRER_SLOTS = 16;
-localparam integer WTS_STAT_PORT_SLOTS = 64;
-localparam integer WTS_STAT_QUEUE_SLOT = 32;
+localparam integer WTS_STAT_REASON_SLOTS = 32;
 
 // AXI4-Lite responses
 localparam [1:0] WTS_AXI_OKAY = 2'b00;
@@ -49,7 +48,7 @@ localparam integer WTS_CNT_READ_WAIT = 16;
 localparam integer WTS_CNT_W = 64;
 localparam integer WTS_CNT_HALF_W = 32;
 localparam integer WTS_CNT_ADDR_W = 13;
-localparam integer WTS_CNT_LANES = 18;
+localparam integer WTS_CNT_LANES = 21;
 localparam integer WTS_LANE_RX_FRAMES = 0;
 localparam integer WTS_LANE_RX_OCTETS = 1;
 localparam integer WTS_LANE_RX_FCS = 2;
@@ -68,6 +67,9 @@ localparam integer WTS_LANE_SDU_DROP = 14;
 localparam integer WTS_LANE_METER_DROP = 15;
 localparam integer WTS_LANE_FRER = 16;
 localparam integer WTS_LANE_LEARN = 17;
+localparam integer WTS_LANE_QUEUE_DROP = 18;
+localparam integer WTS_LANE_TX_DISCARDS = 19;
+localparam integer WTS_LANE_PORT_DOWN = 20;
 localparam integer WTS_LANE_ID_W = 5;
 
 // Statistics windows for the high-word snapshot

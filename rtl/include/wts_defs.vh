@@ -246,20 +246,25 @@ localparam integer WTS_RXS_RUNT_LSB = 18;
 localparam integer WTS_RXS_OVERSIZE_LSB = 19;
 localparam integer WTS_RXS_MACERR_LSB = 20;
 localparam integer WTS_RXS_OVERFLOW_LSB = 21;
-localparam integer WTS_RXS_W = 22;
+localparam integer WTS_RXS_DOWN_LSB = 22;
+localparam integer WTS_RXS_W = 23;
 
 localparam integer WTS_TXS_PORT_LSB = 0;
 localparam integer WTS_TXS_PMAC_LSB = 4;
 localparam integer WTS_TXS_LEN_LSB = 5;
 localparam integer WTS_TXS_ERR_LSB = 16;
-localparam integer WTS_TXS_W = 17;
+localparam integer WTS_TXS_DISCARD_LSB = 17;
+localparam integer WTS_TXS_W = 18;
 
+// Drop event: one frame drop (ingress port and reason) and any number of
+// copy drops, one per egress port in QMASK with its class and reason
 localparam integer WTS_DROPS_PORT_LSB = 0;
 localparam integer WTS_DROPS_REASON_LSB = 4;
-localparam integer WTS_DROPS_QVALID_LSB = 9;
-localparam integer WTS_DROPS_QPORT_LSB = 10;
-localparam integer WTS_DROPS_QTC_LSB = 14;
-localparam integer WTS_DROPS_W = 17;
+localparam integer WTS_DROPS_FRAME_LSB = 9;
+localparam integer WTS_DROPS_QMASK_LSB = 10;
+localparam integer WTS_DROPS_QTC_LSB = 22;
+localparam integer WTS_DROPS_QREASON_LSB = 58;
+localparam integer WTS_DROPS_W = 118;
 
 localparam integer WTS_PSFPS_FILTER_LSB = 0;
 localparam integer WTS_PSFPS_MATCH_LSB = 10;

@@ -170,6 +170,7 @@ localparam [9:0] WTS_STAT_RX_OVERFLOW = 10'h030;
 localparam [9:0] WTS_STAT_TX_FRAMES = 10'h038;
 localparam [9:0] WTS_STAT_TX_OCTETS = 10'h040;
 localparam [9:0] WTS_STAT_TX_ERRORS = 10'h048;
+localparam [9:0] WTS_STAT_TX_DISCARDS = 10'h050;
 localparam [9:0] WTS_STAT_DROP_BASE = 10'h080;
 localparam [9:0] WTS_STAT_QUEUE_DROP_BASE = 10'h200;
 

@@ -27,7 +27,8 @@ localparam integer WTS_RX_SREC_RUNT = 13;
 localparam integer WTS_RX_SREC_OVERSIZE = 14;
 localparam integer WTS_RX_SREC_MACERR = 15;
 localparam integer WTS_RX_SREC_OVERFLOW = 16;
-localparam integer WTS_RX_SREC_W = 17;
+localparam integer WTS_RX_SREC_DOWN = 17;
+localparam integer WTS_RX_SREC_W = 18;
 
 // End flags as held per frame: fcs, oversize, macerr, overflow
 localparam integer WTS_RX_FLAG_FCS = 0;

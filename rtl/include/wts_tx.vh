@@ -51,9 +51,11 @@ localparam [1:0] WTS_TXG_DRAIN = 2'd2;
 localparam [7:0] WTS_TX_END_KEEP = 8'h01;
 localparam [3:0] WTS_TX_END_COUNT = 4'd1;
 
-// Transmit statistics queue per stream
+// Transmit statistics queue per stream: {discard, err, len}
 localparam integer WTS_TX_STATQ_DEPTH = 4;
-localparam integer WTS_TX_STATQ_W = WTS_LEN_W + 1;
+localparam integer WTS_TX_STATQ_W = WTS_LEN_W + 2;
+// Copies discarded by a port reset and not yet reported, per stream
+localparam integer WTS_TX_DISCARD_COUNT_W = 5;
 
 // Timestamp record of a PTP event frame, queued per stream until it is used.
 // One-step records hold the constant part and the incoming correction field,

@@ -118,8 +118,12 @@ module wts_rx (
     end
   end
 
-  assign rx_e_tready = rx_tready_q;
-  assign rx_p_tready = rx_tready_q;
+  // Drop tready in the first cycle of a per-port reset, so no word is taken
+  // while the port is in reset
+  wire [NUM_PORTS-1:0] rx_tready = rx_tready_q & ~csr_port_rst;
+
+  assign rx_e_tready = rx_tready;
+  assign rx_p_tready = rx_tready;
 
   // Delay time values to the timestamp pipeline stages
   reg [WTS_ADDEND_W-1:0] rx_addend_d1;
@@ -164,8 +168,8 @@ module wts_rx (
     for (s = 0; s < NUM_STREAMS; s = s + 1) begin : g_stream
       localparam integer PORT = s / 2;
       wire preemptable = (s % 2) == 1;
-      wire mac_valid = preemptable ? rx_p_tvalid[PORT] && rx_tready_q[PORT]
-          : rx_e_tvalid[PORT] && rx_tready_q[PORT];
+      wire mac_valid = preemptable ? rx_p_tvalid[PORT] && rx_tready[PORT]
+          : rx_e_tvalid[PORT] && rx_tready[PORT];
 
       wts_rx_stream u_stream (
           .clk(clk),

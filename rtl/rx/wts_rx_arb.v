@@ -294,6 +294,7 @@ module wts_rx_arb (
     arb_stat[WTS_RXS_OVERSIZE_LSB] <= stat_sel[WTS_RX_SREC_OVERSIZE];
     arb_stat[WTS_RXS_MACERR_LSB] <= stat_sel[WTS_RX_SREC_MACERR];
     arb_stat[WTS_RXS_OVERFLOW_LSB] <= stat_sel[WTS_RX_SREC_OVERFLOW];
+    arb_stat[WTS_RXS_DOWN_LSB] <= stat_sel[WTS_RX_SREC_DOWN];
   end
 
   assign rx_slot_first = arb_slot_first;

@@ -192,6 +192,7 @@ module wts_rx_stream (
   reg e1_check;
   reg e1_record;
   reg e1_stat;
+  reg e1_down;
   reg [WTS_BEAT_DATA_W-1:0] e1_beat;
   reg [BYTES_W-1:0] e1_bytes;
   reg e1_first;
@@ -208,6 +209,7 @@ module wts_rx_stream (
   reg e2_check;
   reg e2_record;
   reg e2_stat;
+  reg e2_down;
   reg [WTS_BEAT_DATA_W-1:0] e2_beat;
   reg [BYTES_W-1:0] e2_bytes;
   reg e2_first;
@@ -459,17 +461,18 @@ module wts_rx_stream (
   end
 
   // Open the end pipeline
-  wire e0_valid = end_now || runt_now || overflow_now || (start_drop && port_enable)
+  wire e0_valid = end_now || runt_now || overflow_now || start_drop
       || (abort_now && !frm_discard && !frm_committed);
   wire e0_push = end_now || overflow_cut;
   wire e0_check = last_now && !overflow_cut;
   wire e0_record = end_now || overflow_cut;
   wire e0_stat = 1'b1;
   wire e0_runt = runt_now;
+  wire e0_down = start_drop && !port_enable;
   reg [WTS_RX_FLAG_W-1:0] e0_flags;
   always @(*) begin
     e0_flags = {WTS_RX_FLAG_W{1'b0}};
-    if (overflow_now || start_drop) begin
+    if (overflow_now || (start_drop && port_enable)) begin
       e0_flags[WTS_RX_FLAG_OVERFLOW] = 1'b1;
     end else if (oversize_now) begin
       e0_flags[WTS_RX_FLAG_OVERSIZE] = 1'b1;
@@ -499,6 +502,7 @@ module wts_rx_stream (
     e1_check <= e0_check;
     e1_record <= e0_record;
     e1_stat <= e0_stat;
+    e1_down <= e0_down;
     e1_beat <= overflow_cut ? full_beat_data : end_beat;
     e1_bytes <= e0_bytes;
     e1_first <= e0_first;
@@ -514,6 +518,7 @@ module wts_rx_stream (
     e2_check <= e1_check;
     e2_record <= e1_record;
     e2_stat <= e1_stat;
+    e2_down <= e1_down;
     e2_beat <= e1_beat;
     e2_bytes <= e1_bytes;
     e2_first <= e1_first;
@@ -590,12 +595,13 @@ module wts_rx_stream (
   always @(*) begin
     stat_push_rec = {WTS_RX_SREC_W{1'b0}};
     stat_push_rec[WTS_RX_SREC_LEN_LSB+:WTS_LEN_W] = e2_len;
-    stat_push_rec[WTS_RX_SREC_GOOD] = !e2_err && !e2_runt;
+    stat_push_rec[WTS_RX_SREC_GOOD] = !e2_err && !e2_runt && !e2_down;
     stat_push_rec[WTS_RX_SREC_FCS] = e2_flags_final[WTS_RX_FLAG_FCS];
     stat_push_rec[WTS_RX_SREC_RUNT] = e2_runt;
     stat_push_rec[WTS_RX_SREC_OVERSIZE] = e2_flags_final[WTS_RX_FLAG_OVERSIZE];
     stat_push_rec[WTS_RX_SREC_MACERR] = e2_flags_final[WTS_RX_FLAG_MACERR];
     stat_push_rec[WTS_RX_SREC_OVERFLOW] = e2_flags_final[WTS_RX_FLAG_OVERFLOW];
+    stat_push_rec[WTS_RX_SREC_DOWN] = e2_down;
   end
 
   // The checker watches the fill level; the logic needs only empty

@@ -119,6 +119,7 @@ module wts_tx (
   wire [WTS_TXQ_W-1:0] edit_entry1;
   wire [CREDIT_W*NUM_STREAMS-1:0] edit_credit;
   wire [NUM_STREAMS-1:0] edit_busy;
+  wire [NUM_STREAMS-1:0] edit_discard;
   wire edit_ts_push;
   wire [WTS_TXR_W-1:0] edit_ts_record;
   wire [WTS_TX_CORR_W-1:0] edit_field_data;
@@ -143,6 +144,7 @@ module wts_tx (
       .edit_entry1(edit_entry1),
       .edit_credit(edit_credit),
       .edit_busy(edit_busy),
+      .edit_discard(edit_discard),
       .edit_ts_push(edit_ts_push),
       .edit_ts_record(edit_ts_record),
       .edit_field_data(edit_field_data),
@@ -197,6 +199,7 @@ module wts_tx (
           .push_entry0(edit_entry0),
           .push_entry1(edit_entry1),
           .credit_direct(edit_credit[CREDIT_W*g+:CREDIT_W]),
+          .discard_first(edit_discard[g]),
           .ts_push(edit_ts_push && stream_hit),
           .ts_record(edit_ts_record),
           .field_data(edit_field_data),
@@ -309,6 +312,7 @@ module wts_tx (
     stat_out[WTS_TXS_PMAC_LSB] <= stat_stream[0];
     stat_out[WTS_TXS_LEN_LSB+:WTS_LEN_W] <= stat_granted[WTS_LEN_W-1:0];
     stat_out[WTS_TXS_ERR_LSB] <= stat_granted[WTS_LEN_W];
+    stat_out[WTS_TXS_DISCARD_LSB] <= stat_granted[WTS_LEN_W+1];
   end
 
   assign tx_stat_valid = stat_out_valid;

@@ -17,6 +17,7 @@ module wts_tx_edit (
     edit_entry1,
     edit_credit,
     edit_busy,
+    edit_discard,
     edit_ts_push,
     edit_ts_record,
     edit_field_data,
@@ -53,6 +54,7 @@ module wts_tx_edit (
   output wire [WTS_TXQ_W-1:0] edit_entry1;
   output wire [CREDIT_W*NUM_STREAMS-1:0] edit_credit;
   output wire [NUM_STREAMS-1:0] edit_busy;
+  output wire [NUM_STREAMS-1:0] edit_discard;
   output wire edit_ts_push;
   output wire [WTS_TXR_W-1:0] edit_ts_record;
   output wire [WTS_TX_CORR_W-1:0] edit_field_data;
@@ -457,13 +459,19 @@ module wts_tx_edit (
   reg [WTS_RESID_W-1:0] const_s2;
   reg [WTS_TXR_REPORT_W-1:0] report_s2;
 
+  // Flag a copy whose first beat a port reset discards
+  reg [NUM_STREAMS-1:0] discard_s2;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2  <= 1'b0;
-      credit_s2 <= {CREDIT_W * NUM_STREAMS{1'b0}};
+      valid_s2   <= 1'b0;
+      credit_s2  <= {CREDIT_W * NUM_STREAMS{1'b0}};
+      discard_s2 <= {NUM_STREAMS{1'b0}};
     end else begin
-      valid_s2  <= keep_s1;
+      valid_s2 <= keep_s1;
       credit_s2 <= credit_s1;
+      discard_s2 <= {{(NUM_STREAMS - 1) {1'b0}}, drop_s1 && first_s1 && stream_reset[index_s1]}
+          << index_s1;
     end
   end
 
@@ -589,6 +597,7 @@ module wts_tx_edit (
   assign edit_entry0 = main_en_s2 ? main_entry_s2 : extra_entry_s2;
   assign edit_entry1 = extra_entry_s2;
   assign edit_credit = credit_s2;
+  assign edit_discard = discard_s2;
 
   // Report streams with a beat or a frame inside the pipeline
   generate

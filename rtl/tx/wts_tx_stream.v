@@ -9,6 +9,7 @@ module wts_tx_stream (
     push_entry0,
     push_entry1,
     credit_direct,
+    discard_first,
     ts_push,
     ts_record,
     field_data,
@@ -50,6 +51,7 @@ module wts_tx_stream (
   input wire [WTS_TXQ_W-1:0] push_entry0;
   input wire [WTS_TXQ_W-1:0] push_entry1;
   input wire [1:0] credit_direct;
+  input wire discard_first;
   input wire ts_push;
   input wire [WTS_TXR_W-1:0] ts_record;
   input wire [WTS_TX_CORR_W-1:0] field_data;
@@ -318,6 +320,8 @@ module wts_tx_stream (
 
   // Queue one statistics record per frame
   wire stat_empty;
+  wire stat_fifo_pop;
+  wire [WTS_TX_STATQ_W-1:0] stat_fifo_record;
   // A frame takes at least 8 cycles and the round robin serves every stream
   // within 24, so the queue of 4 never fills and its flags are not used.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -332,15 +336,35 @@ module wts_tx_stream (
       .clk(clk),
       .rst_n(rst_n),
       .push(out_accept && out_last),
-      .push_data({out_user, frame_len_next}),
+      .push_data({1'b0, out_user, frame_len_next}),
       .full(stat_full),
-      .pop(stat_pop),
-      .pop_data(stat_record),
+      .pop(stat_fifo_pop),
+      .pop_data(stat_fifo_record),
       .empty(stat_empty),
       .count(stat_count)
   );
 
-  assign stat_valid = !stat_empty;
+  // Count copies that a port reset discards before they start, in the edit
+  // pipeline or at the head of the FIFO
+  wire discard_head = (gear_state == WTS_TXG_IDLE) && port_reset && head_valid && head_first;
+  reg [WTS_TX_DISCARD_COUNT_W-1:0] discard_count;
+  wire discard_pending = (discard_count != {WTS_TX_DISCARD_COUNT_W{1'b0}});
+  wire discard_pop = stat_pop && stat_empty;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_count <= {WTS_TX_DISCARD_COUNT_W{1'b0}};
+    end else begin
+      discard_count <= discard_count + {{(WTS_TX_DISCARD_COUNT_W - 1) {1'b0}}, discard_first}
+          + {{(WTS_TX_DISCARD_COUNT_W - 1) {1'b0}}, discard_head}
+          - {{(WTS_TX_DISCARD_COUNT_W - 1) {1'b0}}, discard_pop};
+    end
+  end
+
+  // Report sent frames ahead of discards
+  assign stat_fifo_pop = stat_pop && !stat_empty;
+  assign stat_valid = !stat_empty || discard_pending;
+  assign stat_record = stat_empty ? {1'b1, {(WTS_TX_STATQ_W - 1) {1'b0}}} : stat_fifo_record;
 
   // Return credits one per cycle
   reg [WTS_TX_CREDIT_COUNT_W-1:0] credit_pending;

@@ -195,6 +195,7 @@
 #define WTS_STAT_TX_FRAMES       0x038u
 #define WTS_STAT_TX_OCTETS       0x040u
 #define WTS_STAT_TX_ERRORS       0x048u
+#define WTS_STAT_TX_DISCARDS     0x050u
 #define WTS_STAT_DROP_BASE       0x080u
 #define WTS_STAT_QUEUE_DROP_BASE 0x200u
 

@@ -246,12 +246,15 @@ endtask
 // Lost and cut copies around a port reset against what the switch counted
 task automatic expect_port_reset_losses(input int r);
   longint value;
+  longint discards;
   int lost_to_port = board.lost_to(r);
   int lost_from_port = board.lost_frames_from(r);
   sum_port_queue_drops(r, value);
-  check(lost_to_port == tally.copy_drops[WTS_DROP_PORT_FLUSH] && value == lost_to_port,
-        $sformatf("port %0d: %0d copies lost, %0d PORT_FLUSH copy drops, QUEUE_DROP %0d", r,
-                  lost_to_port, tally.copy_drops[WTS_DROP_PORT_FLUSH], value));
+  bench.stat_read(bench.port_stat(r, WTS_STAT_TX_DISCARDS), discards);
+  check(lost_to_port == tally.copy_drops[WTS_DROP_PORT_FLUSH] + discards &&
+            value == tally.copy_drops[WTS_DROP_PORT_FLUSH],
+        $sformatf("port %0d: %0d copies lost, %0d PORT_FLUSH copy drops, QUEUE_DROP %0d, TX_DISCARDS %0d",
+                  r, lost_to_port, tally.copy_drops[WTS_DROP_PORT_FLUSH], value, discards));
   check(tally.copy_drop_total() == tally.copy_drops[WTS_DROP_PORT_FLUSH],
         $sformatf("only PORT_FLUSH copy drops, %0d of %0d", tally.copy_drops[WTS_DROP_PORT_FLUSH],
                   tally.copy_drop_total()));

@@ -321,6 +321,7 @@ module tb_wts_system;
   wts_model model;
   wts_system_board board;
   wts_bench bench;
+  wts_system_time_log quiet_log;
   string test_name;
   string out_dir;
   int seed;
@@ -328,6 +329,9 @@ module tb_wts_system;
 
   // Class code runs on the falling edge
   always @(negedge clk) ->tick;
+
+  // Receive ready as the management master of the environment reads it
+  always @(rx_e_tready) rx_ready_now = MAX_PORTS'(rx_e_tready);
 
   // Egress monitor
   always @(negedge clk) begin
@@ -351,8 +355,13 @@ module tb_wts_system;
   // Drop events by reason
   always @(posedge clk) begin
     if (rst_n && dut.bm_drop_valid) begin
-      tally.drop(int'(dut.bm_drop[WTS_DROPS_REASON_LSB+:WTS_REASON_W]), dut.bm_drop[WTS_DROPS_QVALID_LSB],
-                 int'(dut.bm_drop[WTS_DROPS_QPORT_LSB+:WTS_PORT_W]));
+      if (dut.bm_drop[WTS_DROPS_FRAME_LSB])
+        tally.drop(int'(dut.bm_drop[WTS_DROPS_REASON_LSB+:WTS_REASON_W]), 1'b0,
+                   int'(dut.bm_drop[WTS_DROPS_PORT_LSB+:WTS_PORT_W]));
+      for (int p = 0; p < P; p++) begin
+        if (dut.bm_drop[WTS_DROPS_QMASK_LSB+p])
+          tally.drop(int'(dut.bm_drop[WTS_DROPS_QREASON_LSB+WTS_REASON_W*p+:WTS_REASON_W]), 1'b1, p);
+      end
     end
   end
 
@@ -484,6 +493,8 @@ module tb_wts_system;
     model = new(NUM_PORTS, FAST_PORT_BASE);
     board = new();
     bench = new(NUM_PORTS, NUM_CELLS, FAST_PORT_BASE, model, board, test_name, out_dir);
+    quiet_log = new();
+    time_log = quiet_log;
 
     // Reset is asserted before the first clock edge and released on a falling edge
     core_reset = 1'b0;

@@ -573,16 +573,15 @@ module tb_wts_bm;
   int copy_drop_queue[WTS_NUM_REASONS][NQ];
 
   always @(posedge clk) begin
-    if (bm_drop_valid) begin
-      automatic int reason = bm_drop[WTS_DROPS_REASON_LSB+:WTS_REASON_W];
-      if (bm_drop[WTS_DROPS_QVALID_LSB]) begin
-        automatic
-        int
-        q = bm_drop[WTS_DROPS_QPORT_LSB+:WTS_PORT_W] * WTS_NUM_TC + bm_drop[WTS_DROPS_QTC_LSB+:WTS_TC_W];
-        copy_drops[reason]++;
-        copy_drop_queue[reason][q]++;
-      end else begin
-        frame_drops[reason]++;
+    if (rst_n && bm_drop_valid) begin
+      if (bm_drop[WTS_DROPS_FRAME_LSB]) frame_drops[bm_drop[WTS_DROPS_REASON_LSB+:WTS_REASON_W]]++;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (bm_drop[WTS_DROPS_QMASK_LSB+p]) begin
+          automatic int reason = bm_drop[WTS_DROPS_QREASON_LSB+WTS_REASON_W*p+:WTS_REASON_W];
+          automatic int q = p * WTS_NUM_TC + bm_drop[WTS_DROPS_QTC_LSB+WTS_TC_W*p+:WTS_TC_W];
+          copy_drops[reason]++;
+          copy_drop_queue[reason][q]++;
+        end
       end
     end
   end

@@ -423,7 +423,7 @@ module tb_wts_csr;
         rx = '0;
         rx[WTS_RXS_PORT_LSB+:4] = port;
         rx[WTS_RXS_LEN_LSB+:11] = len;
-        pick = $urandom % 8;
+        pick = $urandom % 9;
         case (pick)
           0: rx[WTS_RXS_FCS_LSB] = 1'b1;
           1: rx[WTS_RXS_RUNT_LSB] = 1'b1;
@@ -433,6 +433,7 @@ module tb_wts_csr;
             rx[WTS_RXS_FCS_LSB] = 1'b1;
           end
           4: rx[WTS_RXS_OVERFLOW_LSB] = 1'b1;
+          5: rx[WTS_RXS_DOWN_LSB] = 1'b1;
           default: rx[WTS_RXS_GOOD_LSB] = 1'b1;
         endcase
         rx_stat_valid <= 1'b1;
@@ -447,6 +448,9 @@ module tb_wts_csr;
         if (rx[WTS_RXS_OVERSIZE_LSB]) count(port_counter(port, WTS_STAT_RX_OVERSIZE), 1);
         if (rx[WTS_RXS_MACERR_LSB]) count(port_counter(port, WTS_STAT_RX_MAC_ERRORS), 1);
         if (rx[WTS_RXS_OVERFLOW_LSB]) count(port_counter(port, WTS_STAT_RX_OVERFLOW), 1);
+        if (rx[WTS_RXS_DOWN_LSB]) begin
+          count(port_counter(port, WTS_STAT_DROP_BASE + 8 * WTS_DROP_PORT_DOWN), 1);
+        end
       end
 
       // Transmit
@@ -457,11 +461,18 @@ module tb_wts_csr;
         tx[WTS_TXS_PORT_LSB+:4] = port;
         tx[WTS_TXS_PMAC_LSB] = 1'($urandom);
         tx[WTS_TXS_LEN_LSB+:11] = len;
-        tx[WTS_TXS_ERR_LSB] = ($urandom % 6) == 0;
+        pick = $urandom % 12;
+        tx[WTS_TXS_ERR_LSB] = (pick < 2);
+        if (pick == 2) begin
+          tx[WTS_TXS_DISCARD_LSB] = 1'b1;
+          tx[WTS_TXS_LEN_LSB+:11] = '0;
+        end
         tx_stat_valid <= 1'b1;
         tx_stat <= tx;
         event_count++;
-        if (tx[WTS_TXS_ERR_LSB]) begin
+        if (tx[WTS_TXS_DISCARD_LSB]) begin
+          count(port_counter(port, WTS_STAT_TX_DISCARDS), 1);
+        end else if (tx[WTS_TXS_ERR_LSB]) begin
           count(port_counter(port, WTS_STAT_TX_ERRORS), 1);
         end else begin
           count(port_counter(port, WTS_STAT_TX_FRAMES), 1);
@@ -469,26 +480,37 @@ module tb_wts_csr;
         end
       end
 
-      // Frame and copy drops
+      // Frame drops and copy drops on several egress ports at once. The
+      // receive unit alone reports PORT_DOWN, so bm events never carry it.
       if (fire()) begin
         drop = '0;
-        drop[WTS_DROPS_PORT_LSB+:4] = 4'($urandom % NUM_PORTS);
-        drop[WTS_DROPS_REASON_LSB+:5] = 5'($urandom % WTS_NUM_REASONS);
-        drop[WTS_DROPS_QVALID_LSB] = 1'($urandom);
-        drop[WTS_DROPS_QPORT_LSB+:4] = 4'($urandom % 3);
-        drop[WTS_DROPS_QTC_LSB+:3] = 3'($urandom);
+        pick = $urandom % 4;
+        if (pick != 0) begin
+          drop[WTS_DROPS_PORT_LSB+:4] = 4'($urandom % NUM_PORTS);
+          drop[WTS_DROPS_REASON_LSB+:5] = 5'($urandom % WTS_NUM_REASONS);
+          if (drop[WTS_DROPS_REASON_LSB+:5] == WTS_DROP_PORT_DOWN) drop[WTS_DROPS_REASON_LSB+:5] = '0;
+          drop[WTS_DROPS_FRAME_LSB] = 1'b1;
+        end
+        if (pick != 1) begin
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            drop[WTS_DROPS_QMASK_LSB+p] = ($urandom % 3 == 0) || (pick == 2 && p < 3);
+            drop[WTS_DROPS_QTC_LSB+3*p+:3] = 3'($urandom);
+            drop[WTS_DROPS_QREASON_LSB+5*p+:5] = WTS_DROP_ADMIT_CELLS;
+          end
+        end
         bm_drop_valid <= 1'b1;
         bm_drop <= drop;
         event_count++;
-        if (drop[WTS_DROPS_QVALID_LSB]) begin
-          count(port_counter(
-                drop[WTS_DROPS_QPORT_LSB+:4],
-                WTS_STAT_QUEUE_DROP_BASE + drop[WTS_DROPS_QTC_LSB+:3] * 8
-                ), 1);
-        end else begin
+        if (drop[WTS_DROPS_FRAME_LSB]) begin
           count(port_counter(
                 drop[WTS_DROPS_PORT_LSB+:4], WTS_STAT_DROP_BASE + drop[WTS_DROPS_REASON_LSB+:5] * 8
                 ), 1);
+        end
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (drop[WTS_DROPS_QMASK_LSB+p]) begin
+            count(port_counter(p, WTS_STAT_QUEUE_DROP_BASE + drop[WTS_DROPS_QTC_LSB+3*p+:3] * 8),
+                  1);
+          end
         end
       end
 
@@ -933,7 +955,7 @@ module tb_wts_csr;
   task automatic test_counter_map();
     $display("test: statistics address map");
     expect_read(port_counter(NUM_PORTS, WTS_STAT_RX_FRAMES), 0, WTS_AXI_SLVERR, "port 12");
-    expect_read(port_counter(0, 10'h050), 0, WTS_AXI_SLVERR, "port hole");
+    expect_read(port_counter(0, 10'h058), 0, WTS_AXI_SLVERR, "port hole");
     expect_read(port_counter(0, WTS_STAT_DROP_BASE + WTS_NUM_REASONS * 8), 0, WTS_AXI_SLVERR,
                 "reason past the last");
     expect_read(port_counter(0, WTS_STAT_QUEUE_DROP_BASE + 8 * 8), 0, WTS_AXI_SLVERR, "class 8");

@@ -212,6 +212,7 @@ module tb_wts_regs_hdr;
     check_value("WTS_STAT_TX_FRAMES", WTS_STAT_TX_FRAMES);
     check_value("WTS_STAT_TX_OCTETS", WTS_STAT_TX_OCTETS);
     check_value("WTS_STAT_TX_ERRORS", WTS_STAT_TX_ERRORS);
+    check_value("WTS_STAT_TX_DISCARDS", WTS_STAT_TX_DISCARDS);
     check_value("WTS_STAT_DROP_BASE", WTS_STAT_DROP_BASE);
     check_value("WTS_STAT_QUEUE_DROP_BASE", WTS_STAT_QUEUE_DROP_BASE);
     check_value("WTS_DROP_NONE", WTS_DROP_NONE);

@@ -126,8 +126,8 @@ module tb_wts_rx;
   int end_tag[NUM_STREAMS];
   int hdr_issued[NUM_STREAMS];
   int first_beats[NUM_STREAMS];
-  int exp_stat[NUM_STREAMS][6];
-  int got_stat[NUM_STREAMS][6];
+  int exp_stat[NUM_STREAMS][7];
+  int got_stat[NUM_STREAMS][7];
   int max_hdr_latency;
   longint last_hdr_cycle;
 
@@ -185,7 +185,10 @@ module tb_wts_rx;
     int s = f.stream;
     int len = f.accepted;
     f.ended = 1;
-    if (f.dropped) return;
+    if (f.dropped) begin
+      exp_stat[s][6]++;
+      return;
+    end
     if (f.cut) begin
       exp_stat[s][4]++;
       return;
@@ -415,10 +418,20 @@ module tb_wts_rx;
       if (rx_stat[WTS_RXS_OVERSIZE_LSB]) got_stat[s][3]++;
       if (rx_stat[WTS_RXS_MACERR_LSB]) got_stat[s][4]++;
       if (rx_stat[WTS_RXS_OVERFLOW_LSB]) got_stat[s][5]++;
+      if (rx_stat[WTS_RXS_DOWN_LSB]) got_stat[s][6]++;
     end
   end
 
-  // Header arbitration model, from the first beats and headers on the outputs
+  // Count cycles in which a port in reset offers tready
+  int ready_in_reset;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rst_n && csr_port_rst[p] && (rx_e_tready[p] || rx_p_tready[p])) ready_in_reset++;
+    end
+  end
+
+  // Header arbitration model
   int arb_first_beats[NUM_STREAMS];
   int arb_headers[NUM_STREAMS];
   int arb_last_port[2];
@@ -442,14 +455,14 @@ module tb_wts_rx;
       automatic bit beat_first = rx_beat_valid && rx_beat[WTS_BEAT_FIRST_LSB];
       automatic int hdr_stream = int'(rx_hdr[WTS_HDR_STREAM_LSB+:WTS_STREAM_W]);
 
-      // Eligible streams: committed, first beat granted, header not yet issued
+      // Find the streams whose first beat is out and whose header is not
       for (int s = 0; s < NUM_STREAMS; s++) begin
         eligible[s] = arb_first_beats[s] + ((beat_first && beat_stream == s) ? 1 : 0) >
             arb_headers[s];
         if (eligible[s]) candidates[s%2]++;
       end
 
-      // Express group first, round-robin from the port served last
+      // Check the grant, express group first, round-robin from the port served last
       if (rx_slot_first && candidates[0] + candidates[1] > 0) begin
         automatic int group = (candidates[0] > 0) ? 0 : 1;
         automatic int expected = arb_next_port(eligible, group, arb_last_port[group]);
@@ -465,6 +478,7 @@ module tb_wts_rx;
         end
       end
 
+      // Count headers and first beats
       if (rx_hdr_valid) begin
         arb_headers[hdr_stream]++;
         arb_last_port[hdr_stream%2] = hdr_stream / 2;
@@ -502,13 +516,13 @@ module tb_wts_rx;
       check(exp_hdr[s].size() == 0, $sformatf("%s stream %0d headers left %0d", phase, s, exp_hdr[s].size()));
       check(exp_end[s].size() == 0, $sformatf("%s stream %0d ends left", phase, s));
       check(exp_beats[s].size() == 0, $sformatf("%s stream %0d frames left", phase, s));
-      for (int k = 0; k < 6; k++)
+      for (int k = 0; k < 7; k++)
         check(exp_stat[s][k] == got_stat[s][k], $sformatf("%s stream %0d stat %0d got %0d expected %0d",
                                                           phase, s, k, got_stat[s][k], exp_stat[s][k]));
     end
   endtask
 
-  // Express frames on a few ports while the arbiter points mid-range
+  // Send express bursts on six ports
   task automatic express_round_robin();
     int ports[6] = '{1, 3, 4, 8, 10, 11};
     int contested_prior = arb_contested;
@@ -605,6 +619,7 @@ module tb_wts_rx;
     port_paused[9] = 0;
     port_paused[3] = 0;
     drain(300);
+    check(ready_in_reset == 0, $sformatf("tready high in %0d cycles of a port reset", ready_in_reset));
   endtask
 
   // A disabled port drops whole frames with tready high
@@ -632,6 +647,7 @@ module tb_wts_rx;
     rst_n = 1'b0;
     cycle = 0;
     max_hdr_latency = 0;
+    ready_in_reset = 0;
     arb_contested = 0;
     arb_last_port = '{-1, -1};
     arb_wrapped = 0;

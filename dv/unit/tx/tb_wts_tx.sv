@@ -147,6 +147,7 @@ module tb_wts_tx #(
   int seed = 1;
   int idle_percent = 10;
   bit reset_test = 1'b0;
+  bit discard_test = 1'b0;
   bit starve_test = 1'b0;
   bit ptp_test = 1'b0;
   bit back_to_back = 1'b0;
@@ -698,9 +699,16 @@ module tb_wts_tx #(
     end
   end
 
-  // Compare statistics events with the frames seen on the wire
+  // Compare statistics events with the frames seen on the wire, and count
+  // the copies that a port reset discarded before they started
+  int discard_events;
+
   always @(posedge clk) begin
-    if (rst_n && tx_stat_valid) begin
+    if (rst_n && tx_stat_valid && tx_stat[WTS_TXS_DISCARD_LSB]) begin
+      discard_events++;
+      check(tx_stat[WTS_TXS_LEN_LSB+:WTS_LEN_W] == 0 && !tx_stat[WTS_TXS_ERR_LSB],
+            "discard event without length and error flag");
+    end else if (rst_n && tx_stat_valid) begin
       automatic
       int
       s = 2 * int'(tx_stat[WTS_TXS_PORT_LSB+:WTS_PORT_W]) + int'(tx_stat[WTS_TXS_PMAC_LSB]);
@@ -852,6 +860,7 @@ module tb_wts_tx #(
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("idle=%d", idle_percent));
     reset_test  = $test$plusargs("reset_test");
+    discard_test = $test$plusargs("discard_test");
     starve_test = $test$plusargs("starve_test");
     ptp_test = $test$plusargs("ptp_test");
     back_to_back = $test$plusargs("back_to_back");
@@ -974,6 +983,9 @@ module tb_wts_tx #(
     end
     check(padded_frames > 0, "a padded frame was seen");
     if (starve_test) check(frames_truncated > 0, "a starved frame ended with the error word");
+    if (discard_test) check(discard_events == frames_discarded, $sformatf(
+          "%0d discard events for %0d copies discarded by port resets", discard_events,
+          frames_discarded));
 
     $display("%0d frames received, %0d ended early, %0d discarded, %0d padded in %0d cycles",
              frames_done, frames_truncated, frames_discarded, padded_frames, cycles);

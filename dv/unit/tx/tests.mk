@@ -32,6 +32,14 @@ tx_port_reset_BUILD := tx_unit
 tx_port_reset_FLAGS := dv/unit/tx/waivers.vlt
 tx_port_reset_ARGS := +seed=3 +reset_test
 
+# Same resets, with the discard events counted against the copies lost
+WTS_TESTS += tx_port_reset_discards
+tx_port_reset_discards_TOP := tb_wts_tx
+tx_port_reset_discards_SRCS := $(TX_SRCS)
+tx_port_reset_discards_BUILD := tx_unit
+tx_port_reset_discards_FLAGS := dv/unit/tx/waivers.vlt
+tx_port_reset_discards_ARGS := +seed=3 +reset_test +discard_test
+
 # Full build, twelve ports
 WTS_TESTS += tx_edit_full
 tx_edit_full_TOP := tb_wts_tx
