@@ -64,7 +64,7 @@ Stream ``s`` of a port is ``2*p`` for express and ``2*p+1`` for preemptable.
      - out
      - P
      - Word accepted. Low only while the core or the port is in reset or
-       initializing, or the port's receive is disabled
+       initializing. A port with receive disabled keeps it high
    * - ``rx_e_tdata``, ``rx_p_tdata``
      - in
      - 64 P
@@ -242,12 +242,27 @@ Each copy is queued in the traffic class that ``PORT_PCP_MAP`` of the egress
 port gives for the frame's priority. The priority is the stream filter's
 internal priority value where one is set, and the classified PCP otherwise.
 
+While ``PORT_CTRL.TX_EN`` of an egress port is clear, copies to the port are
+still admitted and queued, but none is selected for transmission until the
+bit is set again. The queued copies keep counting against the port's and
+their classes' cell and descriptor limits, so later copies can be refused
+with ``ADMIT_CELLS`` or ``ADMIT_DESC``. A frame already in transmission is
+finished, and a dequeue request raised before the bit cleared is still
+served, so each of the port's two streams can start at most one more copy
+after the clear.
+
 Drop reasons
 ~~~~~~~~~~~~
 
-Every frame that is issued to the header pipeline and not forwarded, and
-every copy that is dropped after admission, has exactly one reason. Frame
-drops are counted per ingress port and reason, copy drops per egress queue.
+Every frame that is not forwarded at all, and every copy that is refused or
+dropped while other copies of its frame may still leave, has exactly one
+reason. Frame drops are counted per ingress port and reason, copy drops per
+egress queue, and nothing is counted twice. A frame whose every copy is
+refused at admission therefore counts once in the queue of each refused copy
+and not as a frame drop. A frame that arrives while its port's receive is
+disabled counts as a frame drop with reason ``PORT_DOWN``, and a copy that
+the egress discards because its port enters reset counts in the port's
+``TX_DISCARDS`` counter (see the csr section).
 Where several reasons apply at header time, the first in this table wins. At
 the end of the frame the order is receive error, maximum SDU, blocking, stream
 gate, meter, recovery.
@@ -409,27 +424,30 @@ distributed time reaches its scheduled time, and ``gate_state`` shows it in
 that cycle.
 
 A class is a candidate for selection when its queue is not empty, its gate is
-open, its credit-based shaper allows it, and, for an express frame, the frame
-fits before the gate closes. The frame fits when::
+open, its credit-based shaper allows it, and, for an express frame while a
+list runs, the frame fits before the gate closes. The frame fits when::
 
    t_start + (max(L + 4, 64) + 20) * 8 / R  <=  t_close
 
-where ``t_start`` is the cycle's distributed time, ``L`` is the stored length
-(``CLASS_MAX_SDU`` for a cut-through copy), ``R`` the port rate and
+where ``t_start`` is the distributed time of the decision cycle in whole
+nanoseconds plus 100 ns, ``L`` is the stored length (``CLASS_MAX_SDU`` for a
+cut-through copy, or 1,996 when that is 0), ``R`` the port rate and
 ``t_close`` the time at which the class's gate next closes. The sequencer
-looks ahead through a window of the next 4 list entries. A gate still open
-at the end of the window is taken to close there. A preemptable frame needs
-no guard band because it can be preempted.
+looks ahead through the next 4 events of the list. A gate still open at the
+fourth event is taken to close there. A preemptable frame needs no guard band
+because it can be preempted. While a list runs, an express frame is only
+selected when the express stream is idle (``tx_stream_busy`` low). The
+section of ``wts_tas`` gives the exact rule.
+
+Entries with set-and-hold raise ``mac_hold_req`` ``PORT_HOLD_ADVANCE`` ns
+before they start, and entries with set-and-release lower it
+``PORT_RELEASE_ADVANCE`` ns before they start, in the first cycle whose
+distributed time reaches that point, while preemption is active.
 
 A configuration change, and the re-anchoring of a list after a time step,
 take effect at the first cycle boundary of the new schedule at or after the
 request time plus a setup time of 2,000 ns. A change time already in the past
 is moved forward by whole admin cycle times to that boundary.
-
-.. note::
-
-   Guard bands and the timed hold and release are specified here ahead of
-   their RTL. The known issues list says which parts are built.
 
 Resets
 ------
@@ -446,9 +464,11 @@ is answered only then. ``STATUS`` shows the progress. No ``rx_*_tready`` is high
 A per-port reset is requested by setting the port's bit in ``PORT_RESET``.
 An egress frame in progress on the port is first ended with an error-marked
 last word, held valid until the MAC accepts it. The port then enters reset:
-its receive streams discard frames in progress and are not ready, its queued
-copies are released, its shapers are cleared and its transmit streams are not
-valid. The rest of the switch keeps running. Copies to the port are dropped
+its receive streams discard frames in progress and are not ready from the
+first cycle of the reset, its queued copies are released, its shapers are
+cleared and its transmit streams are not valid. Copies that had already left
+their queue but had not started on the MAC are discarded and counted in
+``TX_DISCARDS``. The rest of the switch keeps running. Copies to the port are dropped
 with ``PORT_FLUSH`` while it is in reset. The port leaves reset when software
 clears its bit and every queued copy has been released.
 ``PORT_RESET_STATUS`` shows the ports in reset. The port's registers keep
