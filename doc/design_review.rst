@@ -44,7 +44,9 @@ or run that covers it. A test named here as not written yet is listed in
        its decision, more than the planned headroom.
      - high
      - Headroom of three cells per stream.
-     - ``bm_admission`` (headroom, scheduled reserves and settle).
+     - ``system_headroom`` (scheduled traffic while bulk fills the shared
+       pool on every stream, 194 of 194 scheduled frames delivered) and
+       ``bm_admission``.
    * - 4
      - 64-byte bulk broadcasts behind closed gates take 12% of the cells but
        every descriptor, so scheduled frames find no descriptor or a full
@@ -54,8 +56,9 @@ or run that covers it. A test named here as not written yet is listed in
        scheduled classes. Scheduled and bulk copies have separate replication
        FIFOs, and the enqueue port serves cut-through and scheduled copies
        first.
-     - ``bm_admission`` (scheduled cell and descriptor reserves). The
-       top-level case is not written yet: ``top_sched_vs_bulk``.
+     - ``system_sched_bulk`` (64-byte broadcasts to held ports use up the
+       descriptors while 160 of 160 scheduled frames are delivered) and
+       ``bm_admission``.
    * - 5
      - Class 0 has a maximum SDU of 256 on a cut-through port. A 1,500-byte
        frame starts 0.2 us before its gate closes and runs 1 us into the next
@@ -83,15 +86,18 @@ or run that covers it. A test named here as not written yet is listed in
      - A per-port reset first ends the frame with an error-marked word held
        until accepted. The MAC wrappers share ``rst_n`` and discard open
        frames on it.
-     - ``tx_port_reset``. Top-level cases not written yet:
-       ``top_port_reset``, ``top_core_reset``.
+     - ``system_port_reset``, ``system_core_reset``, ``system_cells``,
+       ``top_core_reset`` and ``tx_port_reset``. ``top_port_reset`` still
+       fails and is a known issue.
    * - 8
      - Four ways of the stream identification table in one single-port RAM
        need eight reads per header against two per slot.
      - high
      - The ways sit side by side in one wide word. The null key is read in
        the slot's first cycle and the source-MAC key in its second.
-     - ``hdr_sid`` (a lookup in every slot with 1,024 streams installed).
+     - ``hdr_sid`` (a lookup in every slot with 1,024 streams installed) and
+       ``system_sid_linerate`` (line-rate headers with stream identification
+       entries for a share of the streams).
    * - 9
      - With a past base time and 100 ns left in the cycle, a radix-2 divide
        of an 80-bit time finishes after the boundary.

@@ -27,15 +27,6 @@ Failing or missing checks
   the model expects. Seeds 5 and 6 fail the same way. The cause is not found
   yet.
 
-- ``system_headroom`` fails: one scheduled frame of 194 is lost while bulk
-  traffic fills the shared pool on every stream (design review finding 3).
-  The cause is not found yet.
-- ``system_sched_bulk`` fails: the copy drop event queue of ``wts_bm``
-  overflows when every copy of minimum-size broadcasts is refused, so drops
-  go uncounted (design review finding 4).
-- ``system_port_reset`` and ``system_cells`` fail: receive ``tready`` of a
-  port stays high in the first cycle of its per-port reset, and copies that
-  ``wts_tx`` discards at the reset are not counted as drops.
 - ``tx_port_reset_discards`` fails: around a per-port reset ``wts_tx``
   reports two more discarded copies than the testbench model counts, and it
   is not yet known which side is wrong.

@@ -35,6 +35,11 @@ Verilator with ``--timing`` and with the bound checkers of every unit.
      - Register, table, traffic and statistics helpers and the tshark check
    * - ``dv/top/tests/wts_top_tests_pkg.sv``
      - The tests
+   * - ``dv/top/tests/wts_top_models.svh``
+     - Gate control list model
+   * - ``dv/top/tests/wts_top_*_tests.svh``
+     - Timestamp, schedule, cut-through, counter and table race, and drop tests,
+       included in the test class
    * - ``dv/top/tb_wts_top.sv``
      - Testbench top, egress monitor and watchdog
    * - ``dv/scripts/gen_pcaps.py``
@@ -131,6 +136,29 @@ model does not predict lost learn requests. The learn queue holds 4
 requests, so the tests that depend on learning space their new stations by
 120 cycles, and only they compare ``LEARN_FAIL`` with the model.
 
+Time base and gate log
+~~~~~~~~~~~~~~~~~~~~~~
+
+While a timing test runs, the testbench records ``ptp_time_out`` and
+``gate_state`` in every cycle. The increment of a cycle is the difference to
+the cycle before. A difference outside 0.5 to 16 ns is taken as a step, and
+the increment then stays that of the cycle before. The sum of the increments
+is the model's residence counter, which is never stepped. Ingress and egress
+timestamps, the residence value of a frame and its one-step correction are
+computed from these records with the formulas of the interface specification,
+using the strobe cycle and offset that the MAC models drove.
+
+The gate model holds every list that a test installs, with the change time
+that the model computes from the request time. The request time is known only
+to within the few cycles of the ``GATE_CTRL`` write, so a test issues the
+write where every request time in that span gives the same change time, and
+it fails otherwise. ``gate_state`` is then compared with the model in every
+recorded cycle.
+
+The receive model can place the word with byte 64 of a stream's next frame in
+a given cycle, which the aligned cut-through tests use on all twelve express
+streams at once.
+
 Scoreboard
 ~~~~~~~~~~
 
@@ -141,6 +169,14 @@ is an ordering failure. Frames that match nothing, and expected copies that
 never leave, are failures. At the end of a test the counters of every port
 are read through AXI4-Lite and compared with the model, and the buffer must
 hold no used or in-flight cell.
+
+A one-step event copy is matched without its correction field, which is then
+compared to the bit with the model's value for the cycle in which the MAC
+accepted the first word. Tests whose frames race a table operation collect
+the frames that match nothing and judge them against the outcomes the
+specification allows. Tests that lose whole frames to an exhausted resource
+hold back the ordering failures until they know which frames were lost, and
+only an overtaken copy that left after all is then a failure.
 
 Independent decode
 ~~~~~~~~~~~~~~~~~~
@@ -155,6 +191,9 @@ EtherType 0xF1C1, so no ``-d`` option is needed. Each decoded line must
 equal the line that the model writes from its own header fields, not from
 the edited bytes. Note that tshark decodes an S-tag followed by a second
 S-tag as one S-VID and C-VID pair. A missing tshark or scapy fails the test.
+``top_one_step`` decodes ``ptp.v2.correction.ns`` and
+``ptp.v2.correction.subns`` once more and rebuilds the whole correction field
+from them, so the fraction is checked by tshark as well.
 
 Running the tests
 -----------------
@@ -328,3 +367,263 @@ for units or features that the unit sections list as not built.
    * - Layout build
      - The same tests with 4 ports and 1,024 cells
      - Both shipped builds
+
+System targets
+--------------
+
+The system tests check the switch-level targets and the review cases that
+need the whole switch: line rate, cell conservation, resets in mid-traffic
+and buffer exhaustion. They run in their own testbench top
+(``tb_wts_system``), which instantiates the same MAC client models, merge
+sublayer models, AXI4-Lite master, reference model and bench as the
+top-level tests, and adds the pieces below. The tests also read internal
+nets of ``wts_top`` by hierarchical reference (``bm_free_count``,
+``bm_used_count``, ``bm_inflight_count``, ``bm_drop``, ``csr_port_rst``),
+but never a unit's own signals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``dv/top/system/tb_wts_system.sv``
+     - Testbench top, egress monitor, cell and drop monitors, the management
+       probe, progress and watchdog
+   * - ``dv/top/system/wts_system_chk.sv``
+     - Switch-level invariants, bound to ``wts_top``
+   * - ``dv/top/system/wts_system_pkg.sv``
+     - Scoreboard with counted losses, per-port and latency figures, length
+       mix
+   * - ``dv/top/system/system_*.svh``
+     - Helpers and tests
+   * - ``dv/top/system/tests.mk``, ``dv/top/system/linerate.mk``
+     - Test registration and the ``linerate`` target
+
+The scoreboard extends the one of the top-level tests. On streams that a
+test marks as lossy, an expected copy that never leaves is counted as lost
+instead of failing, and the test then requires every lost copy to be
+matched by a drop that the switch counted. Around a per-port reset it also
+accepts, on that port only, a frame made of whole words of an expected copy
+followed by the one-byte error word. Order within an ingress stream and
+class is checked by frame id on every stream.
+
+The management probe takes over the read or the write channel of the
+AXI4-Lite bus for one access, so that a request can be raised in an exact
+cycle while the master is busy on the other channel.
+
+Invariants
+~~~~~~~~~~
+
+These checks run in every system test, in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - ``bm_free_count + bm_used_count + bm_inflight_count`` equals
+       ``NUM_CELLS`` out of reset
+     - ``a_cells_sum``, and counted by the testbench
+   * - In core reset no ``rx_*_tready``, ``tx_*_tvalid`` or AXI4-Lite ready is
+       high
+     - ``a_core_reset_quiet``
+   * - No ``rx_*_tready`` is high before ``csr_init_done``
+     - ``a_init_rx_closed``
+   * - While ``csr_port_rst[p]`` is high, port ``p`` has no ``rx_*_tready``
+       and no ``tx_*_tvalid`` high
+     - ``a_port_reset_quiet``
+   * - Every AXI4-Lite access is answered within 20,000 cycles
+     - Testbench
+
+A failed assertion does not stop a system test (``+verilator+error+limit``),
+so the test still reports its own checks, and the error in the log fails
+it.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - ``system_linerate``
+     - Ports 0 to 7 at 2.5 Gb/s and 8 to 11 at 10 Gb/s, unicast between ports
+       of equal speed after a learning phase, a fixed mix of 64- to
+       1,518-byte frames with bursts of 64-byte frames back to back, express
+       streams only
+     - No loss, no reordering, counters, the line-rate figures
+   * - ``system_linerate_pmac``
+     - The same with preemption on every port, priority-tagged frames, 40% of
+       them on the preemptable streams in classes 0 to 3
+     - The same
+   * - ``system_cells``
+     - Random unicast, static multicast, broadcast and unknown unicast with
+       random egress stalls and three ports held at a time, then a per-port
+       reset, then a core reset with held ports, then traffic again
+     - Cell sum in every cycle, every cell free at idle after each phase
+   * - ``system_core_reset``
+     - Core reset in mid-traffic with held ports. In the first cycle after it
+       an ``ID`` read and a ``TBL_CMD`` write are raised together
+     - ``ID`` answered, the table command busy until the VLAN sweep is done,
+       a counter read answered after the counter sweep, forwarding and
+       counters after the reset
+   * - ``system_port_reset``
+     - Per-port reset in mid-traffic while the MAC holds a frame of the port
+       with ``tready`` low. A ``PORT_CTRL`` read is raised in the first cycle
+       after the port leaves reset
+     - The port waits for the held word, no frame is open at the MAC in
+       reset, cut frames end with the error word, lost copies counted,
+       ``PORT_RESET_DONE``, forwarding and counter increments after the
+       reset
+   * - ``system_split_exhaust``
+     - A stream identified by destination with sequence generation and a
+       split to ports 9 and 10, port 9 held, bulk to every held port until
+       the whole buffer is used (both reserves 0)
+     - Only ``ADMIT_CELLS`` or ``BUFFER_FULL`` drops, counted, held split
+       copies delivered intact after the release, filter and generation
+       counters, cell sum
+   * - ``system_headroom``
+     - Maximum-size bulk on both streams of every port to held ports, class 7
+       of port 11 marked in ``PORT_SCHED_TC`` and fed with priority-tagged
+       frames from every port
+     - No scheduled frame lost, no ``BUFFER_FULL``, bulk refusals counted
+   * - ``system_sched_bulk``
+     - 64-byte broadcasts at line rate from ports 0 to 9 to held ports, a
+       scheduled stream from port 10 to port 11 in its own VLAN
+     - No scheduled frame lost while bulk runs out of descriptors, bulk
+       refusals counted
+   * - ``system_sid_linerate``
+     - 64-byte frames at line rate on every port in runs on either stream,
+       stream identification by destination or source for part of the
+       express streams and a blocked filter for every preemptable stream,
+       250 further entries that no frame matches
+     - ``MATCHING`` and ``PASSING`` of every filter against the model
+
+Running the tests
+~~~~~~~~~~~~~~~~~
+
+The system tests share one build and run in ``make test``.
+
+.. code-block:: sh
+
+   make test TESTS=system_linerate,system_cells
+   make linerate
+   make linerate LINERATE_CYCLES=1000000
+
+``make linerate`` runs both line-rate tests and prints their figures. The
+traffic phase lasts 200,000 cycles, which keeps each run near a minute of
+wall time. ``LINERATE_CYCLES`` sets a longer phase. Each test takes
+``+seed`` and ``+max_cycles``, and the line-rate tests also ``+run_cycles``.
+
+Line-rate figures
+~~~~~~~~~~~~~~~~~
+
+The table gives the figures of ``make linerate LINERATE_CYCLES=1000000``
+(1,000,000 cycles of traffic, 2.6 ms, on seeds 11 and 12).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Express streams
+     - Express and preemptable streams
+   * - Frames offered and delivered
+     - 79,850 and 79,850
+     - 81,119 and 81,119
+   * - Frames per 2.5 Gb/s port
+     - 2,945 to 3,780
+     - 2,856 to 3,672
+   * - Frames per 10 Gb/s port
+     - 13,008 to 13,534
+     - 12,706 to 14,027
+   * - Lost, reordered
+     - 0, 0
+     - 0, 0
+   * - Ingress load
+     - 100.00% on every port
+     - 100.00% on every port
+   * - Egress throughput
+     - 98.27% to 98.64% of line rate
+     - 98.24% to 98.72% of line rate
+   * - MAC busy
+     - 99.90% to 100.12%
+     - 99.88% to 100.09%
+   * - Worst latency, express egress
+     - 19,132 cycles (49.8 us)
+     - 8,410 cycles (21.9 us)
+   * - Mean latency, express egress
+     - 8,528 cycles
+     - 463 cycles
+   * - Worst latency, preemptable egress
+     -
+     - 163,692 cycles (426 us)
+   * - Mean latency, preemptable egress
+     -
+     - 14,435 cycles
+
+The 200,000-cycle runs of ``make test`` are summarized under Results.
+
+The ingress column is the offered load over the traffic phase. The egress
+column counts the frames that started within the traffic phase, after the
+first 5,000 cycles. The merge sublayer model charges the last word of a frame
+as a whole word, so it accepts about 1.6% less than the line rate for this
+mix. The MAC busy column shows the egress as that model charges it, and a
+value near 100% means the switch kept the MAC busy. For the same reason the
+queues grow slowly during the run, and they set most of the latency. With
+preemption the growth falls on the preemptable classes, which strict
+priority serves last. The latency runs from the last ingress word of a frame
+to its first egress word.
+
+Results
+~~~~~~~
+
+The system tests were run on the full build with the seeds in
+``dv/top/system/tests.mk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Measured
+   * - ``system_linerate``
+     - Pass
+     - 15,693 frames, 522 to 894 per 2.5 Gb/s port and 2,340 to 2,726 per
+       10 Gb/s port, none lost or reordered
+   * - ``system_linerate_pmac``
+     - Pass
+     - 15,664 frames, none lost or reordered
+   * - ``system_cells``
+     - Pass
+     - Cell sum held in all 272,471 cycles, at most 194 cells used, every cell
+       free after each phase, 4 copies flushed by the port reset and counted
+   * - ``system_core_reset``
+     - Pass
+     - ``ID`` and ``TBL_CMD`` raised in the first cycle after reset, the
+       table command busy until 4,109 cycles after reset, the counter read
+       answered after the counter sweep
+   * - ``system_port_reset``
+     - Pass
+     - The port entered reset only after the held word was taken, one frame
+       ended with the error word, 4 copies flushed and counted, the
+       ``PORT_CTRL`` read of the first cycle answered
+   * - ``system_split_exhaust``
+     - Pass
+     - Free count down to 67, 457 ``ADMIT_CELLS`` copy drops and no other,
+       22 split frames delivered on both ports after the release, 16 refused
+       whole
+   * - ``system_headroom``
+     - Pass
+     - Free count down to 1,083, 346 ``ADMIT_CELLS`` copy drops, no
+       ``BUFFER_FULL``, 194 of 194 scheduled frames delivered
+   * - ``system_sched_bulk``
+     - Pass
+     - Descriptors ran out with 718 cells used. 27,850 ``ADMIT_DESC`` copy
+       drops and 395 ``REPL_FULL`` frame drops account for all 31,800 lost
+       broadcast copies, and 160 of 160 scheduled frames were delivered
+   * - ``system_sid_linerate``
+     - Pass
+     - 21 filters with ``MATCHING`` and ``PASSING`` equal to the model, 4,624
+       frames delivered

@@ -82,6 +82,7 @@ task automatic test_split_exhaust();
   note("held ports released");
   drain_to_empty(500, 600_000);
   board.settle();
+  bench.expect_delivered("exhaustion");
   expect_copy_accounting("exhaustion", 2);
   foreach (board.lost_copies[i]) begin
     if (board.lost_copies[i].ingress_stream == 2 * source) split_ids[board.lost_copies[i].frame_id]++;

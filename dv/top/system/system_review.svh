@@ -68,7 +68,7 @@ task automatic test_headroom();
                  tally.free_low));
   report_drops("headroom");
   check(tally.copy_drops[WTS_DROP_ADMIT_CELLS] > 0, "bulk filled the shared pool");
-  bench.wait_cycles(3000);
+  bench.wait_rx_idle(3000);
   check(board.expected[2*sched_port].size() == 0 && board.expected[2*sched_port+1].size() == 0,
         $sformatf("%0d scheduled frames still missing while bulk is held",
                   board.expected[2*sched_port].size() + board.expected[2*sched_port+1].size()));
@@ -79,6 +79,7 @@ task automatic test_headroom();
   release_holds();
   drain_to_empty(500, 600_000);
   board.settle();
+  bench.expect_delivered("headroom");
   expect_copy_accounting("headroom", 1);
   check(tally.frame_drops[WTS_DROP_BUFFER_FULL] == 0,
         $sformatf("%0d frames cut because no cell was free", tally.frame_drops[WTS_DROP_BUFFER_FULL]));
@@ -146,7 +147,7 @@ task automatic test_sched_bulk();
   check(tally.copy_drops[WTS_DROP_ADMIT_DESC] > 0,
         $sformatf("bulk ran out of descriptors: %0d ADMIT_DESC copy drops",
                   tally.copy_drops[WTS_DROP_ADMIT_DESC]));
-  bench.wait_cycles(3000);
+  bench.wait_rx_idle(3000);
   check(board.expected[2*sched_port].size() == 0,
         $sformatf("%0d scheduled frames missing while the bulk is held", board.expected[2*sched_port].size()));
   check(board.port_frames[sched_port] == sched_sent,
@@ -158,6 +159,7 @@ task automatic test_sched_bulk();
   release_holds();
   drain_to_empty(500, 900_000);
   board.settle();
+  bench.expect_delivered("broadcast flood");
   expect_copy_accounting("broadcast flood", copies);
   check(board.lost == tally.copy_drop_total() + copies * tally.frame_drop_total(),
         $sformatf("%0d broadcast copies lost, %0d copy drops and %0d frame drops of %0d copies",

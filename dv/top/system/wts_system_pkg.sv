@@ -49,6 +49,9 @@ package wts_system_pkg;
       super.new();
       keep_matched = 0;
       leniency_off();
+
+      // The system tests judge every frame here
+      collect_unmatched = 0;
       clear_figures();
     endfunction
 
@@ -247,6 +250,14 @@ package wts_system_pkg;
       int ids[int];
       foreach (lost_copies[i]) if (lost_copies[i].ingress_stream / 2 == port) ids[lost_copies[i].frame_id] = 1;
       return ids.num();
+    endfunction
+  endclass
+
+  // Time log that never records, because no system test checks times
+  class wts_system_time_log extends wts_time_log;
+    function new();
+      super.new();
+      recording = 0;
     endfunction
   endclass
 
