@@ -115,6 +115,8 @@ unit.
 Row M09 names ``hdr_parse`` instead of ``hdr_frer``, because its line copies
 a PTP field into the frame info, and the parse test is the one that sends
 every PTP message type.
+Rows M08 and M31 survived the test of this table and now name the test
+that kills them, ``top_table_reset`` and ``tas_gcl``.
 
 The table has one row a fault, with the columns ``id``, ``unit``, ``file``,
 ``line``, ``kind``, ``operator``, ``old``, ``new`` and ``test``. ``old`` and
@@ -161,6 +163,12 @@ seconds.
    * - survived
      - The test passes
      - failed, unless the row is waived
+   * - proved
+     - The test passes, and the row's eqy proof shows that the fault changes nothing
+     - passed
+   * - not proved
+     - The test passes, and the row's eqy proof fails or gives no result within 30 minutes
+     - failed
    * - timed out
      - The simulation reaches the time limit
      - failed
@@ -184,6 +192,26 @@ id, a ``#`` and the reason. A waived survivor counts neither as passed nor as
 failed, and the runner refuses more than two waivers or one without a
 reason.
 
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A row whose fault is equivalent gets an eqy configuration
+``dv/mutants/proofs/<id>.eqy``. When the row's test passes, the runner makes a
+folder ``proof`` in the row's copy with three links, ``rtl`` to the unchanged
+copy of the baseline, ``gate`` to the row's copy and ``dv`` to the
+repository's ``dv``, and runs ``eqy -j 1`` there. The configuration reads the
+gold design from ``rtl/`` and the gate design from ``gate/rtl/``, and the
+log stays in ``proof.log`` of the row's folder.
+
+Most equivalent faults change a value that reset sets or that only matters in
+states the design never reaches, so a proof must start from the reset state.
+The configurations therefore load every reset value as the initial value,
+with the ``sim`` pass of Yosys held in reset (``sim -clock clk -resetn rst_n
+-rstlen 2 -n 1 -w``), and exclude the affected state from matching, so that
+it stays inside the partitions where ``abc pdr`` can find an invariant. A
+proof that relies on a property of the surrounding unit reads a small wrapper
+from ``dv/mutants/proofs`` that builds the property in as logic.
+
 Keeping the table
 -----------------
 
@@ -204,7 +232,17 @@ Every row was run once with ``JOBS=2``, shortly after the table was
 committed. 22 rows were killed, 7 survived and one timed out. A run of
 the 13 active rows took 15 minutes on a loaded machine, and the 17 other rows
 took under 5 minutes on a quieter one. Each fault costs one build of its
-test, which takes 10 to 40 seconds with a warm ccache.
+test, which takes 10 to 40 seconds with a warm ccache, except
+``top_table_reset``, which builds the whole switch in 5 to 20 minutes,
+depending on the load.
+
+The rows that did not pass were then closed as the next section describes and
+run again with ``make mutants MUTANTS=<ids>``. M24 left the table because its
+line is gone, and M31 was drawn in its place. The table gives the present
+result of every row: 27 rows are killed, one is proved equivalent and one is
+waived. The line of M26 has moved, and its text also appears on the reset
+line of the same register, so the runner reports the line as gone and the row
+must leave the table for a new control row.
 
 .. list-table:: Faults
    :header-rows: 1
@@ -241,7 +279,7 @@ test, which takes 10 to 40 seconds with a warm ccache.
      - ``class_hit   = 1'b0;``
      - data
      - ``csr_unit``
-     - survived
+     - killed
    * - M04
      - bm
      - ``rtl/bm/wts_bm_release.v:240``
@@ -265,7 +303,7 @@ test, which takes 10 to 40 seconds with a warm ccache.
      - ``wire head_live = !queue_empty || slot_live[head_ptr];``
      - data
      - ``fdb_learn``
-     - survived
+     - killed
    * - M07
      - bm
      - ``rtl/bm/wts_bm_read.v:200``
@@ -280,8 +318,8 @@ test, which takes 10 to 40 seconds with a warm ccache.
      - ``psfp_init_done <= 1'b0;``
      - ``psfp_init_done <= 1'b1;``
      - control
-     - ``hdr_psfp``
-     - survived
+     - ``top_table_reset``
+     - killed
    * - M09
      - frer
      - ``rtl/frer/wts_frer_dec.v:84``
@@ -377,7 +415,7 @@ test, which takes 10 to 40 seconds with a warm ccache.
      - ``owed <= {WTS_FDB_AGE_OWED_W{1'b1}};``
      - data
      - ``fdb_aging``
-     - survived
+     - proved
    * - M21
      - bm
      - ``rtl/bm/wts_bm_read.v:203``
@@ -402,14 +440,6 @@ test, which takes 10 to 40 seconds with a warm ccache.
      - control
      - ``hdr_psfp``
      - killed
-   * - M24
-     - frer
-     - ``rtl/frer/wts_frer_gen.v:138``
-     - ``gen_tbl_ack <= 1'b0;``
-     - ``gen_tbl_ack <= 1'b1;``
-     - control
-     - ``hdr_frer``
-     - killed
    * - M25
      - rx
      - ``rtl/rx/wts_rx_arb.v:114``
@@ -425,7 +455,7 @@ test, which takes 10 to 40 seconds with a warm ccache.
      - ``read_wait <= 1'b1;``
      - control
      - ``csr_unit``
-     - survived
+     - line gone
    * - M27
      - bm
      - ``rtl/bm/wts_bm_write.v:218``
@@ -433,7 +463,7 @@ test, which takes 10 to 40 seconds with a warm ccache.
      - ``wr_beat_index[s] <= {WTS_BM_BEAT_IDX_W{1'b1}};``
      - control
      - ``bm_random``
-     - survived
+     - waived
    * - M28
      - rx
      - ``rtl/rx/wts_rx_stream.v:431``
@@ -449,7 +479,7 @@ test, which takes 10 to 40 seconds with a warm ccache.
      - ``.advance(hdr_phase || |express_req),``
      - control
      - ``rx_unit``
-     - survived
+     - killed
    * - M30
      - prs
      - ``rtl/prs/wts_prs_sid.v:325``
@@ -457,44 +487,65 @@ test, which takes 10 to 40 seconds with a warm ccache.
      - ``if (!(mgmt_write_go)) begin``
      - control
      - ``hdr_sid``
-     - timed out
+     - killed
+   * - M31
+     - tas
+     - ``rtl/tas/wts_tas_regs.v:145``
+     - ``wire [PORT_INDEX_W-1:0] regs_port_index = regs_port[PORT_INDEX_W-1:0];``
+     - ``wire [PORT_INDEX_W-1:0] regs_port_index = ~regs_port[PORT_INDEX_W-1:0];``
+     - control
+     - ``tas_gcl``
+     - killed
 
 Survivors
 ~~~~~~~~~
 
-The rows of active units that did not pass need new tests. The other
-survivors belong to units that are not active yet, and four of them look
-equivalent, so at least two of those need a proof because only two can be
-waived.
+Eight rows did not pass the first run, and M31 survived its first run against
+``egress_queues``. Six are now killed and one is proved equivalent. M27 is
+equivalent without a proof and is waived, and M26, which is equivalent too,
+has lost its line.
 
-.. list-table:: Rows that did not pass
+.. list-table:: Rows that did not pass the first run
    :header-rows: 1
-   :widths: 6 47 47
+   :widths: 6 40 44 10
 
    * - Id
-     - Why the fault survives
+     - Why the fault survived
      - What closes it
-   * - M08
-     - ``psfp_init_done`` starts high, so the filter sweep never runs and every filter keeps its random start value. No test reads an unwritten filter.
-     - A ``hdr`` test that reads back filters, the last one included, before writing them and expects zero entries.
-   * - M29
-     - The express header arbiter also advances in the end phase, so an eligible express stream can be passed over. Every header still arrives, and the test checks content but not order.
-     - An ``rx`` test with several express streams eligible in the same slots that checks the header order against round-robin from the stream served last.
-   * - M30
-     - The stream identification table stays in its write state and never answers while no lookup takes the RAM. The testbench waits 20,000 cycles for each answer and carries on, so the run passes the time limit before it ends.
-     - The ``hdr`` testbench ends the test at the first unanswered table operation.
+     - Result
    * - M03
-     - The class registers never decode. ``csr_top_regs`` kills it (53 checks fail), but its build compiles the whole switch.
-     - ``csr_unit`` writes and reads back each class register of one port and class.
+     - The class registers never decode, and ``csr_unit`` never touched a class register.
+     - ``csr_unit`` writes and reads back the four class registers of classes 0, 3 and 7 on ports 0, 6 and 11 and checks the ``csr_class_*`` outputs.
+     - killed
    * - M06
-     - The learning queue is never empty while its head slot is live, so the changed term is never used.
-     - A proof that the fault is equivalent, or a waiver.
+     - A dropped learn request at the head looks live while the queue is not empty. The engine takes it only when it becomes idle in the cycle the dropped request reaches the head, which needs three queued requests for the key of a management insert.
+     - ``fdb_learn`` inserts a station while two to four learn requests for it wait behind traffic, with or without another station ahead of them, and then looks the station up.
+     - killed
+   * - M08
+     - ``psfp_init_done`` starts high, so the filter sweep never runs and every filter keeps its random start value. No test read an unwritten filter.
+     - ``top_table_reset`` reads the first four, the last four and 24 random entries of every table after ``STATUS.INIT_DONE`` and expects their reset contents.
+     - killed
    * - M20
-     - ``owed`` is cleared in the first cycle after reset, because ``running`` starts low, and the update engine ignores it until the tables are swept.
-     - A proof that the fault is equivalent, or a waiver.
+     - ``owed`` is cleared at the first clock edge after reset, because ``running`` starts low, and the engine starts no job before ``init_done``.
+     - ``M20.eqy`` compares ``wts_fdb_update`` behind a wrapper that drives ``init_done`` from a flop cleared by reset, as ``wts_fdb`` does. The proof takes 4 to 7 minutes.
+     - proved
    * - M26
-     - ``read_wait`` stays set after an answer, but a counter answers only a request and every request sets ``read_wait`` again.
-     - A proof that the fault is equivalent, or a waiver.
+     - ``read_wait`` stays set after an answer, but it only gates an engine acknowledge, and an engine acknowledges only the read it was asked for.
+     - The row leaves the table, because its line moved and its text also appears on the reset line. A proof would need the counter engines and their RAMs.
+     - line gone
    * - M27
-     - The start value of a stream's beat index is read only together with a first beat, which selects a new cell anyway.
-     - A proof that the fault is equivalent, or a waiver.
+     - The start value of a beat index is read only by a beat without the first flag ahead of its stream's first frame, which ``wts_rx`` never sends.
+     - Waived. The proof would need ``wts_rx`` in front of ``wts_bm_write``.
+     - waived
+   * - M29
+     - The express header arbiter also advances in the end phase, so an eligible express stream can be passed over, and the test checked header content but not order.
+     - ``rx_unit`` checks every header against round-robin from the port served last, with a stream eligible once its first beat is out, and sends bursts on six express ports.
+     - killed
+   * - M30
+     - The stream identification table never answers while no lookup takes the RAM, and the testbench waited for each answer and carried on.
+     - The ``hdr`` testbench stops at the first unanswered table request.
+     - killed
+   * - M31
+     - Register writes and reads use the same inverted port index, so the read-back in ``egress_queues`` stays consistent.
+     - ``tas_gcl`` checks the gate states of every port against its model, which shows the swapped port.
+     - killed

@@ -19,7 +19,11 @@ module tb_top_tables;
   localparam int GEN_ENTRIES = 1024;
   localparam int RECOVERY_ENTRIES = 256;
   localparam int GATE_LIST_ENTRIES = 256;
+  localparam int STREAM_GATES = 64;
+  localparam int STREAM_GATE_ENTRIES = 32;
+  localparam int METERS = 512;
   localparam int OPER_BANK = 'h8000;
+  localparam int METER_STATE = 'h8000;
   localparam int EDGE_ENTRIES = 4;
   localparam int RANDOM_ENTRIES = 24;
   localparam int INIT_TIMEOUT = 20000;
@@ -174,8 +178,8 @@ module tb_top_tables;
     check(resp == WTS_AXI_OKAY, $sformatf("read 0x%05x answered %0d", addr, resp));
   endtask
 
-  // Run one table command. The data registers are filled with noise first,
-  // so an answer that leaves them alone cannot pass for an empty entry.
+  // Run one table command. Fill the data registers with noise first, so that
+  // an answer which leaves them alone cannot pass for an empty entry.
   task automatic table_command(input logic [3:0] id, input logic [3:0] op, input int index,
                                output logic [3:0] status, output logic [127:0] entry);
     logic [31:0] word;
@@ -201,7 +205,7 @@ module tb_top_tables;
     end
   endtask
 
-  // Reset contents of each table
+  // Expected reset contents
   function automatic logic [127:0] reset_entry(input logic [3:0] id, input int index);
     logic [127:0] entry = '0;
     case (id)
@@ -222,13 +226,13 @@ module tb_top_tables;
     return entry;
   endfunction
 
-  // The gate list defines only its gate states, operation and interval
+  // Compare only the fields a gate list entry defines
   function automatic logic [127:0] defined_bits(input logic [3:0] id);
     if (id == WTS_TBL_GATE_LIST) return {64'd0, 32'hFFFF_FFFF, 32'h0000_03FF};
     return '1;
   endfunction
 
-  // First and last few indexes and a random sample
+  // Pick the first and last few indexes and a random sample
   function automatic void pick_indexes(input int entries, output int indexes[$]);
     int chosen[int];
     indexes.delete();
@@ -237,7 +241,7 @@ module tb_top_tables;
       chosen[entries-1-k] = 1;
     end
     while (chosen.size() < 2 * EDGE_ENTRIES + RANDOM_ENTRIES) begin
-      chosen[$urandom_range(0, entries - 1)] = 1;
+      chosen[$urandom_range(0, entries-1)] = 1;
     end
     foreach (chosen[index]) indexes.push_back(index);
   endfunction
@@ -298,6 +302,11 @@ module tb_top_tables;
     check_table("RECOVERY", WTS_TBL_RECOVERY, RECOVERY_ENTRIES);
     check_table("GATE_LIST admin", WTS_TBL_GATE_LIST, P * GATE_LIST_ENTRIES);
     check_table("GATE_LIST operational", WTS_TBL_GATE_LIST, P * GATE_LIST_ENTRIES, OPER_BANK);
+    check_table("SGATE_LIST admin", WTS_TBL_SGATE_LIST, STREAM_GATES * STREAM_GATE_ENTRIES);
+    check_table("SGATE_LIST operational", WTS_TBL_SGATE_LIST, STREAM_GATES * STREAM_GATE_ENTRIES,
+                OPER_BANK);
+    check_table("METER configuration", WTS_TBL_METER, METERS);
+    check_table("METER state", WTS_TBL_METER, METERS, METER_STATE);
 
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -13,6 +13,8 @@ module tb_wts_fdb #(
   localparam int ACK_TIMEOUT = 50000;
   localparam int AGING_PERIOD = 384000;
   localparam logic [47:0] BROADCAST = 48'hFFFF_FFFF_FFFF;
+  // Learn request queue depth from the specification
+  localparam int LEARN_QUEUE_DEPTH = 16;
 
   typedef logic [WTS_FDB_KEY_W-1:0] key_t;
 
@@ -285,6 +287,7 @@ module tb_wts_fdb #(
     link_local = (da[47:4] == 44'h0180_C200_000);
     dest = (hit.valid ? hit.ports : vlan.member) & vlan.member & ~port_bit(port) & PORT_MASK;
     fr = '0;
+    fr[WTS_FR_UNTAG_LSB+:12] = vlan.untag;
     if (csr_port_ingress_filter[port] && !vlan.member[port]) begin
       fr[WTS_FR_DROP_LSB] = 1'b1;
       fr[WTS_FR_REASON_LSB+:WTS_REASON_W] = WTS_DROP_VLAN_INGRESS;
@@ -296,7 +299,6 @@ module tb_wts_fdb #(
       fr[WTS_FR_REASON_LSB+:WTS_REASON_W] = WTS_DROP_NO_DEST;
     end else begin
       fr[WTS_FR_DEST_LSB+:12] = dest;
-      fr[WTS_FR_UNTAG_LSB+:12] = dest & vlan.untag;
       fr[WTS_FR_FLOOD_LSB] = !hit.valid;
     end
     return fr;
@@ -689,6 +691,8 @@ module tb_wts_fdb #(
     vlan_write(10, 12'h00F, 12'h003, 12'd10, 1'b1);
     vlan_write(20, 12'h030, 12'h000, 12'd20, 1'b0);
     vlan_write(30, 12'h040, 12'h040, 12'd30, 1'b1);
+    vlan_write(40, 12'h00C, 12'hFF3, 12'd40, 1'b0);
+    vlan_write(41, 12'h004, 12'hABC, 12'd41, 1'b0);
     table_op(WTS_TBL_VLAN, WTS_TBL_OP_READ, 10, '0, status, rdata);
     check(rdata[11:0] == 12'h00F && rdata[27:16] == 12'h003 && rdata[43:32] == 12'd10 && rdata[48],
           $sformatf("VLAN 10 read back 0x%h", rdata));
@@ -725,6 +729,18 @@ module tb_wts_fdb #(
     send_header(5, 12'd99, BROADCAST, station(3), "VLAN without members, filter on");
     slot_start();
     send_header(4, 12'd20, BROADCAST, station(4), "VLAN 20 member", 1'b1);
+
+    // Carry the whole untagged set, members or not, on drops too
+    slot_start();
+    send_header(2, 12'd40, BROADCAST, station(2), "untagged set wider than the members");
+    slot_start();
+    send_header(3, 12'd40, station(99), station(3), "untagged set without a member");
+    slot_start();
+    send_header(2, 12'd41, BROADCAST, station(2), "untagged set on a NO_DEST drop");
+    slot_start();
+    send_header(5, 12'd40, BROADCAST, station(5), "untagged set on an ingress drop");
+    slot_start();
+    send_header(3, 12'd41, 48'h0180_C200_0001, station(3), "untagged set on a link-local drop");
     idle_slots(8);
     check(expected.size() == 0, "every header answered");
     $display("[%0d] forwarding checks done", cycle);
@@ -902,20 +918,38 @@ module tb_wts_fdb #(
     idle_slots(12);
     resolve_learns();
 
-    // Overflow the learn queue with a burst of new stations
+    // Learn a burst of new stations in consecutive slots, as many as the queue holds
     fails_before = learn_fails;
     slot_start();
-    for (int number = 40; number < 48; number++) begin
+    for (int number = 200; number < 200 + LEARN_QUEUE_DEPTH; number++) begin
+      send_header(number % NUM_PORTS, 12'd1, BROADCAST, station(number), "learn burst, queue deep");
+      slot_start();
+    end
+    idle_slots(3 * LEARN_QUEUE_DEPTH);
+    resolve_learns();
+    check(learn_fails == fails_before, $sformatf(
+          "learn burst of %0d: %0d failures, expected none",
+          LEARN_QUEUE_DEPTH,
+          learn_fails - fails_before
+          ));
+    for (int number = 200; number < 200 + LEARN_QUEUE_DEPTH; number++)
+      mac_lookup_check(key_of(12'd1, station(number)), $sformatf("burst station %0d", number));
+    $display("[%0d] burst of %0d new stations learned", cycle, LEARN_QUEUE_DEPTH);
+
+    // Overflow the learn queue with a longer burst
+    fails_before = learn_fails;
+    slot_start();
+    for (int number = 40; number < 44 + LEARN_QUEUE_DEPTH; number++) begin
       send_header(number % NUM_PORTS, 12'd1, BROADCAST, station(number), "learn burst");
 
       // The last request finds the queue popped in the first free cycle after the burst
-      if (number >= 40 + WTS_FDB_LEARN_DEPTH && number < 47) begin
+      if (number >= 40 + LEARN_QUEUE_DEPTH && number < 43 + LEARN_QUEUE_DEPTH) begin
         learn_log.pop_back();
         pending.delete(key_of(12'd1, station(number)));
       end
       slot_start();
     end
-    idle_slots(16);
+    idle_slots(3 * LEARN_QUEUE_DEPTH);
     resolve_learns();
     check(learn_fails - fails_before == 3, $sformatf(
           "learn burst: %0d failures, expected 3", learn_fails - fails_before));
@@ -981,17 +1015,17 @@ module tb_wts_fdb #(
   // Several queued learns of one station, dropped by a management insert
   task automatic test_learn_dropped();
     for (int lead = 0; lead < 2; lead++) begin
-      for (int copies = 2; copies + lead <= WTS_FDB_LEARN_DEPTH; copies++) begin
+      for (int copies = 2; copies + lead <= LEARN_QUEUE_DEPTH; copies++) begin
         key_t key;
         logic [WTS_FDB_SET_W-1:0] set;
         string what;
-        key = key_of(12'd1, station(100 + 10 * lead + copies));
+        key = key_of(12'd1, station(300 + 20 * lead + copies));
         what = $sformatf("insert over %0d queued learns, %0d ahead", copies, lead);
 
         // Queue the learns behind headers in every slot
         slot_start();
         if (lead != 0) begin
-          send_header(5, 12'd1, BROADCAST, station(120 + copies), "learn ahead of dropped ones");
+          send_header(5, 12'd1, BROADCAST, station(340 + copies), "learn ahead of dropped ones");
           slot_start();
         end
         for (int copy = 0; copy < copies; copy++) begin
