@@ -30,9 +30,22 @@ Failing or missing checks
 - ``tx_port_reset_discards`` fails: around a per-port reset ``wts_tx``
   reports two more discarded copies than the testbench model counts, and it
   is not yet known which side is wrong.
-- ``top_port_reset`` fails: ``wts_qm`` flushes a port's queue through a
-  stream whose read context is still busy, which the ``wts_bm`` checker
-  stops on.
+- ``top_ct_aligned`` fails: when twelve express frames reach byte 64 in one
+  cycle, the last one served, a 10 Gb/s frame of 600 to 1,000 bytes, starts
+  65 to 66 cycles after its 64th byte. The 2.5 Gb/s frames of 60 bytes start
+  within 36 to 50 cycles. A copy longer than 128 bytes waits for four beats
+  in its output FIFO, which the budget's 4 cycles from eligible to the first
+  word do not cover.
+- ``top_ct_multicast`` fails: a 1,000-byte cut-through broadcast that is the
+  last of twelve aligned headers reaches its eleven idle ports 84 to 87
+  cycles (10 Gb/s ports) and 103 to 115 cycles (2.5 Gb/s ports) after its
+  64th byte, against 64. By the start rule of ``wts_tx`` each copy needs
+  four beats from the one read port before it starts, 44 reads for eleven
+  copies, which the budget's 10 cycles for the eleventh copy do not cover.
+- ``top_buffer_full`` fails because it cannot provoke ``BUFFER_FULL``. With
+  the shared pool full, 72 cells stay free, which is the headroom, and long
+  frames that the decision drops on eight ports at once take no more cells.
+  No traffic at the ports has been found that exhausts the free cells.
 
 - The free-list proof ``dv/formal/bm/wts_bm_free.sby`` is bounded to 16
   steps. Its unbounded task does not converge within 30 minutes, so

@@ -563,6 +563,7 @@ module wts_top (
       .tas_deq_req(tas_deq_req),
       .tas_deq_tc(tas_deq_tc),
       .tas_deq_drop(tas_deq_drop),
+      .bm_rd_ctx_free(bm_rd_ctx_free),
       .csr_port_rst(csr_port_rst),
       .qm_deq_valid(qm_deq_valid),
       .qm_deq_stream(qm_deq_stream),

@@ -30,13 +30,17 @@ classified VID ``v`` is forwarded in these steps:
 5. The destination mask is the port set of step 3 AND the member set, with
    port ``p`` removed and only ports below ``NUM_PORTS`` kept. An empty mask
    drops the frame with ``NO_DEST``.
-6. The untag mask is the untagged set AND the destination mask.
 
 The first drop reason in this order wins. A dropped frame has a zero
-destination mask, a zero untag mask and a clear flood bit. The ``drop`` bit of
-the parsed header (``PARSE``) does not change the forwarding result, because
-the decision applies ``PARSE`` ahead of every reason given here, but such a
-frame is never learned.
+destination mask and a clear flood bit. The ``untag`` field always carries
+the VLAN's whole untagged set as read in step 1, whether the frame is dropped
+or not and whether or not the ports are members. The decision applies it to
+the final destinations (see the section of ``wts_frer``), because a split
+mask can send a copy to a port that the forwarding result does not hold.
+
+The ``drop`` bit of the parsed header (``PARSE``) does not change the
+forwarding result, because the decision applies ``PARSE`` ahead of every
+reason given here, but such a frame is never learned.
 
 .. list-table:: Forwarding result ``fdb_fr``
    :header-rows: 1
@@ -49,7 +53,7 @@ frame is never learned.
      - Destination ports
    * - 23:12
      - ``untag``
-     - Ports that send the frame without its classified tag
+     - Untagged set of the VLAN, all 12 bits
    * - 24
      - ``drop``
      - The frame is dropped
@@ -137,10 +141,21 @@ request for the same key is still queued or being written, because its lookup
 may predate that write. A hit on a static entry raises a request only in that
 last case, and the request then changes nothing.
 
-Requests enter a queue of 4 entries 5 cycles after the header. A request
+Requests enter a queue of 16 entries 5 cycles after the header. A request
 equal in key and port to the newest queued request is merged with it, which
 keeps a burst of frames from one new station to one request. When the queue is
 full, the request is lost and ``fdb_learn_fail`` pulses.
+
+The queue is sized for bursts. The engine only works in free cycles, so while
+headers fill consecutive slots the queue only grows, by at most one request a
+slot. A burst of up to 16 new stations in consecutive slots that finds the
+queue empty is therefore learned without loss, which covers minimum-size
+frames arriving on all twelve ports at once. Between bursts the queue drains
+in free cycles (see Update engine and free cycles). At the 64-byte line rate
+of every port at most 46% of the slots carry a header, and without other
+jobs the engine completes at least two learns in every three free slots, so
+the queue keeps up as long as no more than about three in four headers need
+a learn.
 
 The engine takes requests in order and decides each one against the table as
 it is then, not as it was at lookup time:

@@ -25,7 +25,12 @@ handle.
    reason when ``psfp_sf`` does not pass, and ``NO_DEST`` when the mask of
    step 1 is empty. With a split mask in use a ``NO_DEST`` drop of the
    forwarding result does not count, only the split destinations do.
-3. Sequence generation. The frame is generated when ``G`` has generation
+3. Untagging. The untag mask is the VLAN's untagged set, which ``fdb_fr``
+   carries whole, AND the destination mask of step 1. A copy that a split
+   mask sends to a port outside the forwarding result therefore leaves
+   without its classified tag whenever the VLAN lists that port as
+   untagged. A dropped frame has an empty mask.
+4. Sequence generation. The frame is generated when ``G`` has generation
    enabled, the frame carries no R-TAG and it is not dropped. A generated
    frame takes the sequence counter of ``G`` as its sequence number, and the
    counter advances by one, wrapping from 0xFFFF to 0. A frame that is
@@ -47,7 +52,7 @@ handle.
    * - ``ct_ok``
      - Express ingress stream and recovery not enabled in ``G``
    * - ``untag``
-     - ``untag`` of ``fdb_fr``, 0 when dropped
+     - ``untag`` of ``fdb_fr`` AND ``dest``
    * - ``rtag_strip``
      - Strip mask of ``G`` AND ``dest`` when the frame carries an R-TAG,
        else 0

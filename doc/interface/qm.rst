@@ -33,7 +33,15 @@ Dequeue
 The selection logic requests a dequeue for egress stream ``s`` with
 ``tas_deq_req[s]``, the class ``tas_deq_tc`` and the drop flag
 ``tas_deq_drop``. A request is only considered while the head of its queue is
-valid. One request is granted per cycle, round-robin over the streams, and
+valid and stream ``s`` is ready. A stream is ready while
+``bm_rd_ctx_free[s]`` is high and it has had no grant in the last three
+cycles. The second condition covers the grants that the buffer manager has
+not yet seen, because ``bm_rd_ctx_free[s]`` falls only in the cycle after
+``qm_deq_valid``. Every dequeue of any kind therefore reaches the buffer
+manager while the stream's read context is free, and a stream is dequeued at
+most once every four cycles.
+
+One request is granted per cycle, round-robin over the streams, and
 ``qm_deq_grant[s]`` is high in the same cycle as the granted request. The
 granted head leaves its queue, and ``qm_deq_valid`` with ``qm_deq_stream``,
 ``qm_deq_drop`` and the whole descriptor ``qm_deq_desc`` follows a fixed
@@ -74,14 +82,21 @@ Per-port reset
 
 While ``csr_port_rst[p]`` is high, the queues of port ``p`` are drained as
 drop dequeues through the dequeue port. In every cycle in which the
-selection logic requests neither stream of port ``p``, the express stream's
-place in the round-robin carries a flush request for the highest class of
-the port that has a valid head. A granted flush request leaves like any
-other dequeue, three cycles after its grant, with ``qm_deq_stream = 2 * p``
-and ``qm_deq_drop = 1``, and ``qm_deq_grant`` stays low for it. A request of
-the selection logic that is granted for a port in reset also leaves with
-``qm_deq_drop = 1``. New copies may still be enqueued to the port, and they
-are drained in the same way while the reset lasts.
+selection logic requests neither stream of port ``p``, each ready stream of
+the port (``2 * p`` and ``2 * p + 1``) takes part in the round-robin with a
+flush request for the highest class of the port that has a valid head. The
+class does not depend on the stream, so every queue of the port drains
+through whichever read context is free. A granted flush request leaves like
+any other dequeue, three cycles after its grant, with ``qm_deq_stream`` set
+to the granted stream and ``qm_deq_drop = 1``, and ``qm_deq_grant`` stays
+low for it. A request of the selection logic that is granted for a port in
+reset also leaves with ``qm_deq_drop = 1``. New copies may still be enqueued
+to the port, and they are drained in the same way while the reset lasts.
+
+A flush request stays up until it is granted, so it waits at most
+``2 * NUM_PORTS - 1`` cycles once a stream of the port is ready. While both
+read contexts of the port are busy, the flush waits, and it resumes in the
+first cycle in which one of them is ready again.
 
 Descriptor conservation
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -90,5 +105,6 @@ In every cycle the descriptors held in queues, the descriptors between a
 grant and their release, and the free descriptors (free list plus never
 used) add up to ``NUM_CELLS``. The bound checker of the unit asserts this
 together with one grant per cycle, no grant of a queue without a valid head,
+no grant of a stream that is not ready, no flush grant outside a port reset,
 no enqueue without a free descriptor, and a head cache that matches the head
 of each list.

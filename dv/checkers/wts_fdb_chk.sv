@@ -44,7 +44,6 @@ module wts_fdb_chk #(
   end
 
   wire [WTS_MAX_PORTS-1:0] dest = fdb_fr[WTS_FR_DEST_LSB+:WTS_MAX_PORTS];
-  wire [WTS_MAX_PORTS-1:0] untag = fdb_fr[WTS_FR_UNTAG_LSB+:WTS_MAX_PORTS];
 
   a_header_in_slot_first :
   assert property (@(posedge clk) disable iff (!rst_n) prs_ph_valid |-> rx_slot_first);
@@ -61,9 +60,6 @@ module wts_fdb_chk #(
   a_never_to_ingress :
   assert property (@(posedge clk) disable iff (!rst_n)
       fdb_fr_valid |-> !dest[port_pipe[LATENCY-1]]);
-
-  a_untag_within_dest :
-  assert property (@(posedge clk) disable iff (!rst_n) fdb_fr_valid |-> (untag & ~dest) == 0);
 
   a_drop_empty :
   assert property (@(posedge clk) disable iff (!rst_n)

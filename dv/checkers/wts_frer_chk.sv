@@ -124,6 +124,10 @@ module wts_frer_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       frer_dec_valid |-> (frer_dec[WTS_DEC_RTAG_INSERT_LSB+:WTS_MAX_PORTS] &
           ~frer_dec[WTS_DEC_DEST_LSB+:WTS_MAX_PORTS]) == 0);
+  a_untag_in_dest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frer_dec_valid |-> (frer_dec[WTS_DEC_UNTAG_LSB+:WTS_MAX_PORTS] &
+          ~frer_dec[WTS_DEC_DEST_LSB+:WTS_MAX_PORTS]) == 0);
   a_end_good :
   assert property (@(posedge clk) disable iff (!rst_n)
       frer_end_valid |-> frer_end[WTS_END_GOOD_LSB] ==

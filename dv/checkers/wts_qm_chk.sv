@@ -15,6 +15,8 @@ module wts_qm_chk #(
     input logic [NUM_STREAMS*3-1:0] tas_deq_tc,
     input logic [NUM_STREAMS-1:0] qm_deq_grant,
     input logic [NUM_STREAMS-1:0] arb_grant_s0,
+    input logic [NUM_STREAMS-1:0] bm_rd_ctx_free,
+    input logic [NUM_PORTS-1:0] csr_port_rst,
     input logic deq_valid_s0,
     input logic [QUEUE_INDEX_W-1:0] deq_queue_s0,
     input logic deq_valid_s1,
@@ -45,6 +47,22 @@ module wts_qm_chk #(
   logic [NUM_QUEUES-1:0] head_wrong;
   logic [NUM_QUEUES-1:0] head_missing;
   logic [NUM_STREAMS-1:0] request_stale;
+  logic [NUM_STREAMS-1:0] stream_granted_1;
+  logic [NUM_STREAMS-1:0] stream_granted_2;
+  logic [NUM_STREAMS-1:0] stream_granted_3;
+
+  // Stream grants of the last three cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_granted_1 <= '0;
+      stream_granted_2 <= '0;
+      stream_granted_3 <= '0;
+    end else begin
+      stream_granted_1 <= arb_grant_s0;
+      stream_granted_2 <= stream_granted_1;
+      stream_granted_3 <= stream_granted_2;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,6 +106,21 @@ module wts_qm_chk #(
   a_grant_requested :
   assert property ((qm_deq_grant & ~tas_deq_req) == '0)
   else $error("wts_qm: grant %b without request %b", qm_deq_grant, tas_deq_req);
+
+  // A stream is granted only while its read context is free and no earlier
+  // grant of it is still on its way to bm
+  a_grant_ctx_free :
+  assert property ((arb_grant_s0 & ~bm_rd_ctx_free) == '0)
+  else $error("wts_qm: grant %b for a busy context %b", arb_grant_s0, bm_rd_ctx_free);
+
+  a_grant_spaced :
+  assert property ((arb_grant_s0 & (stream_granted_1 | stream_granted_2 | stream_granted_3)) == '0)
+  else $error("wts_qm: stream granted again within three cycles, grant %b", arb_grant_s0);
+
+  // Flush grants only for ports in reset
+  a_flush_in_reset :
+  assert property (deq_valid_s0 && qm_deq_grant == '0 |-> csr_port_rst[deq_queue_s0[QUEUE_INDEX_W-1:3]])
+  else $error("wts_qm: flush of queue %0d outside a port reset", deq_queue_s0);
 
   a_no_dequeue_empty :
   assert property (deq_valid_s0 |-> qm_head_valid[deq_queue_s0])
@@ -138,6 +171,8 @@ bind wts_qm wts_qm_chk #(
     .tas_deq_tc(tas_deq_tc),
     .qm_deq_grant(qm_deq_grant),
     .arb_grant_s0(arb_grant_s0),
+    .bm_rd_ctx_free(bm_rd_ctx_free),
+    .csr_port_rst(csr_port_rst),
     .deq_valid_s0(deq_valid_s0),
     .deq_queue_s0(deq_queue_s0),
     .deq_valid_s1(deq_valid_s1),

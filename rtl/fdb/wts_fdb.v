@@ -463,6 +463,10 @@ module wts_fdb (
   // Pick the drop reason in priority order
   always @(*) begin
     s5_fr = {WTS_FR_W{1'b0}};
+
+    // Pass the whole untagged set, because frer applies it after any split
+    s5_fr[WTS_FR_UNTAG_LSB+:WTS_MAX_PORTS] = s5_untag;
+
     if (s5_ingress_drop) begin
       s5_fr[WTS_FR_DROP_LSB] = 1'b1;
       s5_fr[WTS_FR_REASON_LSB+:WTS_REASON_W] = WTS_DROP_VLAN_INGRESS;
@@ -474,7 +478,6 @@ module wts_fdb (
       s5_fr[WTS_FR_REASON_LSB+:WTS_REASON_W] = WTS_DROP_NO_DEST;
     end else begin
       s5_fr[WTS_FR_DEST_LSB+:WTS_MAX_PORTS] = s5_dest;
-      s5_fr[WTS_FR_UNTAG_LSB+:WTS_MAX_PORTS] = s5_dest & s5_untag;
       s5_fr[WTS_FR_FLOOD_LSB] = s5_flood;
     end
   end

@@ -205,7 +205,7 @@ module wts_frer_dec (
     dec_d7[WTS_DEC_DEST_LSB+:MASK_W] = kept_dest_d7;
     dec_d7[WTS_DEC_PRIO_LSB+:WTS_PCP_W] = prio_d7;
     dec_d7[WTS_DEC_CT_OK_LSB] = express_d7 && !entry_d7[WTS_GEN_E_RCV_EN_LSB];
-    dec_d7[WTS_DEC_UNTAG_LSB+:MASK_W] = drop_d7 ? {MASK_W{1'b0}} : fr_d7[WTS_FR_UNTAG_LSB+:MASK_W];
+    dec_d7[WTS_DEC_UNTAG_LSB+:MASK_W] = fr_d7[WTS_FR_UNTAG_LSB+:MASK_W] & kept_dest_d7;
     dec_d7[WTS_DEC_RTAG_STRIP_LSB+:MASK_W] = rtag_d7 ? (strip_d7 & kept_dest_d7) : {MASK_W{1'b0}};
     dec_d7[WTS_DEC_RTAG_INSERT_LSB+:MASK_W] = generate_d7 ? kept_dest_d7 : {MASK_W{1'b0}};
     dec_d7[WTS_DEC_FI_LSB+:WTS_FI_W] = fi_d7;

@@ -54,8 +54,8 @@ localparam integer WTS_FDB_AGE_PRESCALE_W = 9;
 localparam integer WTS_FDB_AGE_SETS_PER_TICK = 2;
 localparam integer WTS_FDB_AGE_OWED_W = 4;
 
-// Learn request queue
-localparam integer WTS_FDB_LEARN_DEPTH = 4;
+// Learn request queue, sized for a burst of new stations in consecutive slots
+localparam integer WTS_FDB_LEARN_DEPTH = 16;
 
 // Update engine jobs
 localparam integer WTS_FDB_JOB_W = 3;

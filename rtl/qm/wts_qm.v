@@ -8,6 +8,7 @@ module wts_qm (
     tas_deq_req,
     tas_deq_tc,
     tas_deq_drop,
+    bm_rd_ctx_free,
     csr_port_rst,
     qm_deq_valid,
     qm_deq_stream,
@@ -50,6 +51,7 @@ module wts_qm (
   input wire [2 * NUM_PORTS-1:0] tas_deq_req;
   input wire [2 * NUM_PORTS * WTS_TC_W-1:0] tas_deq_tc;
   input wire [2 * NUM_PORTS-1:0] tas_deq_drop;
+  input wire [2 * NUM_PORTS-1:0] bm_rd_ctx_free;
   input wire [NUM_PORTS-1:0] csr_port_rst;
   output wire qm_deq_valid;
   output wire [WTS_STREAM_W-1:0] qm_deq_stream;
@@ -75,6 +77,7 @@ module wts_qm (
 
   // Dequeue request decode
   reg [WTS_NUM_TC-1:0] port_head_valid_s0;
+  wire [NUM_STREAMS-1:0] stream_ready_s0;
   reg [NUM_STREAMS-1:0] deq_req_ok_s0;
   reg [NUM_PORTS-1:0] flush_req_s0;
   reg [WTS_TC_W-1:0] flush_tc_s0[0:NUM_PORTS-1];
@@ -86,6 +89,11 @@ module wts_qm (
   reg [WTS_TC_W-1:0] deq_tc_s0;
   reg deq_drop_s0;
   wire [QUEUE_INDEX_W-1:0] deq_queue_s0 = {arb_index_s0[ARB_INDEX_W-1:1], deq_tc_s0};
+
+  // Grants not yet visible in bm_rd_ctx_free
+  reg [NUM_STREAMS-1:0] grant_s1;
+  reg [NUM_STREAMS-1:0] grant_s2;
+  reg [NUM_STREAMS-1:0] grant_s3;
 
   // Stage 1 list update and RAM access
   reg deq_valid_s1;
@@ -118,16 +126,23 @@ module wts_qm (
   integer tc;
   genvar q;
 
-  // Pass a request only while its head is valid
+  // A grant reaches bm_rd_ctx_free WTS_QM_DEQ_LATENCY + 1 cycles later, so a
+  // stream with a grant in the last WTS_QM_DEQ_LATENCY cycles is held off even
+  // though its context still reads free.
+  assign stream_ready_s0 = bm_rd_ctx_free & ~(grant_s1 | grant_s2 | grant_s3);
+
+  // Pass a request only while its head is valid and its context is free
   always @(*) begin
     for (stream = 0; stream < NUM_STREAMS; stream = stream + 1) begin
       port_head_valid_s0 = qm_head_valid_q[(stream/2)*WTS_NUM_TC+:WTS_NUM_TC];
-      deq_req_ok_s0[stream] = tas_deq_req[stream] &&
+      deq_req_ok_s0[stream] = tas_deq_req[stream] && stream_ready_s0[stream] &&
           port_head_valid_s0[tas_deq_tc[stream*WTS_TC_W+:WTS_TC_W]];
     end
   end
 
-  // Flush a port in reset through its express slot when tas leaves it unused
+  // Flush a port in reset through either of its streams when tas leaves both
+  // unused. Both contexts serve the flush, so one busy context never holds
+  // it up.
   always @(*) begin
     for (port = 0; port < NUM_PORTS; port = port + 1) begin
       flush_tc_s0[port] = {WTS_TC_W{1'b0}};
@@ -138,8 +153,9 @@ module wts_qm (
       end
       flush_req_s0[port] = csr_port_rst[port] && (|qm_head_valid_q[port*WTS_NUM_TC+:WTS_NUM_TC]) &&
           !tas_deq_req[2*port] && !tas_deq_req[2*port+1];
-      arb_req_s0[2*port] = deq_req_ok_s0[2*port] || flush_req_s0[port];
-      arb_req_s0[2*port+1] = deq_req_ok_s0[2*port+1];
+      arb_req_s0[2*port] = deq_req_ok_s0[2*port] || (flush_req_s0[port] && stream_ready_s0[2*port]);
+      arb_req_s0[2*port+1] = deq_req_ok_s0[2*port+1] ||
+          (flush_req_s0[port] && stream_ready_s0[2*port+1]);
     end
   end
 
@@ -181,9 +197,15 @@ module wts_qm (
     if (!rst_n) begin
       deq_valid_s1 <= 1'b0;
       enq_valid_s1 <= 1'b0;
+      grant_s1 <= {NUM_STREAMS{1'b0}};
+      grant_s2 <= {NUM_STREAMS{1'b0}};
+      grant_s3 <= {NUM_STREAMS{1'b0}};
     end else begin
       deq_valid_s1 <= deq_valid_s0;
       enq_valid_s1 <= bm_enq_valid;
+      grant_s1 <= arb_grant_s0;
+      grant_s2 <= grant_s1;
+      grant_s3 <= grant_s2;
     end
   end
 

@@ -104,6 +104,7 @@ module tb_wts_egress;
       .tas_deq_req(tas_deq_req),
       .tas_deq_tc(tas_deq_tc),
       .tas_deq_drop(tas_deq_drop),
+      .bm_rd_ctx_free(bm_rd_ctx_free),
       .csr_port_rst(csr_port_rst),
       .qm_deq_valid(qm_deq_valid),
       .qm_deq_stream(qm_deq_stream),
@@ -209,6 +210,8 @@ module tb_wts_egress;
 
   // Behavioural read contexts and transmit streams
   int read_left[NUM_STREAMS];
+  int walk_left[NUM_STREAMS];
+  int deq_count[NUM_STREAMS];
   int ctx_delay[NUM_STREAMS];
   int ctx_delay_max;
   int tx_left[NUM_STREAMS];
@@ -218,6 +221,7 @@ module tb_wts_egress;
   int inflight_tc[NUM_STREAMS];
   logic [WTS_NUM_TC-1:0] inflight_map[NUM_STREAMS];
   int tx_hold_max;
+  int walk_extra_max;
   int tx_fixed;
   int credit_compares;
   localparam int SHAPER_CYCLES = 60000;
@@ -303,6 +307,7 @@ module tb_wts_egress;
     end
     for (int s = 0; s < NUM_STREAMS; s++) begin
       read_left[s] = 0;
+      walk_left[s] = 0;
       ctx_delay[s] = 0;
       tx_left[s]   = 0;
       inflight[s]  = 0;
@@ -384,6 +389,8 @@ module tb_wts_egress;
       // Outputs to bm come a fixed time after their grant, in grant order
       if (qm_deq_valid) begin
         automatic int s = int'(qm_deq_stream);
+        deq_count[s]++;
+        check(bm_rd_ctx_free[s], $sformatf("dequeue on stream %0d while its context is busy", s));
         if (expected.size() != 0 && expected[0].cycle == cycle) begin
           automatic expect_t e = expected.pop_front();
           check(e.stream == s && e.drop == qm_deq_drop && e.desc == qm_deq_desc, $sformatf(
@@ -400,8 +407,8 @@ module tb_wts_egress;
           automatic int p = s / 2;
           automatic bit found = 0;
           count_flush++;
-          check(qm_deq_drop && s[0] == 1'b0 && flush_quiet[p] != 0, $sformatf(
-                "unexpected dequeue on stream %0d", s));
+          check(qm_deq_drop && flush_quiet[p] != 0, $sformatf("unexpected dequeue on stream %0d", s
+                ));
           for (int tc = 0; tc < WTS_NUM_TC; tc++) begin
             automatic int q = queue_of(p, tc);
             if (!found && model_queue[q].size() != 0 && model_queue[q][0].desc == qm_deq_desc) begin
@@ -428,7 +435,16 @@ module tb_wts_egress;
             read_left[s] = (int'(qm_deq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W]) + BEAT - 1) / BEAT + 1;
           tx_left[s] = (tx_fixed != 0) ? tx_fixed : 1 + $urandom_range(tx_hold_max);
         end else begin
+          // The release walker keeps the context busy for about a cycle per cell
           count_drops++;
+          if (qm_deq_desc[WTS_DESC_CT_LSB]) walk_left[s] = $urandom_range(40, 2);
+          else
+            walk_left[s] = (int'(qm_deq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W]) + 127) / 128 + 1 +
+                $urandom_range(
+                3
+            );
+          if (walk_extra_max != 0)
+            walk_left[s] += $urandom_range(walk_extra_max, walk_extra_max / 4);
         end
       end
       if (expected.size() != 0) begin
@@ -589,6 +605,7 @@ module tb_wts_egress;
 
       // Read contexts release after the frame's beats, tx after its drain time
       for (int s = 0; s < NUM_STREAMS; s++) begin
+        if (walk_left[s] != 0) walk_left[s]--;
         if (ctx_delay[s] != 0) begin
           ctx_delay[s]--;
         end else if (read_left[s] != 0) begin
@@ -598,7 +615,8 @@ module tb_wts_egress;
         end else if (!awaiting[s]) begin
           inflight[s] = 0;
         end
-        bm_rd_ctx_free[s] = (read_left[s] == 0 || ctx_delay[s] != 0) && !hold_ctx[s];
+        bm_rd_ctx_free[s] = (read_left[s] == 0 || ctx_delay[s] != 0) && walk_left[s] == 0 &&
+            !hold_ctx[s];
         tx_stream_busy[s] = (read_left[s] != 0) || (tx_left[s] != 0);
       end
 
@@ -690,6 +708,152 @@ module tb_wts_egress;
     drain(name);
     if (depth == 1) check(count_same_one == before_one + 1, $sformatf("%s not exercised", name));
     else check(count_same_many == before_many + 1, $sformatf("%s not exercised", name));
+  endtask
+
+  function automatic int port_queued(int port);
+    automatic int total = 0;
+    for (int tc = 0; tc < WTS_NUM_TC; tc++) total += model_queue[queue_of(port, tc)].size();
+    return total;
+  endfunction
+
+  // Take the enqueue port at a rising edge, so no random enqueue is driven twice
+  task automatic fill_port(int port, int per_class);
+    @(posedge clk);
+    directed_enq = 1;
+    for (int i = 0; i < per_class; i++) begin
+      for (int tc = 0; tc < WTS_NUM_TC; tc++) begin
+        @(negedge clk);
+        bm_enq_valid = 1'b0;
+        while (outstanding >= NUM_CELLS - 2) @(negedge clk);
+        bm_enq_valid = 1'b1;
+        bm_enq_desc = make_desc(port, tc);
+        bm_enq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W] = WTS_LEN_W'($urandom_range(1518, 64));
+        bm_enq_desc[WTS_DESC_CT_LSB] = 1'b0;
+        outstanding++;
+      end
+    end
+    @(negedge clk);
+    bm_enq_valid = 1'b0;
+    directed_enq = 0;
+  endtask
+
+  task automatic wait_port_empty(int port, int limit, output int waited);
+    waited = 0;
+    while (port_queued(
+        port
+    ) != 0 && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  // Flush a port whose read contexts are busy when its reset starts
+  task automatic flush_held_case(int port);
+    automatic int express = 2 * port;
+    automatic int preemptable = 2 * port + 1;
+    automatic int express_before;
+    automatic int preemptable_before;
+    automatic int waited = 0;
+    automatic int saved = enq_percent;
+
+    // Let the port go idle, then hold both contexts as if long reads ran
+    enq_percent = 10;
+    port_mask[port] = 1'b0;
+    while ((port_queued(
+        port
+    ) != 0 || read_left[express] != 0 || read_left[preemptable] != 0 || walk_left[express] != 0 ||
+        walk_left[preemptable] != 0 || expected.size() != 0) && waited < 5000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(port_queued(port) == 0, $sformatf("port %0d idle before the held flush", port));
+    hold_ctx[express] = 1;
+    hold_ctx[preemptable] = 1;
+    fill_port(port, 3);
+    run(4);
+    csr_port_rst[port] = 1'b1;
+    express_before = deq_count[express];
+    preemptable_before = deq_count[preemptable];
+
+    // Nothing may leave while both contexts are busy
+    run(600);
+    check(deq_count[express] == express_before && deq_count[preemptable] == preemptable_before,
+          $sformatf("port %0d flushed through busy contexts", port));
+    check(port_queued(port) == 3 * WTS_NUM_TC, $sformatf(
+          "port %0d holds %0d copies during the hold, expected %0d",
+          port,
+          port_queued(
+              port
+          ),
+          3 * WTS_NUM_TC
+          ));
+
+    // Free the preemptable context only, every class drains through it
+    hold_ctx[preemptable] = 0;
+    wait_port_empty(port, 4000, waited);
+    check(port_queued(port) == 0, $sformatf(
+          "port %0d keeps %0d copies with its preemptable context free", port, port_queued(port)));
+    check(
+        deq_count[express] == express_before &&
+              deq_count[preemptable] == preemptable_before + 3 * WTS_NUM_TC,
+        $sformatf(
+        "flush of port %0d used express %0d and preemptable %0d times",
+        port,
+        deq_count[express] - express_before,
+        deq_count[preemptable] - preemptable_before
+        ));
+    $display("egress: port %0d drained through its preemptable context in %0d cycles", port,
+             waited);
+
+    // The same with only the express context free, copies arriving in reset
+    run(20);
+    hold_ctx[preemptable] = 1;
+    run(4);
+    express_before = deq_count[express];
+    preemptable_before = deq_count[preemptable];
+    hold_ctx[express] = 0;
+    fill_port(port, 2);
+    wait_port_empty(port, 4000, waited);
+    check(port_queued(port) == 0, $sformatf(
+          "port %0d keeps %0d copies with its express context free", port, port_queued(port)));
+    check(
+        deq_count[preemptable] == preemptable_before &&
+              deq_count[express] == express_before + 2 * WTS_NUM_TC,
+        $sformatf(
+        "flush of port %0d used express %0d and preemptable %0d times",
+        port,
+        deq_count[express] - express_before,
+        deq_count[preemptable] - preemptable_before
+        ));
+    hold_ctx[preemptable] = 0;
+
+    // Every flush dequeue keeps its context busy for a long stretch
+    walk_extra_max = 400;
+    express_before = deq_count[express];
+    preemptable_before = deq_count[preemptable];
+    fill_port(port, 4);
+    wait_port_empty(port, 20000, waited);
+    check(port_queued(port) == 0, $sformatf(
+          "port %0d keeps %0d copies under long context holds", port, port_queued(port)));
+    check(deq_count[express] != express_before && deq_count[preemptable] != preemptable_before,
+          $sformatf("port %0d flush under long holds used both contexts", port));
+    check(
+        deq_count[express] + deq_count[preemptable] ==
+              express_before + preemptable_before + 4 * WTS_NUM_TC,
+        $sformatf(
+        "port %0d flush under long holds took %0d dequeues",
+        port,
+        deq_count[express] + deq_count[preemptable] - express_before - preemptable_before
+        ));
+    $display("egress: port %0d drained under long context holds in %0d cycles", port, waited);
+    while (walk_left[express] != 0 || walk_left[preemptable] != 0) @(negedge clk);
+    walk_extra_max = 0;
+
+    @(negedge clk);
+    csr_port_rst[port] = 1'b0;
+    port_mask[port] = 1'b1;
+    enq_percent = saved;
+    run(20);
   endtask
 
   // Register bus access with its answer
@@ -816,6 +980,7 @@ module tb_wts_egress;
     hold_model = '0;
     shaper_check = 0;
     tx_hold_max = 12;
+    walk_extra_max = 0;
     tx_fixed = 0;
     credit_compares = 0;
     ctx_delay_max = 0;
@@ -931,6 +1096,11 @@ module tb_wts_egress;
     drain("port flush");
     check(count_flush != 0, "flush dequeues seen");
     check(count_reset_grants != 0, "reset met a grant");
+
+    $display("egress: port flush waits for free read contexts");
+    flush_held_case(1);
+    flush_held_case(NUM_PORTS - 1);
+    drain("held flush");
     csr_port_preempt_en = '0;
 
     $display("egress: credit-based shapers on a 1 Gb/s port");

@@ -181,6 +181,7 @@ package tb_hdr_pkg;
     bit [47:0] da = ph[WTS_PH_DA_LSB+:48];
     bit [11:0] vid = ph[WTS_PH_VID_LSB+:12];
     bit [11:0] dest = da[11:0] & 12'hFFF & ~(12'd1 << port);
+    fr[WTS_FR_UNTAG_LSB+:12] = 12'h0F0;
     if (ph[WTS_PH_LINK_LOCAL_LSB]) begin
       fr[WTS_FR_DROP_LSB] = 1'b1;
       fr[WTS_FR_REASON_LSB+:5] = WTS_DROP_LINK_LOCAL;
@@ -191,8 +192,7 @@ package tb_hdr_pkg;
       fr[WTS_FR_DROP_LSB] = 1'b1;
       fr[WTS_FR_REASON_LSB+:5] = WTS_DROP_NO_DEST;
     end else begin
-      fr[WTS_FR_DEST_LSB+:12]  = dest;
-      fr[WTS_FR_UNTAG_LSB+:12] = dest & 12'h0F0;
+      fr[WTS_FR_DEST_LSB+:12] = dest;
     end
     return fr;
   endfunction

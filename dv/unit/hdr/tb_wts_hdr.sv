@@ -449,7 +449,7 @@ module tb_wts_hdr;
     dec[WTS_DEC_DEST_LSB+:12] = dest;
     dec[WTS_DEC_PRIO_LSB+:3] = pcp;
     dec[WTS_DEC_CT_OK_LSB] = (f.stream % 2 == 0) && !g.rcv_en;
-    dec[WTS_DEC_UNTAG_LSB+:12] = drop ? 12'd0 : fr[WTS_FR_UNTAG_LSB+:12];
+    dec[WTS_DEC_UNTAG_LSB+:12] = fr[WTS_FR_UNTAG_LSB+:12] & dest;
     dec[WTS_DEC_RTAG_STRIP_LSB+:12] = rtag ? (g.strip & dest) : 12'd0;
     dec[WTS_DEC_RTAG_INSERT_LSB+:12] = generate_seq ? dest : 12'd0;
     dec[WTS_DEC_FI_LSB+:WTS_FI_W] = fi;
@@ -1230,6 +1230,29 @@ module tb_wts_hdr;
           2, 48'h0000_0000_0FF0, 48'h0200_0000_0203, 1, 0, 12'd23, 3'($urandom), 0, 0, 100));
     end
     drain();
+
+    $display("frer: split copies outside the forwarding result");
+    gens[206].split = 12'h0F3;
+    gen_install(206, gens[206]);
+    repeat (4) begin
+      pending.push_back(
+          tagged_frame(
+          16, 48'h0000_0000_0003, 48'h0200_0000_0206, 1, 0, 12'd26, 3'($urandom), 0, 0, 100));
+      pending.push_back(
+          tagged_frame(
+          17, 48'h0000_0000_0000, 48'h0200_0000_0206, 1, 0, 12'd26, 3'($urandom), 0, 0, 100));
+    end
+    drain();
+    gens[206].split = 12'h00C;
+    gen_install(206, gens[206]);
+    repeat (4) begin
+      pending.push_back(
+          tagged_frame(
+          16, 48'h0000_0000_00F0, 48'h0200_0000_0206, 1, 0, 12'd26, 3'($urandom), 0, 0, 100));
+    end
+    drain();
+    gens[206].split = 12'($urandom);
+    gen_install(206, gens[206]);
 
     $display("frer: random mix with R-TAGs, drops and splits");
     repeat (800) begin
