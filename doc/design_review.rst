@@ -37,8 +37,9 @@ or run that covers it. A test named here as not written yet is listed in
        14 cycles, commit and enqueue 6, and the slot wait has its own budget
        line.
      - ``rx_unit`` (twelve express frames at byte 64 in one cycle, every
-       header token within 11 slots). The end-to-end cut-through check is not
-       written yet: ``top_ct_aligned``.
+       header token within 11 slots) passes. ``top_ct_aligned`` fails: the
+       last of the twelve, a 10 Gb/s frame, starts 65 to 66 cycles after its
+       64th byte.
    * - 3
      - A 10 Gb/s frame has about 266 bytes, three cells, in the buffer before
        its decision, more than the planned headroom.
@@ -66,7 +67,9 @@ or run that covers it. A test named here as not written yet is listed in
      - high
      - A frame is cut through only if the maximum SDU of its class on every
        destination is at least the ingress port's maximum frame length.
-     - Not written yet: ``top_ct_small_sdu``.
+     - ``top_ct_small_sdu`` passes (the frame is stored, and every frame
+       behind the class gate starts with its gate open and fits before it
+       closes).
    * - 6
      - The correction field of an untagged Sync leaves in the third word, two
        cycles after the first word is accepted, but the egress time
@@ -76,8 +79,9 @@ or run that covers it. A test named here as not written yet is listed in
        pipeline fed by the lead value adds each coming cycle's time, so
        acceptance only freezes the value.
      - ``tx_ptp_back_to_back`` (MAC ready every cycle, every tag and R-TAG
-       layout, checked to the bit) and ``tx_ptp_random``. The top-level
-       check with tshark is not written yet: ``top_one_step``.
+       layout, checked to the bit) and ``tx_ptp_random``. ``top_one_step``
+       passes (every tag layout and R-TAG insertion at the top, MAC ready
+       every cycle and at random, checked to the bit and by tshark).
    * - 7
      - A per-port reset while ``tready`` is low either drops valid before the
        handshake or keeps offering a word in reset. After the reset the MAC
@@ -87,8 +91,7 @@ or run that covers it. A test named here as not written yet is listed in
        until accepted. The MAC wrappers share ``rst_n`` and discard open
        frames on it.
      - ``system_port_reset``, ``system_core_reset``, ``system_cells``,
-       ``top_core_reset`` and ``tx_port_reset``. ``top_port_reset`` still
-       fails and is a known issue.
+       ``top_core_reset``, ``top_port_reset`` and ``tx_port_reset``.
    * - 8
      - Four ways of the stream identification table in one single-port RAM
        need eight reads per header against two per slot.
@@ -126,7 +129,8 @@ or run that covers it. A test named here as not written yet is listed in
        frame info. Reported timestamps still use the stepped time.
      - ``ptp_unit`` checks that steps never reach the residence counter, and
        ``tx_ptp_back_to_back`` steps the time base while one-step frames
-       wait. The top-level case is not written yet: ``top_one_step_step``.
+       wait. ``top_one_step_step`` passes (a 1 s backward step through the
+       time base registers while frames wait behind held MACs).
    * - R2
      - Software writes entry 200 of the admin list while the copy-back after
        a switchover is at entry 50. The copy later overwrites it with the old
@@ -153,5 +157,6 @@ or run that covers it. A test named here as not written yet is listed in
      - Cut-through copies are enqueued ahead of all others, and the header
        pipeline takes 14 cycles, so the eleventh copy is within 60 cycles.
      - ``bm_ct_r4`` (the eleventh copy is enqueued 10 cycles after the
-       first and 14 after the decision, with no stored copy between them).
-       The end-to-end check is not written yet: ``top_ct_multicast``.
+       first and 14 after the decision, with no stored copy between them)
+       passes. ``top_ct_multicast`` fails: the copies start 84 to 115
+       cycles after the 64th byte.

@@ -58,6 +58,10 @@ Failing or missing checks
 Weaknesses
 ----------
 
+- The MAC learning queue holds 16 requests. A burst of more than 16 new
+  stations in consecutive header slots, or sustained traffic in which most
+  headers need a learn, loses learn requests, which ``LEARN_FAIL`` counts.
+
 - While a gate control list runs, the express selector starts a frame only
   when its stream is idle, because the end of a frame still on the MAC is
   not known exactly. This adds about 15 cycles between express frames, so
