@@ -239,10 +239,14 @@ depending on the load.
 The rows that did not pass were then closed as the next section describes and
 run again with ``make mutants MUTANTS=<ids>``. M24 left the table because its
 line is gone, and M31 was drawn in its place. The table gives the present
-result of every row: 27 rows are killed, one is proved equivalent and one is
+result of every row: 28 rows are killed, one is proved equivalent and one is
 waived. The line of M26 has moved, and its text also appears on the reset
 line of the same register, so the runner reports the line as gone and the row
-must leave the table for a new control row.
+left the table, and M32 was drawn in its place. M32 survived its first run
+against ``egress_queues``, which never loads a gate list, and is killed by
+``tas_gcl``, which counts configuration change errors. The line of M15 moved
+when stream gates joined the filter; the row follows it with the same fault
+and is killed by ``hdr_psfp`` (``make mutants MUTANTS=M15,M32``).
 
 .. list-table:: Faults
    :header-rows: 1
@@ -370,9 +374,9 @@ must leave the table for a new control row.
      - killed
    * - M15
      - psfp
-     - ``rtl/psfp/wts_psfp_filter.v:200``
-     - ``psfp_sf[WTS_SF_PASS_LSB] <= !blocked_h3;``
-     - ``psfp_sf[WTS_SF_PASS_LSB] <= blocked_h3;``
+     - ``rtl/psfp/wts_psfp_filter.v:247``
+     - ``psfp_sf[WTS_SF_PASS_LSB] <= !blocked_h3 && !gate_closed_h3;``
+     - ``psfp_sf[WTS_SF_PASS_LSB] <= blocked_h3 && !gate_closed_h3;``
      - data
      - ``hdr_psfp``
      - killed
@@ -448,14 +452,6 @@ must leave the table for a new control row.
      - control
      - ``rx_unit``
      - killed
-   * - M26
-     - csr
-     - ``rtl/csr/wts_csr_stat.v:593``
-     - ``read_wait <= 1'b0;``
-     - ``read_wait <= 1'b1;``
-     - control
-     - ``csr_unit``
-     - line gone
    * - M27
      - bm
      - ``rtl/bm/wts_bm_write.v:218``
@@ -493,6 +489,14 @@ must leave the table for a new control row.
      - ``rtl/tas/wts_tas_regs.v:145``
      - ``wire [PORT_INDEX_W-1:0] regs_port_index = regs_port[PORT_INDEX_W-1:0];``
      - ``wire [PORT_INDEX_W-1:0] regs_port_index = ~regs_port[PORT_INDEX_W-1:0];``
+     - control
+     - ``tas_gcl``
+     - killed
+   * - M32
+     - tas
+     - ``rtl/tas/wts_tas_gcl.v:335``
+     - ``error_count_q <= error_count_q + 1'b1;``
+     - ``error_count_q <= error_count_q - 1'b1;``
      - control
      - ``tas_gcl``
      - killed
