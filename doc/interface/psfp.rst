@@ -172,7 +172,10 @@ supported.
 
 A change is refused with SLVERR, and nothing changes, when a change is
 already pending, when ``ADMIN_LIST_LEN`` is 0 or above 32, or when
-``ADMIN_CYCLE_TIME`` is below 2,048. ``STATUS`` shows a pending change,
+``ADMIN_CYCLE_TIME`` is below 2,048. A pending change is dropped only by a
+write of ``CTRL`` with ``ENABLE`` clear. Every other register access to the
+gate, a refused change and a read of ``STATUS`` included, leaves it in place,
+and so does a table request. ``STATUS`` shows a pending change,
 whether its change time is known, and the copy-back. ``CHANGE_TIME`` holds
 the change time when it is known and ``A`` otherwise.
 
@@ -515,7 +518,8 @@ Verification
        ``psfp_sf`` for every header. Base times in the future and the past,
        changes while a list runs (truncation and the next-boundary rule),
        intervals below the minimum, IPV, admin and operational list read-back
-       after the copy-back, refused changes and bad requests, disable
+       after the copy-back, refused changes and bad requests, ``STATUS``
+       reads back to back across the time of a first change, disable
    * - ``hdr_meter``
      - 12 meters against a model, random lengths and arrival times, color
        blind and aware, coupled and not, drop on yellow, mark all frames red,

@@ -438,12 +438,17 @@ module wts_psfp_gate (
             gate_reg_err <= eng_err;
             gate_reg_rdata <= eng_rdata;
             reg_pending <= 1'b0;
-            if (!word_running) begin
+            // Keep the switch of a pending first change loaded. Once it has
+            // fired, its refill shows the new list, so the admin state must
+            // not overwrite it.
+            if (!word_running && (eng_load || !word_pending)) begin
               state_q[eng_gate] <= eng_word[WTS_SGATE_C_ADMIN_STATE_LSB+:WTS_SGATE_STATE_W];
               fire_q[eng_gate]  <= 1'b0;
               if (!eng_load) begin
                 next_valid[eng_gate] <= 1'b0;
               end
+            end else if (!word_running && next_valid[eng_gate] && !fire_q[eng_gate]) begin
+              state_q[eng_gate] <= eng_word[WTS_SGATE_C_ADMIN_STATE_LSB+:WTS_SGATE_STATE_W];
             end
           end
         end

@@ -570,6 +570,60 @@ module tb_wts_psfp;
     end
   endtask
 
+  // Register reads to gates whose first change is pending, with reads issued
+  // back to back across each change time so that one meets the switch itself
+  localparam int FIRST_GATE = 24;
+  localparam int FIRST_GATES = 8;
+  localparam longint FIRST_SPACING = 4000;
+  localparam longint FIRST_WINDOW = 150;
+
+  task automatic test_first_change_reads();
+    bit [31:0] rdata;
+    longint first_base;
+    int reads = 0;
+    $display("sgate: register reads while the first change of a gate is pending");
+
+    // Close the idle gates, so the switch to the list is visible
+    gates_pause(1);
+    for (int n = FIRST_GATE; n < FIRST_GATE + FIRST_GATES; n++) begin
+      reg_write(n, REG_ADMIN_STATE, 0);
+      gates[n].admin_state = 0;
+    end
+    gates_pause(0);
+
+    // Request the changes, spaced apart
+    first_base = ns_of(ptp_time) + 60000;
+    for (int n = FIRST_GATE; n < FIRST_GATE + FIRST_GATES; n++) begin
+      gate_list_write(n, $urandom_range(8, 1), $urandom_range(20000, 6000),
+                      first_base + (n - FIRST_GATE) * FIRST_SPACING);
+      gate_request(n);
+      reg_read(n, REG_STATUS, rdata);
+      check(rdata[2:0] == 3'b101, $sformatf(
+            "gate %0d status %b after its first change request, expected pending and known",
+            n, rdata[3:0]));
+    end
+
+    // Read STATUS continuously around every change time
+    for (int n = FIRST_GATE; n < FIRST_GATE + FIRST_GATES; n++) begin
+      longint change = gates[n].change;
+      check(gates[n].pending && !gates[n].running, $sformatf(
+            "gate %0d change still ahead when its reads start", n));
+      while (ns_of(ptp_time) < change - FIRST_WINDOW) @(negedge clk);
+      while (ns_of(ptp_time) < change + FIRST_WINDOW) begin
+        reg_read(n, REG_STATUS, rdata);
+        reads++;
+      end
+      gates_run(20);
+      reg_read(n, REG_STATUS, rdata);
+      check(rdata[1:0] == 2'b10 && gates[n].running, $sformatf(
+            "gate %0d status %b after its change time, expected the list running", n, rdata[3:0]));
+      reg_read(n, REG_OPER_LIST_LEN, rdata);
+      check(rdata[5:0] == 6'(gates[n].oper_len), $sformatf(
+            "gate %0d operational length %0d, model %0d", n, rdata[5:0], gates[n].oper_len));
+    end
+    $display("sgate: %0d status reads across %0d first changes", reads, FIRST_GATES);
+  endtask
+
   task automatic test_sgate();
     bit [31:0] rdata;
     bit err;
@@ -652,6 +706,8 @@ module tb_wts_psfp;
     reg_op(0, 0, 'h38, 0, rdata, err);
     check(err, "unmapped gate register answers SLVERR");
     gates_run(2000);
+
+    test_first_change_reads();
 
     $display("sgate: disable returns to the admin state");
     gates_pause(1);
