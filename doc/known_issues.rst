@@ -27,9 +27,6 @@ Failing or missing checks
   the model expects. Seeds 5 and 6 fail the same way. The cause is not found
   yet.
 
-- ``tx_port_reset_discards`` fails: around a per-port reset ``wts_tx``
-  reports two more discarded copies than the testbench model counts, and it
-  is not yet known which side is wrong.
 - ``top_ct_aligned`` fails: when twelve express frames reach byte 64 in one
   cycle, the last one served, a 10 Gb/s frame of 600 to 1,000 bytes, starts
   65 to 66 cycles after its 64th byte. The 2.5 Gb/s frames of 60 bytes start

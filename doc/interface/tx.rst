@@ -180,12 +180,16 @@ frame ended with ``tuser``). The event follows the acceptance of the last
 word by at least 2 cycles. Events of different streams are issued round
 robin, one per cycle, and each stream queues up to 4 of them.
 
-A copy that a per-port reset discards before its first word reached the MAC
-gives one ``tx_stat`` event with ``discard`` set, length 0 and ``err`` clear.
-This covers a copy whose first beat arrives while ``csr_port_rst_req`` or
-``csr_port_rst`` is high and a copy that waits in the FIFO when the reset
-empties it. A stream reports its sent frames before its discards, and it
-counts up to 31 pending discards.
+Every copy gives exactly one event. A copy whose first word was valid on the
+MAC interface before the reset is a sent frame and gives the event above,
+with ``err`` set when the reset ended it with the error word. A copy that
+a per-port reset discards before its first word is valid gives one
+``tx_stat`` event with ``discard`` set, length 0 and ``err`` clear. These are
+the copies whose first beat arrives while ``csr_port_rst_req`` or
+``csr_port_rst`` is high, and the copies whose first beat is in the edit
+pipeline or the FIFO, with no word of it sent, when the reset empties the
+FIFO. A stream reports its sent frames before its discards, and it counts up
+to 31 pending discards.
 
 ``tx_stream_busy[s]`` is high while stream ``s`` has a beat in the edit
 pipeline, an open frame in the edit state, an entry in its FIFO or a word on

@@ -344,9 +344,24 @@ module wts_tx_stream (
       .count(stat_count)
   );
 
+  // Mark a head entry that the gearbox has begun to send
+  reg head_started;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_started <= 1'b0;
+    end else if (fifo_pop) begin
+      head_started <= 1'b0;
+    end else if (gear_load) begin
+      head_started <= 1'b1;
+    end
+  end
+
   // Count copies that a port reset discards before they start, in the edit
-  // pipeline or at the head of the FIFO
-  wire discard_head = (gear_state == WTS_TXG_IDLE) && port_reset && head_valid && head_first;
+  // pipeline or at the head of the FIFO. A frame cut by the reset leaves its
+  // first entry at the head, and it is already counted as sent.
+  wire discard_head = (gear_state == WTS_TXG_IDLE) && port_reset && head_valid && head_first &&
+      !head_started;
   reg [WTS_TX_DISCARD_COUNT_W-1:0] discard_count;
   wire discard_pending = (discard_count != {WTS_TX_DISCARD_COUNT_W{1'b0}});
   wire discard_pop = stat_pop && stat_empty;

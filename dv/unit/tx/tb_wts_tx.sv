@@ -462,6 +462,8 @@ module tb_wts_tx #(
   int offset[NUM_STREAMS];
   int credits[NUM_STREAMS];
   bit stopped[NUM_STREAMS];
+  bit inject[NUM_STREAMS];
+  int injected_started;
   int rr_next;
   int combo_hits[32];
   int padded_frames = 0;
@@ -469,7 +471,7 @@ module tb_wts_tx #(
   function automatic bit has_beat(int s);
     if (stopped[s] || stall[s] > 0) return 1'b0;
     if (current[s] != null) return 1'b1;
-    return (send_q[s].size() != 0) && !csr_port_rst_req[s/2] && !csr_port_rst[s/2];
+    return (send_q[s].size() != 0) && (inject[s] || (!csr_port_rst_req[s/2] && !csr_port_rst[s/2]));
   endfunction
 
   // Send one beat per cycle, round robin over streams with credit
@@ -523,6 +525,7 @@ module tb_wts_tx #(
           beat[WTS_RD_BYTES_LSB+:WTS_BEAT_BYTES_W] = 6'(count);
           beat[WTS_RD_ERR_LSB] = f.err && (offset[s] + count == f.stored.size());
           if (offset[s] == 0) begin
+            if (inject[s]) injected_started++;
             beat[WTS_RD_EDIT_LSB+:WTS_EDIT_W] = f.edit;
             beat[WTS_RD_LEN_LSB+:WTS_LEN_W] = 11'(f.stored.size());
             beat[WTS_RD_FI_LSB+:WTS_FI_W] = f.fi;
@@ -764,7 +767,29 @@ module tb_wts_tx #(
       end
     end
     csr_port_rst[p] <= 1'b1;
+
+    // Start copies while the port is in reset, which the unit discards
+    if (discard_test) begin
+      @(posedge clk);
+      for (int s = 2 * p; s <= 2 * p + 1; s++) begin
+        repeat (2) begin
+          tx_frame f = make_frame(s);
+          f.may_drop = 1'b1;
+          send_q[s].push_back(f);
+        end
+        inject[s] = 1'b1;
+      end
+    end
     repeat ($urandom_range(20, 200)) @(posedge clk);
+
+    // Stop starting copies a few cycles before the reset ends
+    if (discard_test) begin
+      for (int s = 2 * p; s <= 2 * p + 1; s++) begin
+        inject[s] = 1'b0;
+        send_q[s].delete();
+      end
+      repeat (4) @(posedge clk);
+    end
     for (int s = 2 * p; s <= 2 * p + 1; s++) begin
       if (current[s] != null) current[s] = null;
       stopped[s] = 1'b0;
@@ -914,11 +939,13 @@ module tb_wts_tx #(
       csr_port_one_step[p] = ptp_test && (p % 2 == 0);
       csr_port_tx_latency[32*p+:32] = ptp_test ? $urandom : 32'h0;
     end
+    injected_started = 0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       credits[s] = WTS_TX_CREDITS;
       hold[s] = 0;
       current[s] = null;
       stopped[s] = 1'b0;
+      inject[s] = 1'b0;
       stall[s] = 0;
       for (int i = 0; i < frames_per_stream; i++) send_q[s].push_back(make_frame(s));
     end
@@ -983,12 +1010,18 @@ module tb_wts_tx #(
     end
     check(padded_frames > 0, "a padded frame was seen");
     if (starve_test) check(frames_truncated > 0, "a starved frame ended with the error word");
-    if (discard_test) check(discard_events == frames_discarded, $sformatf(
-          "%0d discard events for %0d copies discarded by port resets", discard_events,
-          frames_discarded));
+    if (discard_test) begin
+      check(discard_events == frames_discarded, $sformatf(
+            "%0d discard events for %0d copies discarded by port resets", discard_events,
+            frames_discarded));
+      check(injected_started > 0, $sformatf("%0d copies started while their port was in reset",
+                                            injected_started));
+    end
 
     $display("%0d frames received, %0d ended early, %0d discarded, %0d padded in %0d cycles",
              frames_done, frames_truncated, frames_discarded, padded_frames, cycles);
+    if (discard_test) $display("%0d copies started while their port was in reset",
+                               injected_started);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
