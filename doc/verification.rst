@@ -214,7 +214,8 @@ meant for debugging only. Every test writes all egress frames to
 ``egress.pcap`` in its output folder.
 
 The full switch simulates at about 5,000 cycles per second, so most tests
-take 5 to 25 seconds. ``top_aging`` needs two aging periods of 1 ms
+take 5 to 25 seconds. ``top_buffer_full`` fills the whole buffer and takes
+about 45 seconds. ``top_aging`` needs two aging periods of 1 ms
 (768,000 cycles) and takes about two and a half minutes.
 The pcap tests need tshark and scapy on the path, which ``.ci/run``
 installs. To rewrite the input pcaps, you run
@@ -317,6 +318,82 @@ Test plan
        without preemption, ``PORT_STATUS``, the same random traffic with
        the pMAC stream held while express frames pass
      - Preemption class map, pMAC backpressure
+   * - ``top_one_step``
+     - Sync, Delay_Req, Pdelay_Req, Pdelay_Resp, Follow_Up and Announce from
+       the scapy pcap and built by the test, untagged, C-tagged,
+       priority-tagged and S+C-tagged, with an R-TAG kept, stripped or
+       inserted, from a 10 and a 2.5 Gb/s port to two one-step ports with
+       fractional latencies. The MAC takes words in every cycle, then at
+       random with a rate change of +200 ppm. Every correction is checked to
+       the bit and decoded by tshark with its fraction. Two-step records are
+       read through ``TS_DATA0`` to ``TS_DATA7``, with the ``TWO_STEP``
+       interrupt and an overflow that keeps the oldest 16
+     - Review case 6, timestamp target, two-step FIFO
+   * - ``top_one_step_step``
+     - The time set to 100 s, event frames held behind blocked MACs, the
+       time stepped back by 1 s, every correction equal to the residence, and
+       two-step records with the stepped egress time
+     - Review case R1
+   * - ``top_gate_list``
+     - ``gate_state`` against the gate model in every cycle: a list with a
+       truncated entry and its base time ahead, a switchover with a past base
+       time moved on by whole cycles and an old cycle start skipped by the
+       extension, a change in the middle of a cycle, and the rate moved by
+       +200 and -200 ppm. ``CHANGE_TIME``, ``CHANGE_ERRORS``,
+       ``OPER_CYCLE_TIME``, ``TAS_CHANGE``, and every frame started while its
+       class's gate was open
+     - Gate target, configuration change
+   * - ``top_cbs``
+     - One backlogged class against the grant cycles of the credit rules
+       (within 3 cycles), two shaped classes above a saturating best-effort
+       class against their idle slopes, no credit kept by an idle class
+     - Credit-based shaper
+   * - ``top_ct_aligned``
+     - Twelve express frames reach byte 64 in one cycle, 600- to 1,000-byte
+       frames between 10 Gb/s ports and 60-byte frames between 2.5 Gb/s
+       ports, in three rounds, every first word within 64 cycles
+     - Review case 2, cut-through target
+   * - ``top_ct_multicast``
+     - After a lone header from the multicast port, twelve aligned frames
+       whose last is a 1,000-byte broadcast to eleven idle cut-through ports,
+       every copy within 64 cycles, from port 11 and from port 8
+     - Review case R4, cut-through target
+   * - ``top_ct_small_sdu``
+     - Class 7 cut through, class 0 with a maximum SDU of 256 bytes stored,
+       frames of up to 256 bytes behind a class 0 gate open 3 us of every
+       5 us, each started with its gate open and fitting before it closes, a
+       1,500-byte frame dropped with ``QUEUE_MAX_SDU``
+     - Review case 5, guard band
+   * - ``top_counters_linerate``
+     - Every port at its line rate to its partner port, 64 to 1,518 bytes
+       with runts, oversize frames, bad FCS and broadcasts, stream filters
+       with a maximum SDU on the streams to the even ports, every port and
+       filter counter against the model
+     - Line-rate target, statistics, review case 8
+   * - ``top_table_race``
+     - MAC ``INSERT`` against learning of a moving station and frames to it,
+       MAC ``DELETE``, ``LOOKUP`` and ``READ`` during learning, VLAN
+       ``WRITE``, SID ``WRITE`` and removal, each while its frames flow.
+       Every frame takes an outcome that the specification allows, the
+       change comes once per stream, never before the command and always
+       after the answer. A read raised in the first cycle after a per-port
+       reset ends
+     - Table operations, per-port reset
+   * - ``top_buffer_full``
+     - The buffer filled towards held ports, then long frames without a
+       destination on the slow ports and short frames on the fast ports.
+       Every lost frame is a ``BUFFER_FULL`` frame drop or an admission
+       refusal, and at least one is ``BUFFER_FULL``
+     - ``BUFFER_FULL``
+   * - ``top_repl_full``
+     - Six minimum broadcasts from every port, the first ones aligned, every
+       frame delivered to all ports or dropped with ``REPL_FULL``
+     - ``REPL_FULL``
+   * - ``top_port_down``
+     - Frames on a port with ``RX_EN`` clear dropped with ``PORT_DOWN`` while
+       ``tready`` stays high, a frame in flight when ``RX_EN`` clears still
+       forwarded
+     - ``PORT_DOWN``
 
 Tests not written yet
 ---------------------
@@ -330,36 +407,16 @@ for units or features that the unit sections list as not built.
    * - Planned test
      - What it will check
      - Covers
-   * - Aligned cut-through frames
-     - Twelve express frames reaching byte 64 in the same cycle, each within
-       64 cycles
-     - Review case 2
    * - Express latency during preemption
      - Class 7 opening on all ports at once during preemptable frames
      - Review case 1, express target
-   * - Buffer exhaustion and pools
-     - ``BUFFER_FULL``, ``REPL_FULL``, scheduled traffic against bulk
-       broadcast behind closed gates, split frames holding cells on two
-       ports
+   * - Scheduled traffic and pools
+     - Scheduled traffic against bulk broadcast behind closed gates, split
+       frames holding cells on two ports
      - Review cases 3 and 4, cell conservation
-   * - One-step correction and timestamps
-     - Correction field against the residence time formula for every tag
-       layout, decoded by tshark, two-step FIFO
-     - Review case 6, timestamp target
-   * - Gate control lists, guard bands and shapers
-     - Gate transitions to the cycle, configuration change times, queueMaxSDU
-       guard band, credit-based shaper rates
-     - Review cases 9 and 10, gate target
-   * - Line rate
-     - Every port at its top rate with 64- to 1,518-byte frames, no loss,
-       stream identification entries for part of the streams
-     - Review case 8, line-rate target
    * - Receive preemption
      - Express frames arriving inside a preemptable frame on the same port
      - Receive staging
-   * - Disabled receive port
-     - ``PORT_CTRL.RX_EN`` cleared with frames in flight, ``PORT_DOWN``
-     - Drop reasons
    * - Stream gate lists and meter rates
      - Gate control lists of the stream gates with their change times, meter
        refresh with non-zero rates, coupling and color awareness

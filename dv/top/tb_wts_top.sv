@@ -268,6 +268,23 @@ module tb_wts_top;
     end
   end
 
+  // Time base and gate states of every cycle, for the timing tests
+  always @(negedge clk) begin
+    time_log.sample(cycle, ptp_time_out);
+    time_log.sample_gates(cycle, (8 * MAX_PORTS)'(gate_state));
+  end
+
+  // Receive ready as it stands, and the cycle in which it rose
+  bit [MAX_PORTS-1:0] ready_before;
+
+  always @(rx_e_tready) rx_ready_now = MAX_PORTS'(rx_e_tready);
+
+  always @(negedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (rx_ready_now[p] && !ready_before[p]) rx_ready_rise[p] = cycle;
+    ready_before = rx_ready_now;
+  end
+
   // Trace of one port's reset handshake and dequeues, enabled with +trace_port
   int trace_port;
   logic [7:0] trace_state;

@@ -27,15 +27,30 @@ TOP_TESTS := \
   core_reset:15:400000 \
   random_mixed:16:1500000 \
   preemption:17:1500000 \
-  cut_through:18:400000
+  cut_through:18:400000 \
+  one_step:19:600000 \
+  one_step_step:20:400000 \
+  gate_list:21:600000 \
+  cbs:22:600000 \
+  ct_aligned:23:300000 \
+  ct_multicast:24:300000 \
+  ct_small_sdu:25:500000 \
+  counters_linerate:26:600000 \
+  table_race:27:600000 \
+  buffer_full:28:900000 \
+  repl_full:29:300000 \
+  port_down:30:300000
 
 define TOP_TEST_RULE
 WTS_TESTS += top_$(1)
 top_$(1)_TOP := tb_wts_top
 top_$(1)_SRCS := $(TOP_TB_SRCS)
-top_$(1)_FLAGS := -Wno-fatal
+top_$(1)_FLAGS := -Wno-fatal +incdir+dv/top/tests
 top_$(1)_BUILD := top_full
 top_$(1)_ARGS := +test=$(1) +seed=$(2) +max_cycles=$(3)
 endef
 
 $(foreach t,$(TOP_TESTS),$(eval $(call TOP_TEST_RULE,$(word 1,$(subst :, ,$(t))),$(word 2,$(subst :, ,$(t))),$(word 3,$(subst :, ,$(t))))))
+
+# The test classes include their parts, which are no sources of their own
+$(SIM_DIR)/top_full/sim: $(wildcard dv/top/tests/*.svh)

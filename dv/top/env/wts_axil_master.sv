@@ -113,8 +113,11 @@ module wts_axil_master (
       if (axil_requests.size() != 0) begin
         automatic wts_axil_request request = axil_requests.pop_front();
 
-        // A request can release the core reset in the cycle it is raised
+        // A request can release the core reset in the cycle it is raised, or wait for a port
         if (request.release_reset) core_reset = 0;
+        while (request.after_port_ready >= 0 && !rx_ready_now[request.after_port_ready])
+          @(negedge clk);
+        request.raised = cycle;
         if (request.write) do_write(request);
         else do_read(request);
         request.done = 1;

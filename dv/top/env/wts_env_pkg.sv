@@ -26,10 +26,18 @@ package wts_env_pkg;
     logic [3:0] strb;
     logic [1:0] resp;
     bit release_reset;
+    // Port whose receive ready must be high before the request is raised, -1 for none
+    int after_port_ready = -1;
+    longint raised;
     bit done;
   endclass
 
   wts_axil_request axil_requests[$];
+
+  // Express receive ready of every port, as it stands in the current cycle, and the
+  // cycle in which it last rose
+  bit [MAX_PORTS-1:0] rx_ready_now;
+  longint rx_ready_rise[MAX_PORTS];
 
   // Line rate of every port in Mb/s, shared by the MAC models
   int port_mbps[MAX_PORTS];
@@ -68,6 +76,9 @@ package wts_env_pkg;
     // Ingress cycle of the word with byte 64, egress cycle of the first valid word
     longint byte64_cycle;
     longint valid_cycle;
+    // Start-of-frame strobe of the egress MAC
+    longint tx_sof_cycle;
+    int tx_sof_offset;
 
     function new();
       id = -1;
@@ -147,6 +158,9 @@ package wts_env_pkg;
 
   // The two rx streams of a port share one wire, free from this time on (1/256 cycle)
   longint rx_wire_free[MAX_PORTS];
+
+  // Cycle in which the next frame of a stream presents the word with byte 64, 0 for any
+  longint rx_byte64_at[MAX_STREAMS];
 
   function automatic bit rx_idle();
     for (int s = 0; s < MAX_STREAMS; s++) if (rx_pending[s].size() != 0 || rx_busy[s]) return 0;
@@ -262,6 +276,84 @@ package wts_env_pkg;
       fd = 0;
     endfunction
   endclass
+
+  // Distributed time of every recorded cycle, with the increment that produced
+  // it and a residence count that is never stepped
+  class wts_time_log;
+    bit recording;
+    bit [111:0] time_at[longint];
+    bit [39:0] increment_at[longint];
+    bit [63:0] resid_at[longint];
+    bit [8*MAX_PORTS-1:0] gates_at[longint];
+    longint step_cycles[$];
+    logic signed [127:0] step_jumps[$];
+
+    // Time as one count of 2^-32 ns
+    static function logic signed [127:0] total(input bit [111:0] value);
+      logic signed [127:0] seconds = $signed({80'b0, value[111:64]});
+      logic signed [127:0] nanoseconds = $signed({96'b0, value[63:32]});
+      return ((seconds * 128'sd1000000000 + nanoseconds) <<< 32) + $signed({96'b0, value[31:0]});
+    endfunction
+
+    static function bit [111:0] from_total(input logic signed [127:0] count);
+      logic signed [127:0] nanoseconds = count >>> 32;
+      bit [111:0] value;
+      value[31:0] = count[31:0];
+      value[63:32] = 32'(nanoseconds % 128'sd1000000000);
+      value[111:64] = 48'(nanoseconds / 128'sd1000000000);
+      return value;
+    endfunction
+
+    function void clear();
+      time_at.delete();
+      increment_at.delete();
+      resid_at.delete();
+      gates_at.delete();
+      step_cycles = {};
+      step_jumps = {};
+    endfunction
+
+    // A change outside 0.5 to 16 ns is a step, and the increment then stays as before
+    function void sample(input longint now, input bit [111:0] value);
+      logic signed [127:0] change;
+      if (!recording) return;
+      time_at[now] = value;
+      if (!time_at.exists(now - 1)) begin
+        increment_at[now] = 0;
+        resid_at[now] = 0;
+        return;
+      end
+      change = total(value) - total(time_at[now-1]);
+      if (change >= 128'sh8000_0000 && change < 128'sh10_0000_0000) begin
+        increment_at[now] = 40'(change);
+      end else begin
+        increment_at[now] = increment_at[now-1];
+        step_cycles.push_back(now);
+        step_jumps.push_back(change - $signed({88'b0, increment_at[now-1]}));
+      end
+      resid_at[now] = resid_at[now-1] + 64'(increment_at[now]);
+    endfunction
+
+    function void sample_gates(input longint now, input bit [8*MAX_PORTS-1:0] gates);
+      if (recording) gates_at[now] = gates;
+    endfunction
+
+    function bit known(input longint at);
+      return time_at.exists(at) && time_at.exists(at - 1);
+    endfunction
+
+    // Whole nanoseconds of a recorded cycle
+    function longint nanoseconds(input longint at);
+      return longint'(total(time_at[at]) >>> 32);
+    endfunction
+
+    // (offset * addend) >> 8 of a strobe
+    function bit [63:0] subcycle(input longint at, input int offset);
+      return 64'((64'(offset) * 64'(increment_at[at])) >> 8);
+    endfunction
+  endclass
+
+  wts_time_log time_log = new();
 
   // Cycle count to nanoseconds at 384 MHz
   function automatic longint cycle_ns(input longint cycles);

@@ -113,6 +113,20 @@ module wts_mac_rx #(
         earliest   = now * 256 + longint'($urandom_range(0, 255));
         start_time = (next_start > earliest) ? next_start : earliest;
 
+        // Place the word with byte 64 in the cycle a test asks for
+        if (rx_byte64_at[STREAM] != 0) begin
+          automatic int head_bytes = (bytes.size() < 64) ? bytes.size() : 64;
+          start_time = rx_byte64_at[STREAM] * 256 - longint'($ceil(head_bytes * byte_time));
+          check(start_time >= now * 256 && rx_wire_free[PORT] <= start_time, $sformatf(
+                "rx stream %0d: frame %0d cannot reach byte 64 in cycle %0d",
+                STREAM,
+                frame.id,
+                rx_byte64_at[STREAM]
+                ));
+          if (start_time < now * 256) start_time = now * 256;
+          rx_byte64_at[STREAM] = 0;
+        end
+
         // Take the wire of the port, so both streams together stay within the line rate
         if (rx_wire_free[PORT] > start_time) start_time = rx_wire_free[PORT];
         rx_wire_free[PORT] = start_time +

@@ -46,6 +46,7 @@ module wts_merge_model #(
   logic held_last[2];
   logic held_user[2];
   wts_frame frame[2];
+  wts_frame sof_frame[2];
   bit sof_due[2];
   longint valid_since[2];
 
@@ -58,6 +59,13 @@ module wts_merge_model #(
     if (((value + 8'h01) & value) != 8'h00) return 0;
     if (!is_last && value != 8'hFF) return 0;
     return 1;
+  endfunction
+
+  // The strobe belongs to the frame whose first word was taken last
+  function automatic void note_strobe(input wts_frame started, input logic [7:0] offset);
+    if (started == null) return;
+    started.tx_sof_cycle  = now;
+    started.tx_sof_offset = int'(offset);
   endfunction
 
   task automatic sample_stream(input int s);
@@ -98,6 +106,7 @@ module wts_merge_model #(
         frame[s].valid_cycle = valid_since[s];
         tx_open[stream] = 1;
         sof_due[s] = 1;
+        sof_frame[s] = frame[s];
       end
       for (int i = 0; i < 8; i++) if (keep[s][i]) frame[s].data.push_back(data[s][8*i+:8]);
       if (last[s]) begin
@@ -127,6 +136,7 @@ module wts_merge_model #(
     for (int s = 0; s < 2; s++) begin
       waiting[s] = 0;
       frame[s] = null;
+      sof_frame[s] = null;
       sof_due[s] = 0;
       tx_open[2*PORT+s] = 0;
     end
@@ -183,6 +193,8 @@ module wts_merge_model #(
       p_sof = sof_due[PMAC];
       e_sof_offset = sof_due[EXPRESS] ? 8'($urandom_range(0, 255)) : 8'h00;
       p_sof_offset = sof_due[PMAC] ? 8'($urandom_range(0, 255)) : 8'h00;
+      if (sof_due[EXPRESS]) note_strobe(sof_frame[EXPRESS], e_sof_offset);
+      if (sof_due[PMAC]) note_strobe(sof_frame[PMAC], p_sof_offset);
       sof_due[EXPRESS] = 0;
       sof_due[PMAC] = 0;
 

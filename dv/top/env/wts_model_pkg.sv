@@ -98,6 +98,15 @@ package wts_model_pkg;
     bit ptp;
     longint correction;
     bit cut_through;
+    // PTP event fields, and the output position of the correction field
+    bit ptp_event;
+    bit one_step;
+    int correction_pos;
+    longint correction_in;
+    int ptp_msgtype;
+    int ptp_domain;
+    int ptp_seq;
+    wts_frame ingress;
     // Matched frame
     wts_frame seen;
   endclass
@@ -131,6 +140,9 @@ package wts_model_pkg;
     bit ptp;
     bit ptp_event;
     int ptp_offset;
+    int ptp_msgtype;
+    int ptp_domain;
+    int ptp_seq;
     bit link_local;
     bit sid_hit;
     int handle;
@@ -149,6 +161,8 @@ package wts_model_pkg;
     bit [23:0] pcp_map[MAX_PORTS];
     bit [7:0] preempt_classes[MAX_PORTS];
     int class_max_sdu[MAX_PORTS][8];
+    bit [31:0] rx_latency[MAX_PORTS];
+    bit [31:0] tx_latency[MAX_PORTS];
     bit learn_en;
     bit aging_en;
     longint aging_time;
@@ -204,6 +218,8 @@ package wts_model_pkg;
         max_len[p] = WTS_DEFAULT_MAX_FRAME;
         pcp_map[p] = WTS_PCP_MAP_DEFAULT;
         preempt_classes[p] = 0;
+        rx_latency[p] = 0;
+        tx_latency[p] = 0;
         for (int tc = 0; tc < 8; tc++) class_max_sdu[p][tc] = 0;
       end
       learn_en   = 1;
@@ -399,6 +415,9 @@ package wts_model_pkg;
         h.ptp = 1;
         h.ptp_offset = pos + 2;
         h.ptp_event = (bytes[pos+2] & 8'h0F) <= 3;
+        h.ptp_msgtype = bytes[pos+2] & 8'h0F;
+        h.ptp_domain = bytes[pos+2+4];
+        h.ptp_seq = {bytes[pos+2+30], bytes[pos+2+31]};
       end
       h.link_local = ({bytes[0], bytes[1], bytes[2], bytes[3], bytes[4], bytes[5][7:4]} ==
                       WTS_LINK_LOCAL_PREFIX);
@@ -469,6 +488,7 @@ package wts_model_pkg;
 
       // Rest of the frame, then padding
       start = h.rtag_pos + (h.rtag ? 6 : 0);
+      copy.correction_pos = copy.data.size() + h.ptp_offset + 8 - start;
       for (int i = start; i < stored.size(); i++) copy.data.push_back(stored[i]);
       while (copy.data.size() < 60) copy.data.push_back(8'h00);
 
@@ -478,6 +498,12 @@ package wts_model_pkg;
         bit [63:0] field;
         for (int i = 0; i < 8; i++) field = {field[55:0], stored[h.ptp_offset+8+i]};
         copy.correction = longint'(field);
+        copy.correction_in = longint'(field);
+        copy.ptp_event = h.ptp_event;
+        copy.ptp_msgtype = h.ptp_msgtype;
+        copy.ptp_domain = h.ptp_domain;
+        copy.ptp_seq = h.ptp_seq;
+        copy.one_step = h.ptp_event && port_ctrl[egress][WTS_PORT_CTRL_ONE_STEP];
       end
     endfunction
 
@@ -710,6 +736,7 @@ package wts_model_pkg;
         copy.stream = 2 * egress +
             ((preempt_active(egress) && preempt_classes[egress][copy.tc]) ? 1 : 0);
         edit(stored, h, egress, untag[egress], strip_mask[egress], insert_mask[egress], seq, copy);
+        copy.ingress = frame;
         copy.err = reason != WTS_DROP_NONE;
         if (copy.err) begin
           tx_errors[egress]++;
@@ -720,6 +747,36 @@ package wts_model_pkg;
         verdict.copies.push_back(copy);
       end
       return verdict;
+    endfunction
+
+    // Ingress timestamp and residence value of a frame, from its strobe
+    function bit [111:0] ingress_time(input wts_frame frame);
+      longint at = frame.sof_cycle;
+      logic signed [127:0] count = wts_time_log::total(time_log.time_at[at]) +
+          $signed({64'b0, time_log.subcycle(at, frame.sof_offset)}) -
+          $signed({64'b0, 64'(rx_latency[frame.stream/2]) << 16});
+      return wts_time_log::from_total(count);
+    endfunction
+
+    function bit [63:0] ingress_resid(input wts_frame frame);
+      longint at = frame.sof_cycle;
+      return time_log.resid_at[at] + time_log.subcycle(at, frame.sof_offset) -
+          (64'(rx_latency[frame.stream/2]) << 16);
+    endfunction
+
+    // Correction field of a one-step copy whose first word was taken in a cycle
+    function bit [63:0] one_step_field(input wts_copy copy, input longint accepted);
+      bit [63:0] resid_out = time_log.resid_at[accepted] + (64'(tx_latency[copy.port]) << 16);
+      bit [63:0] residence = resid_out - ingress_resid(copy.ingress);
+      return 64'(copy.correction_in) + (residence >> 16);
+    endfunction
+
+    // Egress timestamp of a two-step frame, from the strobe of the egress MAC
+    function bit [111:0] egress_time(input wts_frame seen);
+      longint at = seen.tx_sof_cycle;
+      return wts_time_log::from_total(
+          wts_time_log::total(time_log.time_at[at]) +
+          $signed({64'b0, time_log.subcycle(at, seen.tx_sof_offset)}));
     endfunction
 
     // A copy refused at admission or flushed is a copy drop of its queue
@@ -735,6 +792,15 @@ package wts_model_pkg;
     wts_copy expected[MAX_STREAMS][$];
     wts_copy matched[$];
     int unexpected;
+    // Set by tests that check one-step corrections against the time log
+    wts_model model;
+    // Set by tests whose frames have more than one outcome, which they judge themselves
+    bit collect_unmatched;
+    wts_frame unmatched[$];
+    // Set by tests that lose whole frames they cannot predict, which settle the order later
+    bit defer_order;
+    wts_copy order_doubts[$];
+    string order_notes[$];
 
     function void add(input wts_verdict verdict);
       foreach (verdict.copies[i]) expected[verdict.copies[i].stream].push_back(verdict.copies[i]);
@@ -752,14 +818,53 @@ package wts_model_pkg;
       return 1;
     endfunction
 
+    // A one-step correction field is left out of the match and checked after it
+    function bit copy_matches(input wts_copy copy, input wts_frame frame);
+      if (copy.err != frame.err || copy.data.size() != frame.data.size()) return 0;
+      foreach (copy.data[i]) begin
+        if (model != null && copy.one_step && i >= copy.correction_pos &&
+            i < copy.correction_pos + 8)
+          continue;
+        if (copy.data[i] != frame.data[i]) return 0;
+      end
+      return 1;
+    endfunction
+
+    function void check_correction(input wts_copy copy, input wts_frame frame);
+      bit [63:0] expected_field;
+      bit [63:0] seen_field;
+      if (model == null || !copy.one_step) return;
+      if (!time_log.known(copy.ingress.sof_cycle) || !time_log.known(frame.first_cycle)) begin
+        check(0, $sformatf("frame %0d: time base not recorded for its correction", copy.frame_id));
+        return;
+      end
+      expected_field = model.one_step_field(copy, frame.first_cycle);
+      for (int i = 0; i < 8; i++) seen_field = {seen_field[55:0], frame.data[copy.correction_pos+i]};
+      check(seen_field == expected_field, $sformatf(
+            "tx stream %0d: frame %0d correction %016x, expected %016x (in %016x, residence %0d ns)",
+            frame.stream,
+            copy.frame_id,
+            seen_field,
+            expected_field,
+            copy.correction_in,
+            longint'(expected_field - 64'(copy.correction_in)) >>> 16
+            ));
+      copy.correction = longint'(expected_field);
+      for (int i = 0; i < 8; i++) copy.data[copy.correction_pos+i] = expected_field[63-8*i-:8];
+    endfunction
+
     function void observe(input wts_frame frame);
       int s = frame.stream;
       int found = -1;
       foreach (expected[s][i]) begin
-        if (same(expected[s][i].data, frame.data) && expected[s][i].err == frame.err) begin
+        if (copy_matches(expected[s][i], frame)) begin
           found = i;
           break;
         end
+      end
+      if (found < 0 && collect_unmatched) begin
+        unmatched.push_back(frame);
+        return;
       end
       if (found < 0) begin
         int other = s ^ 1;
@@ -794,17 +899,24 @@ package wts_model_pkg;
       for (int i = 0; i < found; i++) begin
         if (expected[s][i].ingress_stream == expected[s][found].ingress_stream &&
             expected[s][i].tc == expected[s][found].tc) begin
-          check(0, $sformatf(
-                "tx stream %0d: frame %0d from stream %0d left before frame %0d",
-                s,
-                expected[s][found].frame_id,
-                expected[s][found].ingress_stream,
-                expected[s][i].frame_id
-                ));
+          string text = $sformatf(
+              "tx stream %0d: frame %0d from stream %0d left before frame %0d",
+              s,
+              expected[s][found].frame_id,
+              expected[s][found].ingress_stream,
+              expected[s][i].frame_id
+          );
+          if (defer_order) begin
+            order_doubts.push_back(expected[s][i]);
+            order_notes.push_back(text);
+          end else begin
+            check(0, text);
+          end
           break;
         end
       end
       check(1, "");
+      check_correction(expected[s][found], frame);
       expected[s][found].seen = frame;
       matched.push_back(expected[s][found]);
       expected[s].delete(found);
@@ -821,6 +933,14 @@ package wts_model_pkg;
         if (i % 4 == 3) text = {text, " "};
       end
       return text;
+    endfunction
+
+    // An overtaken copy that left after all was reordered, one that was lost was not
+    function void settle_order();
+      foreach (order_doubts[i]) if (order_doubts[i].seen != null) check(0, order_notes[i]);
+      order_doubts = {};
+      order_notes = {};
+      defer_order = 0;
     endfunction
 
     // Take back the expectation of one copy that the switch refuses

@@ -6,9 +6,19 @@ package wts_top_tests_pkg;
   import wts_model_pkg::*;
   import wts_bench_pkg::*;
 
+  `include "wts_ptp.vh"
+  `include "wts_tas.vh"
+  `include "wts_tx.vh"
+
   localparam bit [47:0] BROADCAST = 48'hFFFF_FFFF_FFFF;
   localparam int LEARN_SPACING = 120;
   localparam int CUT_THROUGH_BUDGET = 64;
+  localparam bit [47:0] GPTP_PEER = 48'h0180_C200_000E;
+  localparam bit [47:0] GPTP_E2E = 48'h011B_1900_0000;
+  localparam longint TAS_SETUP_NS = 2000;
+  localparam longint TAS_MIN_INTERVAL = 64;
+
+  `include "wts_top_models.svh"
 
   class wts_top_tests extends wts_bench;
     // Empty tag list, because Verilator takes no empty queue literal as an argument
@@ -1002,6 +1012,12 @@ package wts_top_tests_pkg;
       final_checks();
     endtask
 
+    `include "wts_top_ptp_tests.svh"
+    `include "wts_top_sched_tests.svh"
+    `include "wts_top_ct_tests.svh"
+    `include "wts_top_stats_tests.svh"
+    `include "wts_top_drop_tests.svh"
+
     task run_test(input string name);
       case (name)
         "smoke": test_smoke();
@@ -1022,6 +1038,18 @@ package wts_top_tests_pkg;
         "random_mixed": test_random_mixed();
         "preemption": test_preemption();
         "cut_through": test_cut_through();
+        "one_step": test_one_step();
+        "one_step_step": test_one_step_step();
+        "gate_list": test_gate_list();
+        "cbs": test_cbs();
+        "ct_aligned": test_ct_aligned();
+        "ct_multicast": test_ct_multicast();
+        "ct_small_sdu": test_ct_small_sdu();
+        "counters_linerate": test_counters_linerate();
+        "table_race": test_table_race();
+        "buffer_full": test_buffer_full();
+        "repl_full": test_repl_full();
+        "port_down": test_port_down();
         default: check(0, {"unknown test ", name});
       endcase
     endtask
