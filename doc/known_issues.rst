@@ -15,8 +15,9 @@ Not built
   input that holds a prefetched frame until it is eligible.
 - Stream gates are not re-anchored after a time step, and the gate closing
   on invalid receive and on octets exceeded are not built.
-- The synthesis and layout flow (``make synth``, ``make pnr``) has not
-  produced results yet, so no timing figure is claimed.
+- Layout (placement and routing) has not been run. Every unit is synthesized
+  alone at the layout size (``make synth-units``), and the whole switch at
+  full size does not yet finish synthesis (see the implementation section).
 - Coverage measurement (``make coverage``) is not set up.
 
 Failing or missing checks
@@ -47,10 +48,6 @@ Failing or missing checks
 - The free-list proof ``dv/formal/bm/wts_bm_free.sby`` is bounded to 16
   steps. Its unbounded task does not converge within 30 minutes, so
   ``make formal`` fails and is not part of CI.
-- Mutant rows of the units ``rx``, ``prs``, ``psfp``, ``fdb``, ``bm`` and
-  ``csr`` are not yet active in CI, because each of these units has a
-  surviving row that still needs a new test or an equivalence proof (see
-  ``doc/mutants.rst``).
 
 Weaknesses
 ----------
