@@ -13,8 +13,9 @@ Not built
 - The express prefetch of design review finding 1 is not built, because
   ``wts_tx`` starts a frame as soon as its start rule is met and has no
   input that holds a prefetched frame until it is eligible.
-- Stream gates are not re-anchored after a time step, and the gate closing
-  on invalid receive and on octets exceeded are not built.
+- The stream gate closing on invalid receive and on octets exceeded of IEEE
+  802.1Qci is not built, because it needs a per-entry octet limit in the
+  gate lists and a charge path from the end token to the gate.
 - Layout (placement and routing) has not been run. Every unit is synthesized
   alone at the layout size (``make synth-units``), and the whole switch at
   full size does not yet finish synthesis (see the implementation section).
@@ -22,11 +23,6 @@ Not built
 
 Failing or missing checks
 -------------------------
-
-- ``tas_gcl_seed4`` fails: with seed 4 the random phases of the gate list
-  test count a configuration change error and miss an extended cycle that
-  the model expects. Seeds 5 and 6 fail the same way. The cause is not found
-  yet.
 
 - ``top_ct_aligned`` fails: when twelve express frames reach byte 64 in one
   cycle, the last one served, a 10 Gb/s frame of 600 to 1,000 bytes, starts
@@ -69,6 +65,9 @@ Weaknesses
   open.
 - A hold advance longer than the three intervals before its entry is applied
   when the event enters the lookahead, later than requested.
+- A time step is found from the time values alone, so a step that moves the
+  time by less than one increment (forward, or backward while the time still
+  advances) does not re-anchor the gate lists or the stream gates.
 
 - The receive staging of ``wts_rx`` is built from flops, about 150,000 of
   them in the full build. A RAM-based staging would be far smaller.

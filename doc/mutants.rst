@@ -494,7 +494,7 @@ and is killed by ``hdr_psfp`` (``make mutants MUTANTS=M15,M32``).
      - killed
    * - M32
      - tas
-     - ``rtl/tas/wts_tas_gcl.v:335``
+     - ``rtl/tas/wts_tas_gcl.v:384``
      - ``error_count_q <= error_count_q + 1'b1;``
      - ``error_count_q <= error_count_q - 1'b1;``
      - control

@@ -179,10 +179,29 @@ and so does a table request. ``STATUS`` shows a pending change,
 whether its change time is known, and the copy-back. ``CHANGE_TIME`` holds
 the change time when it is known and ``A`` otherwise.
 
-The unit has no time-step input. After a backward step a gate holds its state
-until the time base reaches its next event again. After a forward step the
-sequencer replays the skipped events one at a time, about one every 6 cycles,
-so you should restart the gate with a configuration change after a step.
+Time steps
+''''''''''
+
+A time step is a cycle ``c`` whose ``ptp_time`` in whole nanoseconds is below
+that of cycle ``c - 1`` or more than 16 ns above it, the same rule as for the
+gate sequencers of ``wts_tas``. A smaller step keeps the time moving forward,
+and the lists then run on unchanged. The unit finds the step on
+``ptp_lead_time`` eight cycles ahead.
+
+From cycle ``c`` on, every gate that runs a list or has a change pending
+holds its state, and no event of its old schedule takes effect. With ``R``
+the ``ptp_lead_time`` of cycle ``c`` and ``A = R + 4096``, a pending change
+gets the change time ``B`` when ``B >= A`` and ``A`` otherwise, and its
+change time is then known. A running list without a pending change starts
+again from entry 0 at ``A``, with its cycle time unchanged, so its phase
+follows the step and not the base time. To align the gates again after a
+step, you request a change with a base time in the future. The gate is held
+until the new list or the restarted list begins, and ``STATUS.HOLD`` shows
+the hold. ``CHANGE_TIME`` holds the change time or the restart time.
+
+A register request that still waits for the sequencer at cycle ``c`` takes
+``R`` of the step as its request time. The sequencer serves every gate's
+re-anchor within about 400 cycles, well inside the setup time of 4,096 ns.
 
 Registers
 '''''''''
@@ -261,14 +280,14 @@ event.
      -
      - 0
      - RO
-     - Change time of the pending change
+     - Change time of the pending change, or restart time after a step
    * - 0x34
      - ``STATUS``
-     - 3:0
+     - 4:0
      - 0
      - RO
      - Bit 0 change pending, bit 1 list running, bit 2 change time known,
-       bit 3 copy-back running
+       bit 3 copy-back running, bit 4 held after a time step
 
 Table SGATE_LIST
 ''''''''''''''''
@@ -519,7 +538,10 @@ Verification
        changes while a list runs (truncation and the next-boundary rule),
        intervals below the minimum, IPV, admin and operational list read-back
        after the copy-back, refused changes and bad requests, ``STATUS``
-       reads back to back across the time of a first change, disable
+       reads back to back across the time of a first change, disable.
+       Forward and backward time steps with lists running and changes
+       pending (base ahead of and behind the new setup point), ``STATUS.HOLD``
+       and the restart time, and an advance too small to count as a step
    * - ``hdr_meter``
      - 12 meters against a model, random lengths and arrival times, color
        blind and aware, coupled and not, drop on yellow, mark all frames red,

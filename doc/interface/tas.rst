@@ -110,6 +110,17 @@ A change requested after a frame was started, a time step and a write of
 ``GATE_ENABLE`` = 0 can close a gate before the frame ends, because the
 guard band only knows the schedule of its decision cycle.
 
+Express prefetch
+^^^^^^^^^^^^^^^^
+
+The express prefetch of the design document is not built, and no port of
+this unit serves it yet. When it is built, each port will choose its
+prefetch class with the gate states of the coming list entry and release the
+prefetched frame to the egress in the decision cycle before its gate opens,
+so that the first word is valid within 4 cycles of the gate opening for
+every port at once. Until then an express frame waits for its dequeue and
+its reads after the gate opens, as the other sections describe.
+
 Hold and release
 ^^^^^^^^^^^^^^^^
 
@@ -262,15 +273,25 @@ A change is refused, and counted in ``CHANGE_ERRORS`` with a pulse on
 when ``ADMIN_LIST_LEN`` is 0 or above 256, ``ADMIN_CYCLE_TIME`` is below 64
 or ``ADMIN_BASE_NS`` is 10^9 or more. A change whose admin base time is
 before ``A`` while a list runs is carried out and also counted, as
-ConfigChangeError of the standard. ``tas_irq_change`` pulses in the cycle
+ConfigChangeError of the standard. Such a change is counted once, when its
+first ``CCT`` is computed, so a time step that later moves its ``CCT`` does
+not count it again. A change that a step reaches before the shared divider
+has started on it is judged with the ``A`` of the step. ``tas_irq_change`` pulses in the cycle
 ``tas_gate_state`` first shows the new list. The operational registers and
 ``STATUS`` show the new values from the next cycle.
 
 Time steps
 ^^^^^^^^^^
 
-In the cycle ``c`` in which ``ptp_step`` is high, a port that runs a list or
-has a change pending holds its gates at their states of cycle ``c - 1``. The
+A time step is a cycle ``c`` whose ``ptp_time`` in whole nanoseconds is below
+that of cycle ``c - 1`` or more than 16 ns above it. Because every increment
+lies between 0.5 ns and 15.5 ns, a smaller step keeps the time moving
+forward, and the list then runs on unchanged. The sequencer finds the step on
+``ptp_lead_time`` eight cycles ahead, so it holds the gates from registers
+and does not use ``ptp_step``.
+
+In the cycle ``c`` of a step, a port that runs a list or has a change
+pending holds its gates at their states of cycle ``c - 1``. The
 request time ``R`` is then ``ptp_lead_time`` of cycle ``c``. A pending
 change gets a new ``CCT`` from the same formula. Otherwise the running list
 is re-anchored, with ``OPER_BASE``, ``OPER_CYCLE_TIME`` and no extension in
@@ -293,7 +314,7 @@ Register and gate latencies
        and a pending change is dropped
    * - ``CONFIG_CHANGE``
      - ``R`` is ``ptp_lead_time`` of cycle ``w``
-   * - ``ptp_step``
+   * - Time step on ``ptp_time`` in cycle ``w``
      - gates held from cycle ``w``
 
 Register window

@@ -6,6 +6,7 @@ module wts_psfp_gate_chk (
     fire,
     next_valid,
     refill_req,
+    hold_q,
     eng_state,
     gate_reg_valid,
     gate_reg_ack,
@@ -28,6 +29,7 @@ module wts_psfp_gate_chk (
   input logic [GATES-1:0] fire;
   input logic [GATES-1:0] next_valid;
   input logic [GATES-1:0] refill_req;
+  input logic [GATES-1:0] hold_q;
   input logic [2:0] eng_state;
   input logic gate_reg_valid;
   input logic gate_reg_ack;
@@ -36,6 +38,8 @@ module wts_psfp_gate_chk (
   input logic gate_init_done;
 
   int   refill_age  [GATES];
+  int   hold_age;
+  logic hold_late;
   int   busy_cycles;
   logic reg_open;
   logic tbl_open;
@@ -49,7 +53,11 @@ module wts_psfp_gate_chk (
       reg_open <= 1'b0;
       tbl_open <= 1'b0;
       refill_late <= 1'b0;
+      hold_age <= 0;
+      hold_late <= 1'b0;
     end else begin
+      hold_age <= (hold_q != '0 && gate_init_done) ? hold_age + 1 : 0;
+      hold_late <= (hold_age > 2 * REFILL_BOUND);
       refill_late <= 1'b0;
       foreach (refill_age[g]) begin
         refill_age[g] <= refill_req[g] ? refill_age[g] + 1 : 0;
@@ -70,6 +78,12 @@ module wts_psfp_gate_chk (
   // A gate fires only with a loaded event, never while its refill waits
   a_fire_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) (fire & ~next_valid) == '0);
+  // Every gate held at a time step is re-anchored once the refills are served
+  a_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !gate_init_done) !hold_late);
+  a_fire_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (fire & hold_q) == '0);
+
   a_fire_refilled :
   assert property (@(posedge clk) disable iff (!rst_n) (fire & refill_req) == '0);
 
@@ -91,6 +105,7 @@ bind wts_psfp_gate wts_psfp_gate_chk u_psfp_gate_chk (
     .fire(fire),
     .next_valid(next_valid),
     .refill_req(refill_req),
+    .hold_q(hold_q),
     .eng_state(eng_state),
     .gate_reg_valid(gate_reg_valid),
     .gate_reg_ack(gate_reg_ack),

@@ -53,6 +53,7 @@ localparam integer WTS_SGATE_STATUS_PENDING = 0;
 localparam integer WTS_SGATE_STATUS_RUNNING = 1;
 localparam integer WTS_SGATE_STATUS_KNOWN = 2;
 localparam integer WTS_SGATE_STATUS_COPY_BACK = 3;
+localparam integer WTS_SGATE_STATUS_HOLD = 4;
 localparam integer WTS_SGATE_OPEN = 0;
 localparam integer WTS_SGATE_IPV_VALID = 1;
 localparam integer WTS_SGATE_IPV_LSB = 2;
@@ -81,6 +82,9 @@ localparam [29:0] WTS_SGATE_NS_MAX = 30'd999999999;
 // Schedule limits in ns
 localparam [29:0] WTS_SGATE_MIN_INTERVAL = 30'd2048;
 localparam [29:0] WTS_SGATE_SETUP_NS = 30'd4096;
+// Largest whole-ns advance of the time in one cycle. A larger jump, or any
+// move back, is a time step.
+localparam [29:0] WTS_SGATE_STEP_MAX_NS = 30'd16;
 
 // Event kinds of the loaded event
 localparam integer WTS_SGATE_KIND_W = 2;
@@ -150,14 +154,16 @@ localparam integer WTS_SGATE_C_KIND_LSB = 270;
 localparam integer WTS_SGATE_C_PENDING_LSB = 272;
 localparam integer WTS_SGATE_C_KNOWN_LSB = 273;
 localparam integer WTS_SGATE_C_CHANGE_LSB = 274;
-localparam integer WTS_SGATE_C_W = 352;
+localparam integer WTS_SGATE_C_HOLD_LSB = 352;
+localparam integer WTS_SGATE_C_W = 353;
 
 // Sequencer jobs
-localparam integer WTS_SGATE_JOB_W = 2;
-localparam [1:0] WTS_SGATE_JOB_REFILL = 2'd0;
-localparam [1:0] WTS_SGATE_JOB_REG = 2'd1;
-localparam [1:0] WTS_SGATE_JOB_TABLE = 2'd2;
-localparam [1:0] WTS_SGATE_JOB_COPY = 2'd3;
+localparam integer WTS_SGATE_JOB_W = 3;
+localparam [2:0] WTS_SGATE_JOB_REFILL = 3'd0;
+localparam [2:0] WTS_SGATE_JOB_REG = 3'd1;
+localparam [2:0] WTS_SGATE_JOB_TABLE = 3'd2;
+localparam [2:0] WTS_SGATE_JOB_COPY = 3'd3;
+localparam [2:0] WTS_SGATE_JOB_STEP = 3'd4;
 
 // Sequencer states
 localparam integer WTS_SGATE_ENG_W = 3;

@@ -62,6 +62,8 @@ module wts_psfp_gate (
   reg [GATES-1:0] refill_req;
   reg [GATES-1:0] copy_req;
   reg [GATES-1:0] bank_q;
+  reg [GATES-1:0] step_req;
+  reg [GATES-1:0] hold_q;
 
   genvar gi;
   generate
@@ -83,9 +85,24 @@ module wts_psfp_gate (
     ptp_lead_time[WTS_TIME_FRAC_W-1:0]
   };
 
+  // Time steps, found on the lead time ahead of the step cycle
+  wire step_next;
+  wire step_seen;
+  wire [TW-1:0] step_time;
+
+  wts_psfp_gate_step u_step (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ptp_lead_time(ptp_lead_time),
+      .step_next(step_next),
+      .step_seen(step_seen),
+      .step_time(step_time)
+  );
+
+  // A held gate waits for its re-anchor and fires nothing
   always @(*) begin
     for (k = 0; k < GATES; k = k + 1) begin
-      fire[k] = next_valid[k] && (next_time[k] <= now);
+      fire[k] = next_valid[k] && !hold_q[k] && (next_time[k] <= now);
     end
   end
 
@@ -118,7 +135,7 @@ module wts_psfp_gate (
 
   // Engine
   reg [2:0] eng_state;
-  reg [1:0] eng_job;
+  reg [WTS_SGATE_JOB_W-1:0] eng_job;
   reg [WTS_SGATE_W-1:0] eng_gate;
   reg [WTS_SGATE_C_W-1:0] eng_word;
   reg [TW-1:0] eng_time;
@@ -131,25 +148,36 @@ module wts_psfp_gate (
 
   // Lowest requesting gate
   reg [WTS_SGATE_W-1:0] refill_gate;
-  reg [WTS_SGATE_W-1:0] copy_gate;
+  reg [WTS_SGATE_W-1:0] copy_lowest;
+  reg [WTS_SGATE_W-1:0] step_gate;
+  reg [WTS_SGATE_W-1:0] copy_current;
   integer j;
 
   always @(*) begin
     refill_gate = {WTS_SGATE_W{1'b0}};
-    copy_gate   = {WTS_SGATE_W{1'b0}};
+    copy_lowest = {WTS_SGATE_W{1'b0}};
+    step_gate   = {WTS_SGATE_W{1'b0}};
     for (j = GATES - 1; j >= 0; j = j - 1) begin
       if (refill_req[j]) refill_gate = j[WTS_SGATE_W-1:0];
-      if (copy_req[j]) copy_gate = j[WTS_SGATE_W-1:0];
+      if (copy_req[j]) copy_lowest = j[WTS_SGATE_W-1:0];
+      if (step_req[j]) step_gate = j[WTS_SGATE_W-1:0];
     end
   end
 
+  // Finish a copy-back once started, because the entry counter is shared
+  wire [WTS_SGATE_W-1:0] copy_gate = (copy_entry != {WTS_SGATE_ENTRY_W{1'b0}}) ? copy_current :
+      copy_lowest;
+
   wire eng_idle = gate_init_done && (eng_state == WTS_SGATE_ENG_IDLE);
   wire pick_refill = eng_idle && (|refill_req);
-  wire pick_reg = eng_idle && !pick_refill && reg_pending && reg_mapped && !copy_req[reg_gate];
-  wire pick_copy = eng_idle && !pick_refill && !pick_reg && (|copy_req);
-  wire pick_table = eng_idle && !pick_refill && !pick_reg && !pick_copy && tbl_pending &&
-      tbl_index_ok && tbl_op_ok && !copy_req[tbl_gate];
-  wire [WTS_SGATE_W-1:0] pick_gate = pick_refill ? refill_gate : pick_reg ? reg_gate : tbl_gate;
+  wire pick_step = eng_idle && !pick_refill && (|step_req);
+  wire pick_reg = eng_idle && !pick_refill && !pick_step && reg_pending && reg_mapped &&
+      !copy_req[reg_gate];
+  wire pick_copy = eng_idle && !pick_refill && !pick_step && !pick_reg && (|copy_req);
+  wire pick_table = eng_idle && !pick_refill && !pick_step && !pick_reg && !pick_copy &&
+      tbl_pending && tbl_index_ok && tbl_op_ok && !copy_req[tbl_gate];
+  wire [WTS_SGATE_W-1:0] pick_gate = pick_refill ? refill_gate : pick_step ? step_gate :
+      pick_reg ? reg_gate : tbl_gate;
 
   // Context fields of the job, with a switch applied when the fired event was one
   wire word_running = eng_word[WTS_SGATE_C_RUNNING_LSB];
@@ -181,13 +209,14 @@ module wts_psfp_gate (
 
   // Event time operands, straight from the context RAM
   wire refill_job = (eng_job == WTS_SGATE_JOB_REFILL);
+  wire step_job = (eng_job == WTS_SGATE_JOB_STEP);
   wire ctx_switch = (ctx_rdata[WTS_SGATE_C_KIND_LSB+:WTS_SGATE_KIND_W] == WTS_SGATE_KIND_SWITCH) &&
       ctx_rdata[WTS_SGATE_C_PENDING_LSB];
   wire [NSW-1:0] ctx_interval = ctx_rdata[WTS_SGATE_C_INTERVAL_LSB+:NSW];
   wire [NSW-1:0] ctx_step = (ctx_interval < WTS_SGATE_MIN_INTERVAL) ? WTS_SGATE_MIN_INTERVAL :
       ctx_interval;
   wire [NSW-1:0] next_delta = refill_job ? ctx_step : {NSW{1'b0}};
-  wire [TW-1:0] end_base = !refill_job ? reg_request_time :
+  wire [TW-1:0] end_base = step_job ? step_time : !refill_job ? reg_request_time :
       ctx_switch ? ctx_rdata[WTS_SGATE_C_CHANGE_LSB+:TW] : ctx_rdata[WTS_SGATE_C_START_LSB+:TW];
   wire [NSW-1:0] end_delta = !refill_job ? WTS_SGATE_SETUP_NS :
       ctx_switch ? ctx_rdata[WTS_SGATE_C_ADMIN_CYCLE_LSB+:NSW] :
@@ -257,9 +286,12 @@ module wts_psfp_gate (
       eng_load <= 1'b0;
       eng_err <= 1'b0;
       copy_entry <= {WTS_SGATE_ENTRY_W{1'b0}};
+      copy_current <= {WTS_SGATE_W{1'b0}};
       refill_req <= {GATES{1'b0}};
       copy_req <= {GATES{1'b0}};
       bank_q <= {GATES{1'b0}};
+      step_req <= {GATES{1'b0}};
+      hold_q <= {GATES{1'b0}};
       next_valid <= {GATES{1'b0}};
       fire_q <= {GATES{1'b0}};
       reg_pending <= 1'b0;
@@ -324,14 +356,21 @@ module wts_psfp_gate (
             eng_time <= next_time[refill_gate];
             refill_req[refill_gate] <= 1'b0;
             eng_state <= WTS_SGATE_ENG_CONTEXT;
+          end else if (pick_step) begin
+            eng_job <= WTS_SGATE_JOB_STEP;
+            eng_gate <= step_gate;
+            eng_time <= next_time[step_gate];
+            step_req[step_gate] <= 1'b0;
+            eng_state <= WTS_SGATE_ENG_CONTEXT;
           end else if (pick_reg) begin
             eng_job   <= WTS_SGATE_JOB_REG;
             eng_gate  <= reg_gate;
             eng_time  <= next_time[reg_gate];
             eng_state <= WTS_SGATE_ENG_CONTEXT;
           end else if (pick_copy) begin
-            eng_job   <= WTS_SGATE_JOB_COPY;
-            eng_gate  <= copy_gate;
+            eng_job <= WTS_SGATE_JOB_COPY;
+            eng_gate <= copy_gate;
+            copy_current <= copy_gate;
             eng_state <= WTS_SGATE_ENG_COPY;
           end else if (pick_table) begin
             eng_job   <= WTS_SGATE_JOB_TABLE;
@@ -370,6 +409,7 @@ module wts_psfp_gate (
           eng_state <= WTS_SGATE_ENG_LOAD;
           if (eng_job == WTS_SGATE_JOB_REFILL) begin
             eng_load <= word_running || (word_kind == WTS_SGATE_KIND_SWITCH && word_pending);
+            eng_word[WTS_SGATE_C_HOLD_LSB] <= 1'b0;
             if (entry_ok) begin
               eng_kind  <= WTS_SGATE_KIND_ENTRY;
               eng_event <= eng_next;
@@ -386,11 +426,29 @@ module wts_psfp_gate (
               eng_event <= eng_end;
               eng_word[WTS_SGATE_C_START_LSB+:TW] <= eng_end;
             end
+          end else if (step_job) begin
+            // A pending change moves to the new time, a running list starts over
+            if (word_pending) begin
+              eng_load <= 1'b1;
+              eng_kind <= WTS_SGATE_KIND_SWITCH;
+              eng_event <= change_time;
+              eng_word[WTS_SGATE_C_CHANGE_LSB+:TW] <= change_time;
+              eng_word[WTS_SGATE_C_KNOWN_LSB] <= 1'b1;
+              eng_word[WTS_SGATE_C_HOLD_LSB] <= 1'b1;
+            end else if (word_running) begin
+              eng_load <= 1'b1;
+              eng_kind <= WTS_SGATE_KIND_CYCLE;
+              eng_event <= eng_end;
+              eng_word[WTS_SGATE_C_START_LSB+:TW] <= eng_end;
+              eng_word[WTS_SGATE_C_CHANGE_LSB+:TW] <= eng_end;
+              eng_word[WTS_SGATE_C_HOLD_LSB] <= 1'b1;
+            end
           end else if (ctrl_write && !reg_wdata[WTS_SGATE_CTRL_ENABLE]) begin
             eng_word[WTS_SGATE_C_ENABLE_LSB]  <= 1'b0;
             eng_word[WTS_SGATE_C_RUNNING_LSB] <= 1'b0;
             eng_word[WTS_SGATE_C_PENDING_LSB] <= 1'b0;
             eng_word[WTS_SGATE_C_KNOWN_LSB]   <= 1'b0;
+            eng_word[WTS_SGATE_C_HOLD_LSB]    <= 1'b0;
           end else if (change_request) begin
             if (change_refused) begin
               eng_err <= 1'b1;
@@ -426,6 +484,9 @@ module wts_psfp_gate (
             next_state[eng_gate] <= list_state;
             next_valid[eng_gate] <= 1'b1;
             fire_q[eng_gate] <= 1'b0;
+          end
+          if (step_job && !step_req[eng_gate]) begin
+            hold_q[eng_gate] <= 1'b0;
           end
           if (eng_job == WTS_SGATE_JOB_TABLE) begin
             gate_tbl_ack <= 1'b1;
@@ -465,6 +526,12 @@ module wts_psfp_gate (
           eng_state <= WTS_SGATE_ENG_LOAD;
         end
       endcase
+
+      // Hold every gate from the step cycle until its re-anchor job
+      if (step_next) begin
+        step_req <= {GATES{1'b1}};
+        hold_q   <= {GATES{1'b1}};
+      end
     end
   end
 
@@ -472,8 +539,12 @@ module wts_psfp_gate (
   always @(posedge clk) begin
     if (gate_reg_valid) begin
       reg_write <= csr_reg_write;
-      reg_addr <= csr_reg_addr;
+      reg_addr  <= csr_reg_addr;
       reg_wdata <= csr_reg_wdata;
+    end
+
+    // A request that still waits at a step takes the request time of the step
+    if (gate_reg_valid || (step_seen && reg_pending)) begin
       reg_request_time <= {
         ptp_lead_time[WTS_TIME_SEC_LSB+:WTS_SGATE_SEC_W], ptp_lead_time[WTS_TIME_NS_LSB+:NSW]
       };
@@ -526,7 +597,7 @@ module wts_psfp_gate (
     list_wdata = {WTS_SGATE_WORD_W{1'b0}};
     case (eng_state)
       WTS_SGATE_ENG_IDLE: begin
-        ctx_en = pick_refill || pick_reg || pick_table;
+        ctx_en = pick_refill || pick_step || pick_reg || pick_table;
         if (pick_copy) begin
           list_en   = 1'b1;
           list_addr = {bank_q[copy_gate], copy_gate, copy_entry};
@@ -542,6 +613,8 @@ module wts_psfp_gate (
           end else begin
             list_addr = {running_bank, eng_gate, {WTS_SGATE_ENTRY_W{1'b0}}};
           end
+        end else if (step_job && !word_pending) begin
+          list_addr = {pending_bank, eng_gate, {WTS_SGATE_ENTRY_W{1'b0}}};
         end else begin
           list_addr = {!pending_bank, eng_gate, {WTS_SGATE_ENTRY_W{1'b0}}};
         end

@@ -61,6 +61,7 @@ module wts_psfp_gate_regs (
         read_value[WTS_SGATE_STATUS_RUNNING] = word_running;
         read_value[WTS_SGATE_STATUS_KNOWN] = word_pending && word_known;
         read_value[WTS_SGATE_STATUS_COPY_BACK] = copy_back;
+        read_value[WTS_SGATE_STATUS_HOLD] = eng_word[WTS_SGATE_C_HOLD_LSB];
       end
       default: read_value = {WTS_AXI_DATA_W{1'b0}};
     endcase

@@ -64,11 +64,19 @@ module wts_tas_gcl (
   localparam [WTS_TAS_LIST_LEN_W-1:0] MAX_LEN = LIST_DEPTH[WTS_TAS_LIST_LEN_W-1:0];
   localparam integer DELAY = WTS_TAS_OUT_DELAY;
   localparam integer HOLD_DELAY = WTS_TAS_HOLD_DELAY;
+  localparam integer NS_DIFF_W = WTS_TAS_NS_W + 1;
+  localparam [NS_DIFF_W-1:0] STEP_MAX = WTS_TAS_STEP_MAX_NS[NS_DIFF_W-1:0];
+  localparam [NS_DIFF_W-1:0] WRAP_DIFF = {NS_DIFF_W{1'b0}} - {1'b0, WTS_TAS_NS_PER_SEC};
+  // The lead register of wts_tas and the two compare stages come first
+  localparam integer STEP_DELAY = WTS_PTP_LEAD - 3;
 
   input wire clk;
   input wire rst_n;
   input wire [WTS_TAS_TIME_W-1:0] lead_time;
+  // Steps are found on the lead time, so the hold can start from registers
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire ptp_step;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire admin_enable;
   input wire [WTS_NUM_TC-1:0] admin_gates;
   input wire [WTS_TAS_LIST_LEN_W-1:0] admin_len;
@@ -132,8 +140,18 @@ module wts_tas_gcl (
   reg job_req_q;
   reg job_busy_q;
   reg job_stale_q;
+  reg judge_wait_q;
+  reg judge_busy_q;
   reg change_arm_q;
   reg step_q;
+
+  // Time step found on the lead time, delayed to the distributed time
+  reg [WTS_TAS_TIME_W-1:0] step_prev_q;
+  reg step_same_sec_q;
+  reg step_next_sec_q;
+  reg [NS_DIFF_W-1:0] step_ns_diff_q;
+  reg step_jump_q;
+  reg [STEP_DELAY-1:0] step_line_q;
 
   // Operational schedule
   reg oper_valid_q;
@@ -200,15 +218,18 @@ module wts_tas_gcl (
   // Request checks
   wire enable_fall = enable_q && !admin_enable;
   wire schedule = oper_valid_q || pend_active_q;
-  wire step_now = ptp_step && admin_enable && schedule;
+  wire step_seen = step_line_q[STEP_DELAY-1];
+  wire step_now = step_seen && admin_enable && schedule;
   wire admin_ok = (admin_len != {WTS_TAS_LIST_LEN_W{1'b0}}) && (admin_len <= MAX_LEN) &&
       (admin_cycle >= WTS_TAS_MIN_INTERVAL) &&
       (admin_base[WTS_TAS_NS_W-1:0] < WTS_TAS_NS_PER_SEC);
   wire change_start = change_req && admin_enable && !pend_active_q && !copy_active_q && admin_ok;
   wire change_refused = change_req && admin_enable && !change_start;
-  wire switch_now = out_change_q && !ptp_step && admin_enable && pend_active_q;
+  wire switch_now = out_change_q && !step_seen && admin_enable && pend_active_q;
   wire result_use = result_valid && !job_stale_q && pend_active_q && !step_q;
-  wire past_error = result_use && result_past && pend_swap_q && oper_valid_q;
+
+  // A change is judged once, by the first change time computed for it
+  wire past_error = result_valid && judge_busy_q && result_past;
 
   // Table service, refused or waiting
   wire tbl_refuse = tbl_write_q && (tbl_oper_q || pend_active_q);
@@ -305,6 +326,32 @@ module wts_tas_gcl (
     end
   end
 
+  // Find a step as a lead time that goes back or jumps past the largest increment
+  wire [WTS_TAS_SEC_W-1:0] lead_sec = lead_time[WTS_TAS_NS_W+:WTS_TAS_SEC_W];
+  wire [WTS_TAS_SEC_W-1:0] prev_sec = step_prev_q[WTS_TAS_NS_W+:WTS_TAS_SEC_W];
+  wire step_in_second = step_same_sec_q && !step_ns_diff_q[NS_DIFF_W-1] &&
+      (step_ns_diff_q <= STEP_MAX);
+  wire step_over_second = step_next_sec_q && (step_ns_diff_q >= WRAP_DIFF) &&
+      (step_ns_diff_q <= WRAP_DIFF + STEP_MAX);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_prev_q <= {WTS_TAS_TIME_W{1'b0}};
+      step_same_sec_q <= 1'b1;
+      step_next_sec_q <= 1'b0;
+      step_ns_diff_q <= {NS_DIFF_W{1'b0}};
+      step_jump_q <= 1'b0;
+      step_line_q <= {STEP_DELAY{1'b0}};
+    end else begin
+      step_prev_q <= lead_time;
+      step_same_sec_q <= (lead_sec == prev_sec);
+      step_next_sec_q <= (lead_sec - 1'b1 == prev_sec);
+      step_ns_diff_q <= {1'b0, lead_time[WTS_TAS_NS_W-1:0]} - {1'b0, step_prev_q[WTS_TAS_NS_W-1:0]};
+      step_jump_q <= !step_in_second && !step_over_second;
+      step_line_q <= {step_line_q[STEP_DELAY-2:0], step_jump_q};
+    end
+  end
+
   // Change requests, divider jobs and the switchover
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,6 +362,8 @@ module wts_tas_gcl (
       job_req_q <= 1'b0;
       job_busy_q <= 1'b0;
       job_stale_q <= 1'b0;
+      judge_wait_q <= 1'b0;
+      judge_busy_q <= 1'b0;
       change_arm_q <= 1'b0;
       step_q <= 1'b0;
       oper_valid_q <= 1'b0;
@@ -337,12 +386,15 @@ module wts_tas_gcl (
 
       // Divider queue
       if (job_taken) begin
-        job_req_q  <= 1'b0;
-        job_busy_q <= 1'b1;
+        job_req_q    <= 1'b0;
+        job_busy_q   <= 1'b1;
+        judge_wait_q <= 1'b0;
+        judge_busy_q <= judge_wait_q;
       end
       if (result_valid) begin
-        job_busy_q  <= 1'b0;
-        job_stale_q <= 1'b0;
+        job_busy_q   <= 1'b0;
+        job_stale_q  <= 1'b0;
+        judge_busy_q <= 1'b0;
         if (job_stale_q && pend_active_q) begin
           job_req_q <= 1'b1;
         end
@@ -359,6 +411,7 @@ module wts_tas_gcl (
         pend_swap_q <= 1'b1;
         pend_bank_q <= !oper_bank_q;
         job_req_q <= 1'b1;
+        judge_wait_q <= oper_valid_q;
       end
 
       // A step re-anchors the running list or recomputes the pending change
@@ -398,6 +451,8 @@ module wts_tas_gcl (
         oper_valid_q <= 1'b0;
         job_req_q <= 1'b0;
         job_stale_q <= job_busy_q && !result_valid;
+        judge_wait_q <= 1'b0;
+        judge_busy_q <= 1'b0;
       end
     end
   end

@@ -13,6 +13,8 @@ module tb_wts_gcl;
   localparam longint NS = 1000000000;
   localparam longint SETUP = 2000;
   localparam longint MIN_STEP = 64;
+  // Largest whole-ns advance in one cycle, anything else is a time step
+  localparam longint STEP_MAX = 16;
   localparam int LEAD = WTS_PTP_LEAD;
   // Register write to gate_state when no list runs
   localparam int ADMIN_LATENCY = 6;
@@ -51,6 +53,7 @@ module tb_wts_gcl;
   bit step_hist[LEAD+1];
   bit step_pending;
   longint step_amount;
+  longint time_prev;
 
   // Unit ports
   logic csr_reg_valid;
@@ -485,6 +488,7 @@ module tb_wts_gcl;
     cycle++;
     if (rst_n && tas_init_done) begin
       automatic longint now = time_hist_ns[LEAD];
+      automatic bit stepped = (now < time_prev) || (now > time_prev + STEP_MAX);
       model_irq_change = 0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (idle_at[p] == cycle) begin
@@ -492,7 +496,7 @@ module tb_wts_gcl;
           pend_active[p] = 0;
           hold[p] = 0;
         end
-        if (ptp_step && admin_enable[p] && (oper_valid[p] || pend_active[p])) begin
+        if (stepped && admin_enable[p] && (oper_valid[p] || pend_active[p])) begin
           // Request time is the lead value of the step cycle
           automatic longint request = time_hist_ns[0];
           count_steps++;
@@ -524,6 +528,7 @@ module tb_wts_gcl;
       check(tas_irq_change == (model_irq_change != 0), $sformatf(
             "change interrupt %0b, model %0d", tas_irq_change, model_irq_change));
     end
+    time_prev = time_hist_ns[LEAD];
   end
 
   // Admin enable and gates as they reach gate_state
@@ -875,6 +880,7 @@ module tb_wts_gcl;
     req_prev = '0;
     lead_ns = 5 * NS + 123;
     lead_frac = 0;
+    time_prev = lead_ns;
     addend = NOMINAL;
     step_pending = 0;
     for (int i = 0; i <= LEAD; i++) begin
@@ -1005,7 +1011,11 @@ module tb_wts_gcl;
 
     $display("gcl: cycle time extension");
     random_list(2, 3, 300, 600, 5000, 4000);
-    set_base(2, oper[2].base + 7 * oper[2].cycle + 500);
+    // Put the change 500 ns after a cycle start of the running list
+    begin
+      automatic longint cycles = (lead_ns + 20000 - oper[2].base) / oper[2].cycle + 1;
+      set_base(2, oper[2].base + cycles * oper[2].cycle + 500);
+    end
     config_change(2, change_at, request);
     run_until(change_at + 20000);
     wait_idle(2);
@@ -1090,7 +1100,7 @@ module tb_wts_gcl;
     run(50);
     set_admin_gates(3, 8'h0F);
     run(50);
-    check_errors(0, "end");
+    for (int p = 0; p < NUM_PORTS; p++) check_errors(p, "end");
 
     $display("gcl: guard band and hold timing on every port");
     guard_phase();

@@ -18,10 +18,20 @@ tas_gcl_full_SRCS := $(GCL_SRCS)
 tas_gcl_full_FLAGS := -GNUM_PORTS=12
 tas_gcl_full_ARGS := +seed=2
 
-# Seed 4 fails on change-error counts and a missing extension case in the
-# random phases; it is listed in dv/known_issues.txt
 WTS_TESTS += tas_gcl_seed4
 tas_gcl_seed4_TOP := tb_wts_gcl
 tas_gcl_seed4_SRCS := $(GCL_SRCS)
 tas_gcl_seed4_BUILD := tas_gcl
 tas_gcl_seed4_ARGS := +seed=4
+
+WTS_TESTS += tas_gcl_seed5
+tas_gcl_seed5_TOP := tb_wts_gcl
+tas_gcl_seed5_SRCS := $(GCL_SRCS)
+tas_gcl_seed5_BUILD := tas_gcl
+tas_gcl_seed5_ARGS := +seed=5
+
+WTS_TESTS += tas_gcl_seed6
+tas_gcl_seed6_TOP := tb_wts_gcl
+tas_gcl_seed6_SRCS := $(GCL_SRCS)
+tas_gcl_seed6_BUILD := tas_gcl
+tas_gcl_seed6_ARGS := +seed=6

@@ -14,6 +14,8 @@ module tb_wts_psfp;
   localparam longint SETUP_NS = 4096;
   localparam longint NS_PER_SEC = 1000000000;
   localparam int LEAD = 8;
+  // Largest whole-ns advance in one cycle, anything else is a time step
+  localparam longint STEP_MAX = 16;
   localparam int ACK_TIMEOUT = 20000;
 
   // Register offsets and table layouts as the unit section gives them
@@ -26,6 +28,7 @@ module tb_wts_psfp;
   localparam int REG_ADMIN_BASE_SEC_HI = 'h18;
   localparam int REG_OPER_STATE = 'h1C;
   localparam int REG_OPER_LIST_LEN = 'h20;
+  localparam int REG_CHANGE_TIME_NS = 'h28;
   localparam int REG_STATUS = 'h34;
   localparam int FLT_GATE_ID_LSB = 32;
   localparam int FLT_GATE_EN = 47;
@@ -84,18 +87,40 @@ module tb_wts_psfp;
     return t;
   endfunction
 
+  // Move a time by a signed number of nanoseconds
+  function automatic ptime_t shift(ptime_t t, longint amount);
+    longint total = t.sec * NS_PER_SEC + t.ns + amount;
+    t.sec = total / NS_PER_SEC;
+    t.ns  = total % NS_PER_SEC;
+    return t;
+  endfunction
+
   ptime_t start_time;
+  bit step_pending;
+  longint step_amount;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       lead_now <= start_time;
       for (int i = 0; i < LEAD; i++) lead_line[i] <= start_time;
+      step_pending = 0;
     end else begin
       for (int i = LEAD - 1; i > 0; i--) lead_line[i] <= lead_line[i-1];
       lead_line[0] <= lead_now;
-      lead_now <= tick(lead_now, addend);
+      if (step_pending) begin
+        lead_now <= shift(tick(lead_now, addend), step_amount);
+        step_pending = 0;
+      end else begin
+        lead_now <= tick(lead_now, addend);
+      end
     end
   end
+
+  task automatic time_step(longint amount);
+    @(negedge clk);
+    step_amount  = amount;
+    step_pending = 1;
+  endtask
 
   assign ptp_lead_time = pack(lead_now);
   assign ptp_time = pack(lead_line[LEAD-1]);
@@ -294,6 +319,7 @@ module tb_wts_psfp;
     longint next_time;
     int next_kind;
     bit [4:0] state;
+    bit hold;
   } gate_t;
 
   localparam int KIND_ENTRY = 0;
@@ -337,6 +363,7 @@ module tb_wts_psfp;
   function automatic void gate_advance(int n, longint now);
     while (gates[n].next_valid && gates[n].next_time <= now) begin
       longint t = gates[n].next_time;
+      gates[n].hold = 0;
       case (gates[n].next_kind)
         KIND_ENTRY: gates[n].index++;
         KIND_CYCLE: begin
@@ -357,6 +384,40 @@ module tb_wts_psfp;
       gates[n].state = entry_state(gates[n].oper_list[gates[n].index]);
       plan_next(gates[n], t);
     end
+  endfunction
+
+  // Time step: every gate with a list or a change holds its state, a pending
+  // change moves to max(B, R + setup), a running list starts over at R + setup
+  longint model_cycle = -1;
+  longint model_prev_now;
+  int steps_seen = 0;
+
+  function automatic void gate_step(int n, longint request);
+    longint a = request + SETUP_NS;
+    gates[n].hold = gates[n].pending || gates[n].running;
+    if (gates[n].pending) begin
+      gates[n].change = (gates[n].admin_base >= a) ? gates[n].admin_base : a;
+      gates[n].known = 1;
+      gates[n].next_valid = 1;
+      gates[n].next_kind = KIND_SWITCH;
+      gates[n].next_time = gates[n].change;
+    end else if (gates[n].running) begin
+      gates[n].next_valid = 1;
+      gates[n].next_kind = KIND_CYCLE;
+      gates[n].next_time = a;
+    end
+  endfunction
+
+  // Look for a step once per cycle, before any gate advances in that cycle
+  function automatic void step_check();
+    longint now = ns_of(ptp_time);
+    if (longint'(cycle) == model_cycle) return;
+    if (model_cycle >= 0 && (now < model_prev_now || now > model_prev_now + STEP_MAX)) begin
+      steps_seen++;
+      for (int n = 0; n < GATES; n++) gate_step(n, ns_of(ptp_lead_time));
+    end
+    model_cycle = longint'(cycle);
+    model_prev_now = now;
   endfunction
 
   // A change requested with the lead time R
@@ -390,6 +451,7 @@ module tb_wts_psfp;
   always @(posedge clk) begin
     if (rst_n && psfp_init_done) begin
       automatic longint now = ns_of(ptp_time);
+      step_check();
       for (int n = 0; n < GATES; n++) begin
         gate_advance(n, now);
         model_states[cycle%4][n] = gates[n].running ? gates[n].state : gates[n].admin_state;
@@ -497,6 +559,7 @@ module tb_wts_psfp;
         f.len = 100;
         f.fcs = 0;
         n = handle_gate[f.handle];
+        step_check();
         gate_advance(n, ns_of(ptp_time));
         st = gates[n].running ? gates[n].state : gates[n].admin_state;
         sf[WTS_SF_PASS_LSB] = st[0];
@@ -566,7 +629,8 @@ module tb_wts_psfp;
       entry_t en = oper ? gates[n].oper_list[e] : gates[n].admin_list[e];
       tbl_read(WTS_TBL_SGATE_LIST, (oper ? 16'h8000 : 0) + n * ENTRIES + e, rdata);
       check(rdata[4:0] == entry_state(en) && rdata[32+:30] == 30'(en.interval), $sformatf(
-            "gate %0d %s entry %0d reads back", n, oper ? "operational" : "admin", e));
+            "gate %0d %s entry %0d reads %h %0d, model %h %0d", n, oper ? "operational" : "admin",
+            e, rdata[4:0], rdata[32+:30], entry_state(en), en.interval));
     end
   endtask
 
@@ -622,6 +686,70 @@ module tb_wts_psfp;
             "gate %0d operational length %0d, model %0d", n, rdata[5:0], gates[n].oper_len));
     end
     $display("sgate: %0d status reads across %0d first changes", reads, FIRST_GATES);
+  endtask
+
+  // Steps forward, backward, with changes pending, and one too small to count
+  task automatic test_steps();
+    bit [31:0] rdata;
+    longint now;
+    int running_gate = -1;
+    int steps_before = steps_seen;
+    $display("sgate: time steps hold the gates and re-anchor their lists");
+    for (int n = 0; n < 16; n++) begin
+      if (running_gate < 0 && gates[n].running && !gates[n].pending) running_gate = n;
+    end
+    check(running_gate >= 0, "a gate runs a list before the steps");
+
+    // Forward step, the hold shows in STATUS and the restart in CHANGE_TIME
+    time_step(30000);
+    gates_run(100);
+    reg_read(running_gate, REG_STATUS, rdata);
+    check(rdata[4] && rdata[1], $sformatf(
+          "gate %0d status %b while held after a step", running_gate, rdata[4:0]));
+    reg_read(running_gate, REG_CHANGE_TIME_NS, rdata);
+    check(gates[running_gate].next_kind == KIND_CYCLE &&
+          longint'(rdata) == gates[running_gate].next_time % NS_PER_SEC, $sformatf(
+          "gate %0d restart time %0d, model %0d", running_gate, rdata,
+          gates[running_gate].next_time % NS_PER_SEC));
+    gates_run(4000);
+    reg_read(running_gate, REG_STATUS, rdata);
+    check(!rdata[4], $sformatf("gate %0d hold over after its restart", running_gate));
+
+    // Backward step while lists run
+    time_step(-50000);
+    gates_run(4000);
+
+    // Changes pending on idle and running gates, bases ahead and behind
+    now = ns_of(ptp_time);
+    gate_list_write(40, 5, 12000, now + 150000);
+    gate_request(40);
+    gate_list_write(41, 3, 9000, now + 20000);
+    gate_request(41);
+    gate_list_write(3, 4, 15000, now + 120000);
+    gate_request(3);
+    gate_list_write(5, 6, 25000, now - 70000);
+    gate_request(5);
+    gates_run(300);
+    time_step(60000);
+    gates_run(100);
+    reg_read(41, REG_STATUS, rdata);
+    check(rdata[2:0] == 3'b101 && rdata[4], $sformatf("gate 41 status %b after the step", rdata[4:0]));
+    reg_read(41, REG_CHANGE_TIME_NS, rdata);
+    check(longint'(rdata) == gates[41].change % NS_PER_SEC, $sformatf(
+          "gate 41 change time %0d, model %0d", rdata, gates[41].change % NS_PER_SEC));
+    gates_run(6000);
+    for (int n = 0; n < 16; n++) begin
+      reg_read(n, REG_STATUS, rdata);
+      check(rdata[1] == gates[n].running && rdata[0] == gates[n].pending &&
+            rdata[4] == gates[n].hold, $sformatf(
+            "gate %0d status %b after the steps, model hold %0b", n, rdata[4:0], gates[n].hold));
+    end
+
+    // An advance below the largest increment is no step
+    time_step(5);
+    gates_run(2000);
+    check(steps_seen == steps_before + 3, $sformatf("%0d steps seen, 3 expected",
+                                                    steps_seen - steps_before));
   endtask
 
   task automatic test_sgate();
@@ -709,6 +837,8 @@ module tb_wts_psfp;
 
     test_first_change_reads();
 
+    test_steps();
+
     $display("sgate: disable returns to the admin state");
     gates_pause(1);
     for (int n = 0; n < 4; n++) begin
@@ -717,6 +847,7 @@ module tb_wts_psfp;
       gates[n].pending = 0;
       gates[n].known = 0;
       gates[n].next_valid = 0;
+      gates[n].hold = 0;
       gates[n].enable = 0;
       reg_read(n, REG_OPER_STATE, rdata);
       check(rdata[4:0] == gates[n].admin_state, "operational state shows the admin state");
