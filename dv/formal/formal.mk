@@ -24,8 +24,11 @@ formal:
 	    config=$$(cd $$folder && sby --dumpcfg $$base.sby $$task_arg); \
 	    mode=$$(awk '$$1 == "mode" {print $$2}' <<<"$$config"); \
 	    depth=$$(awk '$$1 == "depth" {print $$2}' <<<"$$config"); \
-	    bound=""; \
-	    [[ -n $$depth ]] && bound=", depth $$depth"; \
+	    if [[ $$mode == prove ]]; then \
+	      bound=", unbounded$${depth:+, induction depth $$depth}"; \
+	    else \
+	      bound=", depth $$depth"; \
+	    fi; \
 	    if [[ $$mode != prove && -z $$depth ]]; then \
 	      echo "FAIL   $$label ($$mode states no depth)"; failed=$$((failed + 1)); continue; \
 	    fi; \

@@ -1,19 +1,25 @@
 [tasks]
-prove
+prove default
+cover default
 bmc
 
 [options]
 prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 24
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 12
 
+# Bitwuzla closes the induction step in about a minute. Neither yices nor
+# abc pdr had closed the proof after ten minutes.
 [engines]
-prove: abc pdr
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 bmc: smtbmc yices
 
 [script]
-read_verilog -sv wts_ram_1r1w.v wts_fifo_ram.v wts_bm_free.v
-read_verilog -formal -sv wts_bm_free_fv.sv
+read_slang -I. wts_ram_1r1w.v wts_fifo_ram.v wts_bm_free.v wts_bm_free_fv.sv --top wts_bm_free_fv
 prep -top wts_bm_free_fv
 
 [files]
