@@ -39,10 +39,10 @@ ELAB_DIR := $(BUILD_DIR)/elab
 # Run every check even when an earlier one fails
 ci:
 	@status=0; \
-	for step in lint test elab mutants; do \
+	for step in lint test elab formal mutants; do \
 	  $(MAKE) --no-print-directory -k $$step || status=1; \
 	done; \
-	echo "ci: lint, test, elab and mutants $$( ((status == 0)) && echo passed || echo failed)"; \
+	echo "ci: lint, test, elab, formal and mutants $$( ((status == 0)) && echo passed || echo failed)"; \
 	exit $$status
 
 # ---------------------------------------------------------------------------
@@ -121,6 +121,15 @@ SIM_FLAGS := --binary --timing --assert -Wall \
   +incdir+rtl/include \
   $(RTL_WAIVERS) $(DV_WAIVERS)
 
+# COVERAGE=1 adds line and branch coverage to every simulation build, and each
+# run then writes coverage.dat into its output folder. The scope file keeps the
+# testbench and the checkers uninstrumented.
+COVERAGE ?= 0
+COVERAGE_FLAGS ?= --coverage-line
+ifeq ($(COVERAGE),1)
+SIM_FLAGS += $(COVERAGE_FLAGS) dv/coverage/scope.vlt
+endif
+
 test_build = $(or $($(1)_BUILD),$(1))
 
 # Files a build depends on: its sources, with options dropped and the files
@@ -183,6 +192,27 @@ sim-results: $(addprefix $(RESULT_DIR)/,$(addsuffix .result,$(SELECTED)))
 
 test-%:
 	@$(MAKE) --no-print-directory test TESTS=$*
+
+# ---------------------------------------------------------------------------
+# Coverage
+#
+# coverage runs the selected tests with COVERAGE=1, then merges and reports.
+# coverage-report only merges and reports, after a run that already had
+# COVERAGE=1. Both fail below 90% of the RTL's lines or branches.
+
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+
+.PHONY: coverage coverage-report
+
+coverage:
+	@status=0; \
+	$(MAKE) --no-print-directory test COVERAGE=1 TESTS='$(TESTS)' || status=1; \
+	$(MAKE) --no-print-directory coverage-report TESTS='$(TESTS)' || status=1; \
+	exit $$status
+
+coverage-report:
+	@echo "coverage: merging $(words $(SELECTED)) tests from $(RESULT_DIR) into $(COVERAGE_DIR)"
+	@scripts/coverage $(COVERAGE_DIR) $(RESULT_DIR) $(SELECTED)
 
 FORCE:
 

@@ -51,7 +51,7 @@ tshark and scapy. The test command is:
 ```
 
 It installs tshark and scapy where they are missing and runs `make ci`, which
-is `make lint test elab mutants`. The targets can also be run one by one.
+is `make lint test elab formal mutants`. The targets can also be run one by one.
 
 | Target | What it does |
 |---|---|
@@ -59,7 +59,7 @@ is `make lint test elab mutants`. The targets can also be run one by one.
 | `make test` | Every self-checking test, in parallel. `make test TESTS=a,b` runs some |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | The mutant rows of the landed units, each against its test |
-| `make formal` | Every SymbiYosys proof under `dv/formal` |
+| `make formal` | Every SymbiYosys proof under `dv/formal`: the free list, vector recovery and the gate-list copy-back |
 | `make linerate` | The line-rate run, with its figures |
 
 ## Features
