@@ -5,7 +5,8 @@ module wts_bm_chk #(
     parameter int NUM_CELLS = 8192,
     localparam int NUM_STREAMS = 2 * NUM_PORTS,
     localparam int CELL_W = (NUM_CELLS > 1) ? $clog2(NUM_CELLS) : 1,
-    localparam int SLOTS = 4 * NUM_CELLS
+    localparam int SLOTS = 4 * NUM_CELLS,
+    localparam int ENTRIES = NUM_STREAMS * 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,7 +41,10 @@ module wts_bm_chk #(
     input logic bm_enq_ct,
     input logic [10:0] bm_enq_len,
     input logic bm_rd_err,
-    input logic bm_rd_last
+    input logic bm_rd_last,
+    input logic [ENTRIES-1:0] frame_live,
+    input logic [CELL_W-1:0] frame_head[ENTRIES],
+    input logic [4:0] frame_cells[ENTRIES]
 );
 
   default clocking @(posedge clk);
@@ -187,6 +191,21 @@ module wts_bm_chk #(
   assert property (read_ok)
   else $error("wts_bm: beat %0d read before it was written", data_rd_addr);
 
+  // The head cell of a frame holds its records until the frame retires
+  bit head_ok;
+
+  always_comb begin
+    head_ok = 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (free_valid && frame_live[e] && frame_cells[e] != 0 && frame_head[e] == free_cell)
+        head_ok = 1'b0;
+    end
+  end
+
+  a_head_held :
+  assert property (head_ok)
+  else $error("wts_bm: head cell %0d of a frame not yet retired freed", free_cell);
+
   // Cut-through descriptors carry no length, stored ones always do
   a_ct_len :
   assert property (bm_enq_valid |-> (bm_enq_ct == (bm_enq_len == 11'd0)))
@@ -236,5 +255,8 @@ bind wts_bm wts_bm_chk #(
     .bm_enq_ct(bm_enq_desc[WTS_DESC_CT_LSB]),
     .bm_enq_len(bm_enq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W]),
     .bm_rd_err(bm_rd[WTS_RD_ERR_LSB]),
-    .bm_rd_last(bm_rd[WTS_RD_LAST_LSB])
+    .bm_rd_last(bm_rd[WTS_RD_LAST_LSB]),
+    .frame_live(u_write.ent_live),
+    .frame_head(u_write.ent_head),
+    .frame_cells(u_write.ent_cells)
 );

@@ -118,6 +118,7 @@ module wts_bm (
   wire [WTS_STREAM_W-1:0] lookup_stream;
   wire [CELL_W-1:0] lookup_head;
   wire lookup_cut;
+  wire [FW-1:0] lookup_cells;
   wire retire_ready;
   wire retire_valid;
   wire [WTS_STREAM_W-1:0] retire_stream;
@@ -195,6 +196,7 @@ module wts_bm (
   wire return_valid;
   wire [CELL_W-1:0] return_head;
   wire [FW-1:0] return_cells;
+  wire return_counted;
   wire settle_valid;
   wire [NUM_PORTS-1:0] settle_mask;
   wire [NUM_PORTS*WTS_TC_W-1:0] settle_tc;
@@ -296,10 +298,12 @@ module wts_bm (
       .lookup_stream(lookup_stream),
       .lookup_head(lookup_head),
       .lookup_cut(lookup_cut),
+      .lookup_cells(lookup_cells),
       .commit_valid(commit_valid),
       .commit_stream(commit_stream),
       .commit_keep(commit_keep),
       .commit_ct(commit_ct),
+      .commit_need(commit_need),
       .ct_commit_cells(ct_commit_cells),
       .ct_alloc(ct_alloc),
       .probe_stream(probe_stream),
@@ -352,6 +356,7 @@ module wts_bm (
       .lookup_stream(lookup_stream),
       .lookup_head(lookup_head),
       .lookup_cut(lookup_cut),
+      .lookup_cells(lookup_cells),
       .csr_port_ct_mode(csr_port_ct_mode),
       .csr_port_speed(csr_port_speed),
       .csr_port_max_len(csr_port_max_len),
@@ -450,6 +455,7 @@ module wts_bm (
       .return_valid(return_valid),
       .return_head(return_head),
       .return_cells(return_cells),
+      .return_counted(return_counted),
       .settle_valid(settle_valid),
       .settle_mask(settle_mask),
       .settle_tc(settle_tc),
@@ -560,6 +566,7 @@ module wts_bm (
       .return_valid(return_valid),
       .return_head(return_head),
       .return_cells(return_cells),
+      .return_counted(return_counted),
       .return_ready(return_ready),
       .share_rd_en(walk_share_rd_en),
       .share_rd_addr(walk_share_rd_addr),

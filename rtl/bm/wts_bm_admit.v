@@ -8,6 +8,7 @@ module wts_bm_admit (
     lookup_stream,
     lookup_head,
     lookup_cut,
+    lookup_cells,
     csr_port_ct_mode,
     csr_port_speed,
     csr_port_max_len,
@@ -97,6 +98,7 @@ module wts_bm_admit (
   output wire [WTS_STREAM_W-1:0] lookup_stream;
   input wire [CELL_W-1:0] lookup_head;
   input wire lookup_cut;
+  input wire [FW-1:0] lookup_cells;
   input wire [NUM_PORTS-1:0] csr_port_ct_mode;
   input wire [NUM_PORTS * WTS_SPEED_W-1:0] csr_port_speed;
   input wire [NUM_PORTS * WTS_LEN_W-1:0] csr_port_max_len;
@@ -184,6 +186,13 @@ module wts_bm_admit (
 
   assign lookup_stream = dec_stream;
 
+  // Reserve at least one cell more than the frame already holds. Up to one
+  // more cell can be taken before the commit caps the frame, and the frame
+  // holds more than PORT_MAX_LEN allows only if the register was lowered.
+  wire [FW-1:0] dec_need_len = dec_max_round[WTS_LEN_W:WTS_BM_CELL_SHIFT];
+  wire [FW-1:0] dec_need_held = lookup_cells + {{(FW - 1) {1'b0}}, 1'b1};
+  wire [FW-1:0] dec_need = (dec_need_held > dec_need_len) ? dec_need_held : dec_need_len;
+
   reg [NUM_PORTS*WTS_TC_W-1:0] dec_tc;
   reg [NUM_PORTS-1:0] dec_sched;
 
@@ -236,7 +245,7 @@ module wts_bm_admit (
       s1_untag <= frer_dec[WTS_DEC_UNTAG_LSB+:NUM_PORTS];
       s1_rtag_strip <= frer_dec[WTS_DEC_RTAG_STRIP_LSB+:NUM_PORTS];
       s1_rtag_insert <= frer_dec[WTS_DEC_RTAG_INSERT_LSB+:NUM_PORTS];
-      s1_need <= dec_max_round[WTS_LEN_W:WTS_BM_CELL_SHIFT];
+      s1_need <= dec_need;
       s1_fi <= frer_dec[WTS_DEC_FI_LSB+:WTS_FI_W];
       s1_ct_ok <= frer_dec[WTS_DEC_CT_OK_LSB] && (dec_stream[0] == WTS_STREAM_EXPRESS[0]);
       s1_speed <= csr_port_speed[dec_port*WTS_SPEED_W+:WTS_SPEED_W];
@@ -395,7 +404,12 @@ module wts_bm_admit (
   wire [NUM_PORTS-1:0] s2_sched_candidate = s2_candidate & s2_sched;
   wire [CW-1:0] s2_bulk_count = {{(CW - WTS_BM_COPIES_W) {1'b0}}, count_ones(s2_bulk_candidate)};
   wire [CW-1:0] s2_sched_count = {{(CW - WTS_BM_COPIES_W) {1'b0}}, count_ones(s2_sched_candidate)};
-  wire s2_bulk_desc_ok = pool_bulk_descs + s2_bulk_count <= s2_bulk_desc_room;
+  // Bulk stays below its own limit and, like scheduled traffic, within the
+  // whole pool, so the reserve is only ever taken by scheduled copies
+  wire s2_bulk_desc_total_ok =
+      {1'b0, pool_sched_descs} + {1'b0, pool_bulk_descs} + {1'b0, s2_bulk_count} <= {1'b0, ALL_DESCS};
+  wire s2_bulk_desc_ok = (pool_bulk_descs + s2_bulk_count <= s2_bulk_desc_room) &&
+      s2_bulk_desc_total_ok;
   wire [CW-1:0] s2_bulk_taken = s2_bulk_desc_ok ? s2_bulk_count : {CW{1'b0}};
   wire s2_sched_desc_ok =
       {1'b0, pool_sched_descs} + {1'b0, pool_bulk_descs} + {1'b0, s2_bulk_taken} + {1'b0, s2_sched_count}
@@ -406,7 +420,7 @@ module wts_bm_admit (
   wire [CW-1:0] s2_need_wide = {{(CW - FW) {1'b0}}, s2_need};
   wire s2_sched_cell_ok =
       {1'b0, pool_sched_cells} + {1'b0, pool_bulk_cells} + {1'b0, s2_need_wide} <= {1'b0, POOL_CELLS};
-  wire s2_bulk_cell_ok = pool_bulk_cells + s2_need_wide <= s2_bulk_cell_room;
+  wire s2_bulk_cell_ok = (pool_bulk_cells + s2_need_wide <= s2_bulk_cell_room) && s2_sched_cell_ok;
   wire s2_cell_ok = s2_pool ? s2_sched_cell_ok : s2_bulk_cell_ok;
   wire [NUM_PORTS-1:0] s2_admit = s2_cell_ok ? s2_desc_admit : {NUM_PORTS{1'b0}};
   wire s2_keep = |s2_admit;
@@ -439,7 +453,8 @@ module wts_bm_admit (
   assign commit_rtag_insert = s2_rtag_insert;
   assign commit_need = s2_need;
   assign commit_pool = s2_pool;
-  assign commit_copies = count_ones(s2_admit);
+  // Count the retirement of a cut-through frame as one more copy
+  assign commit_copies = count_ones(s2_admit) + {{(WTS_BM_COPIES_W - 1) {1'b0}}, commit_ct};
 
   // Drop events of the decision
   assign frame_drop_valid = s2_valid && (s2_drop || s2_cut);

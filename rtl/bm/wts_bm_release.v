@@ -18,6 +18,7 @@ module wts_bm_release (
     return_valid,
     return_head,
     return_cells,
+    return_counted,
     return_ready,
     share_rd_en,
     share_rd_addr,
@@ -45,7 +46,7 @@ module wts_bm_release (
   localparam integer KW = WTS_BM_COPIES_W;
   localparam integer DONE_W = CELL_W + KW + 1;
   localparam integer DROP_JOB_W = CELL_W + FW + WTS_STREAM_W;
-  localparam integer RETURN_JOB_W = CELL_W + FW;
+  localparam integer RETURN_JOB_W = 1 + CELL_W + FW;
   localparam integer SWEEP_W = $clog2(NUM_CELLS + 1);
   localparam [SWEEP_W-1:0] SWEEP_END = NUM_CELLS[SWEEP_W-1:0];
   localparam [FW-1:0] ONE_CELL = {{(FW - 1) {1'b0}}, 1'b1};
@@ -72,6 +73,7 @@ module wts_bm_release (
   input wire return_valid;
   input wire [CELL_W-1:0] return_head;
   input wire [FW-1:0] return_cells;
+  input wire return_counted;
   output wire return_ready;
   output wire share_rd_en;
   output wire [CELL_W-1:0] share_rd_addr;
@@ -150,7 +152,7 @@ module wts_bm_release (
       .count(drop_count)
   );
 
-  // Frames never enqueued
+  // Frames never enqueued, and retired cut-through frames
   wire return_empty;
   wire [RETURN_JOB_W-1:0] return_job;
   wire [$clog2(WTS_BM_RETURN_DEPTH+1)-1:0] return_count;
@@ -169,7 +171,7 @@ module wts_bm_release (
       .clk(clk),
       .rst_n(rst_n),
       .push(return_valid),
-      .push_data({return_cells, return_head}),
+      .push_data({return_counted, return_cells, return_head}),
       .full(return_full),
       .pop(return_pop),
       .pop_data(return_job),
@@ -180,6 +182,7 @@ module wts_bm_release (
   // Walker
   reg [1:0] walk_state;
   reg walk_direct;
+  reg walk_drop;
   reg walk_from_ram;
   reg [CELL_W-1:0] walk_cell;
   reg [FW-1:0] walk_left;
@@ -187,22 +190,27 @@ module wts_bm_release (
   reg walk_pool;
   reg [WTS_STREAM_W-1:0] walk_stream;
 
-  wire walk_start = (walk_state == WALK_IDLE) && (!drop_empty || !return_empty);
-  wire walk_start_drop = walk_start && !drop_empty;
-
-  assign drop_pop = walk_start_drop;
-  assign return_pop = walk_start && drop_empty;
-  assign share_rd_en = walk_start_drop;
-  assign share_rd_addr = drop_head[CELL_W-1:0];
-
   // Read side cells go first, the walker takes idle cycles
   wire [CELL_W-1:0] walk_current = walk_from_ram ? link_rd_data : walk_cell;
   wire walk_emit = (walk_state == WALK_RUN) && done_empty && !sweeping;
   wire walk_finish = walk_emit && (walk_left == ONE_CELL);
 
+  // Take the next job in the cycle the last one finishes
+  wire walk_free = (walk_state == WALK_IDLE) || walk_finish;
+  wire walk_start = walk_free && (!drop_empty || !return_empty);
+  wire walk_start_drop = walk_start && !drop_empty;
+  wire return_job_counted = return_job[CELL_W+FW];
+  wire walk_start_counted = walk_start && drop_empty && return_job_counted;
+  wire walk_start_load = walk_start_drop || walk_start_counted;
+
+  assign drop_pop = walk_start_drop;
+  assign return_pop = walk_start && drop_empty;
+  assign share_rd_en = walk_start_load;
+  assign share_rd_addr = walk_start_drop ? drop_head[CELL_W-1:0] : return_job[CELL_W-1:0];
+
   assign link_rd_en = walk_emit && !walk_finish;
   assign link_rd_addr = walk_current;
-  assign drop_job_done = walk_finish && !walk_direct;
+  assign drop_job_done = walk_finish && walk_drop;
   assign drop_job_done_stream = walk_stream;
   assign walker_busy = (walk_state != WALK_IDLE);
 
@@ -214,11 +222,6 @@ module wts_bm_release (
       case (walk_state)
         WALK_IDLE: begin
           walk_from_ram <= 1'b0;
-          if (walk_start_drop) begin
-            walk_state <= WALK_LOAD;
-          end else if (walk_start) begin
-            walk_state <= WALK_RUN;
-          end
         end
         WALK_LOAD: begin
           walk_state <= WALK_RUN;
@@ -230,22 +233,17 @@ module wts_bm_release (
           end
         end
       endcase
+      if (walk_start_load) begin
+        walk_state <= WALK_LOAD;
+      end else if (walk_start) begin
+        walk_state <= WALK_RUN;
+      end
     end
   end
 
+  // A retired cut-through frame is walked as one more copy, so its cells,
+  // and the records at its head cell, stay held until it has retired
   always @(posedge clk) begin
-    if (walk_start_drop) begin
-      walk_cell   <= drop_head[CELL_W-1:0];
-      walk_left   <= drop_head[CELL_W+:FW];
-      walk_stream <= drop_head[CELL_W+FW+:WTS_STREAM_W];
-      walk_direct <= 1'b0;
-    end else if (walk_start) begin
-      walk_cell   <= return_job[CELL_W-1:0];
-      walk_left   <= return_job[CELL_W+:FW];
-      walk_direct <= 1'b1;
-      walk_copies <= {KW{1'b0}};
-      walk_pool   <= WTS_BM_POOL_BULK;
-    end
     if (walk_state == WALK_LOAD) begin
       walk_copies <= share_rd_data[KW-1:0];
       walk_pool   <= share_rd_data[KW];
@@ -255,6 +253,20 @@ module wts_bm_release (
       if (walk_emit) begin
         walk_left <= walk_left - ONE_CELL;
       end
+    end
+    if (walk_start_drop) begin
+      walk_cell   <= drop_head[CELL_W-1:0];
+      walk_left   <= drop_head[CELL_W+:FW];
+      walk_stream <= drop_head[CELL_W+FW+:WTS_STREAM_W];
+      walk_direct <= 1'b0;
+      walk_drop   <= 1'b1;
+    end else if (walk_start) begin
+      walk_cell   <= return_job[CELL_W-1:0];
+      walk_left   <= return_job[CELL_W+:FW];
+      walk_direct <= !return_job_counted;
+      walk_drop   <= 1'b0;
+      walk_copies <= {KW{1'b0}};
+      walk_pool   <= WTS_BM_POOL_BULK;
     end
   end
 

@@ -32,6 +32,7 @@ module wts_bm_repl (
     return_valid,
     return_head,
     return_cells,
+    return_counted,
     settle_valid,
     settle_mask,
     settle_tc,
@@ -98,6 +99,7 @@ module wts_bm_repl (
   output wire return_valid;
   output wire [CELL_W-1:0] return_head;
   output wire [FW-1:0] return_cells;
+  output wire return_counted;
   output wire settle_valid;
   output wire [NUM_PORTS-1:0] settle_mask;
   output wire [TCS_W-1:0] settle_tc;
@@ -248,10 +250,12 @@ module wts_bm_repl (
       .count(bulk_count)
   );
 
-  // Return cells of frames that are not enqueued
-  assign return_valid = t1_valid && !t1_enqueue && !t1_ct_frame && (t1_cells != {FW{1'b0}});
-  assign return_head  = t1_head;
+  // Return cells of frames that are not enqueued. A cut-through frame goes
+  // to the walker as its last copy instead of being returned.
+  assign return_valid = t1_valid && !t1_enqueue && (t1_cells != {FW{1'b0}});
+  assign return_head = t1_head;
   assign return_cells = t1_cells;
+  assign return_counted = t1_ct_frame;
 
   // Settle the reservation to the stored size, or release it
   wire [FW-1:0] t1_excess = t1_need - t1_cells;

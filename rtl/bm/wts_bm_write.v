@@ -18,10 +18,12 @@ module wts_bm_write (
     lookup_stream,
     lookup_head,
     lookup_cut,
+    lookup_cells,
     commit_valid,
     commit_stream,
     commit_keep,
     commit_ct,
+    commit_need,
     ct_commit_cells,
     ct_alloc,
     probe_stream,
@@ -99,10 +101,12 @@ module wts_bm_write (
   input wire [WTS_STREAM_W-1:0] lookup_stream;
   output wire [CELL_W-1:0] lookup_head;
   output wire lookup_cut;
+  output wire [WTS_BM_FRAME_CELLS_W-1:0] lookup_cells;
   input wire commit_valid;
   input wire [WTS_STREAM_W-1:0] commit_stream;
   input wire commit_keep;
   input wire commit_ct;
+  input wire [WTS_BM_FRAME_CELLS_W-1:0] commit_need;
   output wire [FW-1:0] ct_commit_cells;
   output wire ct_alloc;
   input wire [WTS_STREAM_W-1:0] probe_stream;
@@ -152,6 +156,7 @@ module wts_bm_write (
   // Frames awaiting decision and end record
   reg [CELL_W-1:0] ent_head[0:ENTRIES-1];
   reg [WTS_BM_FRAME_CELLS_W-1:0] ent_cells[0:ENTRIES-1];
+  reg [WTS_BM_FRAME_CELLS_W-1:0] ent_need[0:ENTRIES-1];
   reg [ENTRIES-1:0] ent_written;
   reg [ENTRIES-1:0] ent_cut;
   reg [ENTRIES-1:0] ent_decided;
@@ -196,13 +201,18 @@ module wts_bm_write (
       (wr_discard[beat_sidx] || (ent_decided[beat_entry] && !ent_keep[beat_entry]));
   wire beat_new_cell = beat_first || (wr_beat_index[beat_sidx] == {WTS_BM_BEAT_IDX_W{1'b0}});
   wire beat_wants_cell = rx_beat_valid && !beat_discard && beat_new_cell;
-  wire beat_cut = beat_wants_cell && !alloc_ready;
-  wire beat_store = rx_beat_valid && !beat_discard && (!beat_new_cell || alloc_ready);
+
+  // Cut an admitted frame that would grow past its reservation, which only
+  // happens when PORT_MAX_LEN was raised after its decision
+  wire beat_over = !beat_first && ent_decided[beat_entry] && ent_keep[beat_entry] &&
+      (ent_cells[beat_entry] >= ent_need[beat_entry]);
+  wire beat_cut = beat_wants_cell && (!alloc_ready || beat_over);
+  wire beat_store = rx_beat_valid && !beat_discard && (!beat_new_cell || (alloc_ready && !beat_over));
   wire [CELL_W-1:0] beat_cell = beat_new_cell ? alloc_cell : wr_tail[beat_sidx];
   wire [WTS_BM_BEAT_IDX_W-1:0] beat_slot =
       beat_new_cell ? {WTS_BM_BEAT_IDX_W{1'b0}} : wr_beat_index[beat_sidx];
 
-  assign alloc_take = beat_wants_cell && alloc_ready;
+  assign alloc_take = beat_wants_cell && alloc_ready && !beat_over;
   assign data_wr_en = beat_store;
   assign data_wr_addr = {beat_cell, beat_slot};
   assign data_wr_data = rx_beat[WTS_BEAT_DATA_LSB+:WTS_BEAT_DATA_W];
@@ -216,8 +226,9 @@ module wts_bm_write (
 
   // Decision lookup, ahead of the commit of the previous decision
   wire [ENTRY_W-1:0] lookup_entry = {lookup_sidx, fifo_lookup_ptr[lookup_sidx]};
-  assign lookup_head = ent_head[lookup_entry];
-  assign lookup_cut  = ent_cut[lookup_entry];
+  assign lookup_head  = ent_head[lookup_entry];
+  assign lookup_cut   = ent_cut[lookup_entry];
+  assign lookup_cells = ent_cells[lookup_entry];
 
   wire [ENTRY_W-1:0] commit_entry = {commit_sidx, fifo_dec_ptr[commit_sidx]};
   wire [ENTRY_W-1:0] end_entry = {end_sidx, fifo_end_ptr[end_sidx]};
@@ -405,6 +416,9 @@ module wts_bm_write (
       ent_cells[beat_entry] <= {{(WTS_BM_FRAME_CELLS_W - 1) {1'b0}}, alloc_take};
     end else if (alloc_take) begin
       ent_cells[beat_entry] <= ent_cells[beat_entry] + 1'b1;
+    end
+    if (commit_valid) begin
+      ent_need[commit_entry] <= commit_need;
     end
     if (end_valid) begin
       ent_reason[end_entry] <= end_reason;

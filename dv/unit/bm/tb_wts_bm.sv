@@ -41,6 +41,8 @@ module tb_wts_bm;
     bit ct_rule;
     bit ct_expect;
     bit end_hold;
+    bit sched;
+    bit model_cut;
     int sent_cycle[$];
     int dec_cycle;
     int end_cycle;
@@ -177,6 +179,14 @@ module tb_wts_bm;
   int decide_max = 24;
   bit decide_hold = 1'b0;
   bit hold_next_end = 1'b0;
+  int sched_port = -1;
+  int sched_every = 0;
+  int sched_min_len = 64;
+  int sched_max_len = 300;
+  bit [NUM_PORTS-1:0] deq_held = '0;
+  int stream_count[NS];
+  int drop_streams = 0;
+  int model_cells = 0;
 
   Frame frames[$];
   Frame by_id[int];
@@ -208,9 +218,27 @@ module tb_wts_bm;
       f.dest[$urandom_range(0, NUM_PORTS-1)] = 1'b1;
     end
     f.dest[ingress] = 1'b0;
-    f.drop = (f.dest == '0) || ($urandom_range(0, 99) < drop_percent);
+
+    // Place a scheduled frame after every few bulk frames of an express stream
+    if (sched_port >= 0) begin
+      int bulk_port;
+      do
+      bulk_port = $urandom_range(0, NUM_PORTS - 1);
+      while (bulk_port == ingress || bulk_port == sched_port);
+      f.dest = '0;
+      f.dest[bulk_port] = 1'b1;
+      if (sched_every > 0 && stream % 2 == 0 && ingress != sched_port &&
+          ++stream_count[stream]
+          % sched_every == 0) begin
+        f.dest = '0;
+        f.dest[sched_port] = 1'b1;
+        f.len = $urandom_range(sched_min_len, sched_max_len);
+        f.sched = 1'b1;
+      end
+    end
+    f.drop = (f.dest == '0) || ($urandom_range(0, 99) < drop_percent) || stream < drop_streams;
     f.reason = (f.dest == '0) ? WTS_DROP_NO_DEST : WTS_DROP_PSFP_GATE;
-    f.prio = (fixed_prio >= 0) ? fixed_prio : $urandom_range(0, 7);
+    f.prio = f.sched ? 7 : (fixed_prio >= 0) ? fixed_prio : $urandom_range(0, 7);
     f.good = !($urandom_range(0, 99) < bad_percent);
     f.end_reason = f.good ?
         0 : (($urandom_range(0, 1) == 0) ? WTS_DROP_RX_ERROR : WTS_DROP_PSFP_METER);
@@ -279,6 +307,12 @@ module tb_wts_bm;
           rx_beat <= beat;
           f.beats_sent++;
           f.sent_cycle.push_back(cycle);
+
+          // Count cells while none is freed, and mark the frame that finds none
+          if (b % WTS_BEATS_PER_CELL == 0 && !f.model_cut) begin
+            if (model_cells < NUM_CELLS) model_cells++;
+            else f.model_cut = 1'b1;
+          end
           if (b == 0) begin
             f.decide_at = cycle + $urandom_range(decide_min, decide_max);
             decide_queue.push_back(f);
@@ -322,6 +356,8 @@ module tb_wts_bm;
         automatic Frame f = frames[i];
         if (f.decided && !f.ended && !f.end_hold && f.beats_sent == (f.len + 31) / 32 &&
             !end_queue_has(
+                f
+            ) && !older_end_due(
                 f
             )) begin
           end_queue.push_back(f);
@@ -369,6 +405,15 @@ module tb_wts_bm;
       if (o.id < f.id && o.decided && !o.drop && !o.ct_expect && !o.ended &&
           (o.dest & ~o.flushed) != '0)
         return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // End records of a stream keep frame order, so a held one holds the later ones
+  function automatic bit older_end_due(Frame f);
+    foreach (stream_frames[f.stream][i]) begin
+      Frame o = stream_frames[f.stream][i];
+      if (o.id < f.id && !o.ended && !end_queue_has(o)) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -428,6 +473,7 @@ module tb_wts_bm;
         automatic int found = -1;
         if (!bm_rd_ctx_free[s] || blocked_until[s] > cycle) continue;
         if (!deq_enable && !csr_port_rst[p]) continue;
+        if (deq_held[p] && !csr_port_rst[p]) continue;
         for (int tc = WTS_NUM_TC - 1; tc >= 0; tc--) begin
           if (found < 0 && queues[p*WTS_NUM_TC+tc].size() > 0 && (csr_port_rst[p] || class_stream(
                   p, tc
@@ -680,6 +726,7 @@ module tb_wts_bm;
           expect_flush + deq_dropped.sum(),
         "copy drop total");
     check_idle();
+    check_charges();
   endtask
 
   function automatic int admit_flush_expected(int q);
@@ -697,6 +744,28 @@ module tb_wts_bm;
           "used %0d in flight %0d after drain", bm_used_count, bm_inflight_count));
     check(bm_rd_ctx_free == '1, "read contexts idle");
     check(bm_port_flushed == '1, "no port holds a copy");
+  endtask
+
+  // Every admission charge is given back once the buffer is empty
+  task automatic check_charges();
+    check(
+        dut.u_admit.pool_sched_cells == 0 && dut.u_admit.pool_bulk_cells == 0 &&
+            dut.u_admit.pool_sched_descs == 0 && dut.u_admit.pool_bulk_descs == 0,
+        $sformatf(
+        "pools back to zero, cells %0d scheduled %0d bulk, descriptors %0d scheduled %0d bulk",
+        dut.u_admit.pool_sched_cells,
+        dut.u_admit.pool_bulk_cells,
+        dut.u_admit.pool_sched_descs,
+        dut.u_admit.pool_bulk_descs
+        ));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check(dut.u_admit.port_cells[p] == 0 && dut.u_admit.port_descs[p] == 0, $sformatf(
+            "port %0d charges back to zero, %0d cells %0d descriptors",
+            p,
+            dut.u_admit.port_cells[p],
+            dut.u_admit.port_descs[p]
+            ));
+    end
   endtask
 
   // Reset and wait for the count sweep
@@ -773,15 +842,16 @@ module tb_wts_bm;
         desc_refusals++;
       else cand[p] = 1'b1;
     end
-    n_sched  = $countones(cand & sched);
-    n_bulk   = $countones(cand & ~sched);
-    bulk_ok  = m_bulk_descs + n_bulk <= NUM_CELLS - csr_sched_desc_reserve;
+    n_sched = $countones(cand & sched);
+    n_bulk = $countones(cand & ~sched);
+    bulk_ok  = m_bulk_descs + n_bulk <= NUM_CELLS - csr_sched_desc_reserve &&
+        m_sched_descs + m_bulk_descs + n_bulk <= NUM_CELLS;
     sched_ok = m_sched_descs + m_bulk_descs + (bulk_ok ? n_bulk : 0) + n_sched <= NUM_CELLS;
-    desc_ok  = (bulk_ok ? cand & ~sched : '0) | (sched_ok ? cand & sched : '0);
+    desc_ok = (bulk_ok ? cand & ~sched : '0) | (sched_ok ? cand & sched : '0);
     desc_refusals += $countones(cand & ~desc_ok);
     frame_sched = |(desc_ok & sched);
-    cell_ok = frame_sched ? (m_sched_cells + m_bulk_cells + NEED <= NUM_CELLS - HEADROOM) :
-        (m_bulk_cells + NEED <= NUM_CELLS - HEADROOM - csr_sched_cell_reserve);
+    cell_ok = (m_sched_cells + m_bulk_cells + NEED <= NUM_CELLS - HEADROOM) &&
+        (frame_sched || m_bulk_cells + NEED <= NUM_CELLS - HEADROOM - csr_sched_cell_reserve);
     if (!cell_ok) begin
       cell_refusals += $countones(desc_ok);
       return '0;
@@ -910,6 +980,16 @@ module tb_wts_bm;
     release_all();
     csr_sched_desc_reserve = 0;
 
+    $display("[%0d] bulk beside scheduled cells above the reserve", cycle);
+    csr_sched_cell_reserve = 2 * NEED;
+    for (int i = 0; i < 10; i++)
+      admit_one(2 * (i % 3), 1500, 4'b1000, 7, $sformatf("scheduled above reserve %0d", i));
+    for (int i = 0; i < 12; i++)
+      admit_one(2 * (i % 3), 1500, 4'b1000, 0, $sformatf("bulk beside scheduled %0d", i));
+    check(frame_drops[WTS_DROP_BUFFER_FULL] == 0, "no frame cut for lack of a cell");
+    release_all();
+    csr_sched_cell_reserve = 0;
+
     $display("[%0d] bad frames release their reservation", cycle);
     csr_class_cell_limit[(3*WTS_NUM_TC+5)*14+:14] = 2 * NEED;
     bad_percent = 100;
@@ -921,6 +1001,154 @@ module tb_wts_bm;
     fixed_prio   = -1;
     fixed_stream = -1;
     check_idle();
+    check_charges();
+  endtask
+
+  // Scheduled frames to one port while bulk to the held ports fills the
+  // shared pool from every stream
+  task automatic test_headroom();
+    int sched_queue;
+    int sched_frames = 0;
+    int sched_delivered = 0;
+    int bulk_refused;
+    sched_port = NUM_PORTS - 1;
+    sched_queue = sched_port * WTS_NUM_TC + 7;
+    sched_every = 4;
+    multicast_percent = 0;
+    fixed_prio = 0;
+    min_len = 1400;
+    max_len = 1514;
+    beat_percent = 100;
+    start_percent = 100;
+    decide_min = 8;
+    decide_max = 40;
+    csr_sched_cell_reserve = 14'(NUM_CELLS / 8);
+    deq_held = '1;
+    deq_held[sched_port] = 1'b0;
+    $display("[%0d] headroom: port %0d class 7 scheduled, reserve %0d cells, headroom %0d", cycle,
+             sched_port, csr_sched_cell_reserve, HEADROOM);
+
+    target_frames = 1200;
+    traffic_on = 1'b1;
+    while (frames.size() < target_frames && cycle < 300000) begin
+      wait_cycles(2000);
+      $display("[%0d] %0d frames started, %0d copies enqueued, free %0d, %0d cell refusals", cycle,
+               frames.size(), enqueued, bm_free_count, copy_drops[WTS_DROP_ADMIT_CELLS]);
+    end
+    traffic_on = 1'b0;
+    wait_cycles(3000);
+
+    foreach (frames[i]) begin
+      if (frames[i].sched) begin
+        sched_frames++;
+        if (frames[i].delivered[sched_port]) sched_delivered++;
+      end
+    end
+    bulk_refused = copy_drops[WTS_DROP_ADMIT_CELLS] - copy_drop_queue[WTS_DROP_ADMIT_CELLS][sched_queue];
+    $display("[%0d] headroom: %0d of %0d scheduled frames delivered, %0d bulk copies refused",
+             cycle, sched_delivered, sched_frames, bulk_refused);
+    check(bulk_refused > 0, "bulk filled its pool");
+    check(
+        copy_drop_queue[WTS_DROP_ADMIT_CELLS][sched_queue] == 0, $sformatf(
+        "%0d scheduled copies refused for cells", copy_drop_queue[WTS_DROP_ADMIT_CELLS][sched_queue]
+        ));
+    check(frame_drops[WTS_DROP_BUFFER_FULL] == 0, $sformatf(
+          "%0d frames cut for lack of a free cell", frame_drops[WTS_DROP_BUFFER_FULL]));
+    check(sched_frames > 100 && sched_delivered == sched_frames, $sformatf(
+          "%0d of %0d scheduled frames delivered", sched_delivered, sched_frames));
+
+    $display("[%0d] headroom: releasing the held ports", cycle);
+    deq_held = '0;
+    drain(40000);
+    check_idle();
+    check_charges();
+  endtask
+
+  // Exhaust the free cells with decisions held, then cut a frame at its
+  // reservation
+  task automatic test_buffer_full();
+    int decision_drops[WTS_NUM_REASONS];
+    int victims = 0;
+    int cut_victims = 0;
+    int delivered_ok = 1;
+    Frame f;
+
+    $display("[%0d] buffer full: decisions held while 8 streams write 1,500-byte frames", cycle);
+    multicast_percent = 0;
+    fixed_dest = 1;
+    drop_streams = 6;
+    min_len = 1500;
+    max_len = 1500;
+    beat_percent = 100;
+    start_percent = 100;
+    decide_hold = 1'b1;
+    model_cells = 0;
+    target_frames = 3 * NS;
+    traffic_on = 1'b1;
+    while (frames.size() < target_frames) @(posedge clk);
+    foreach (current[s]) while (current[s] != null) @(posedge clk);
+    traffic_on = 1'b0;
+    wait_cycles(10);
+    $display("[%0d] %0d cells free with %0d decisions waiting", cycle, bm_free_count,
+             decide_queue.size());
+    check(bm_free_count == 0, $sformatf("free cells used up, %0d left", bm_free_count));
+    foreach (frames[i]) begin
+      if (frames[i].drop) decision_drops[frames[i].reason]++;
+      else victims++;
+      if (!frames[i].drop && frames[i].model_cut) cut_victims++;
+    end
+    check(cut_victims > 0 && cut_victims < victims, $sformatf(
+          "model cuts %0d of %0d forwarded frames", cut_victims, victims));
+
+    $display("[%0d] buffer full: decisions released", cycle);
+    decide_hold = 1'b0;
+    drain(20000);
+    foreach (frames[i]) begin
+      f = frames[i];
+      if (!f.drop && f.delivered[0] == f.model_cut) delivered_ok = 0;
+    end
+    check(delivered_ok, "every uncut forwarded frame delivered, no cut one");
+    check(
+        frame_drops[WTS_DROP_BUFFER_FULL] == cut_victims, $sformatf(
+        "%0d BUFFER_FULL frame drops, %0d expected", frame_drops[WTS_DROP_BUFFER_FULL], cut_victims
+        ));
+    foreach (decision_drops[r]) begin
+      if (r != WTS_DROP_BUFFER_FULL) begin
+        check(frame_drops[r] == decision_drops[r], $sformatf(
+              "reason %0d: %0d frame drops, %0d expected", r, frame_drops[r], decision_drops[r]));
+      end
+    end
+    check(copy_drops.sum() == 0, "no copy refused");
+    check_idle();
+    check_charges();
+
+    // PORT_MAX_LEN of the ingress port rises after the decision, so the frame
+    // grows past the two cells reserved for 256 bytes
+    $display("[%0d] buffer full: 1,000-byte frame decided under a 256-byte PORT_MAX_LEN", cycle);
+    drop_streams = 0;
+    decide_min = 1;
+    decide_max = 1;
+    min_len = 1000;
+    max_len = 1000;
+    fixed_stream = 2;
+    csr_port_max_len[1*WTS_LEN_W+:WTS_LEN_W] = 256;
+    target_frames = frames.size() + 1;
+    traffic_on = 1'b1;
+    while (frames.size() < target_frames) @(posedge clk);
+    traffic_on = 1'b0;
+    f = frames[frames.size()-1];
+    while (!f.decided) @(posedge clk);
+    wait_cycles(1);
+    csr_port_max_len[1*WTS_LEN_W+:WTS_LEN_W] = MAX_LEN;
+    drain(20000);
+    check(frame_drops[WTS_DROP_BUFFER_FULL] == cut_victims + 1, $sformatf(
+          "frame cut at its reservation, %0d BUFFER_FULL drops", frame_drops[WTS_DROP_BUFFER_FULL]
+          ));
+    check(!f.delivered[0], "cut frame not delivered");
+    check_idle();
+    check_charges();
+    fixed_dest   = -1;
+    fixed_stream = -1;
   endtask
 
   // Cut-through mode on every port, all at one speed
@@ -1110,6 +1338,12 @@ module tb_wts_bm;
       "admission": begin
         test_admission();
       end
+      "headroom": begin
+        test_headroom();
+      end
+      "buffer_full": begin
+        test_buffer_full();
+      end
       "random": begin
         drop_percent = 10;
         bad_percent = 10;
@@ -1187,6 +1421,21 @@ module tb_wts_bm;
         check_ledger();
         report_ct();
         check(bad_early > 0, "bad frames whose copy started before the end record");
+      end
+      "ct_charges": begin
+        ct_setup(3);
+        ct_percent = 100;
+        multicast_percent = 100;
+        bad_percent = 20;
+        deq_drop_percent = 10;
+        beat_percent = 12;
+        start_percent = 20;
+        min_len = 64;
+        max_len = 1518;
+        credit_delay_max = 2;
+        run_traffic(80, 300000);
+        check_ledger();
+        report_ct();
       end
       "ct_rule": begin
         test_ct_rule();

@@ -3,7 +3,8 @@ BM_RTL := rtl/common/wts_ram_1r1w.v rtl/common/wts_fifo.v rtl/common/wts_fifo_ra
   rtl/bm/wts_bm_repl.v rtl/bm/wts_bm_read.v rtl/bm/wts_bm_release.v rtl/bm/wts_bm_drop.v \
   rtl/bm/wts_bm.v
 BM_CHECKERS := dv/checkers/wts_fifo_chk.sv dv/checkers/wts_fifo_ram_chk.sv \
-  dv/checkers/wts_ram_1r1w_chk.sv dv/checkers/wts_rr_arb_chk.sv dv/checkers/wts_bm_chk.sv
+  dv/checkers/wts_ram_1r1w_chk.sv dv/checkers/wts_rr_arb_chk.sv dv/checkers/wts_bm_chk.sv \
+  dv/checkers/wts_bm_admit_chk.sv dv/checkers/wts_bm_free_chk.sv
 BM_SRCS := $(BM_RTL) $(BM_CHECKERS) dv/unit/bm/tb_wts_bm.sv
 
 # The shared include files declare every field of the design and each module
@@ -85,3 +86,27 @@ bm_ct_r4_TOP := tb_wts_bm
 bm_ct_r4_SRCS := $(BM_SRCS)
 bm_ct_r4_FLAGS := -Wno-UNUSEDPARAM -GNUM_PORTS=12 -GNUM_CELLS=1024
 bm_ct_r4_ARGS := +seed=11 +test=ct_r4
+
+# Scheduled copies while bulk to held ports fills the shared pool
+WTS_TESTS += bm_headroom
+bm_headroom_TOP := tb_wts_bm
+bm_headroom_SRCS := $(BM_SRCS)
+bm_headroom_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_headroom_BUILD := bm_layout
+bm_headroom_ARGS := +seed=12 +test=headroom
+
+# Cut-through multicast with bad frames and dropped copies
+WTS_TESTS += bm_ct_charges
+bm_ct_charges_TOP := tb_wts_bm
+bm_ct_charges_SRCS := $(BM_SRCS)
+bm_ct_charges_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_ct_charges_BUILD := bm_layout
+bm_ct_charges_ARGS := +seed=13 +test=ct_charges
+
+# Free cells used up while decisions wait, and a frame cut at its reservation
+WTS_TESTS += bm_buffer_full
+bm_buffer_full_TOP := tb_wts_bm
+bm_buffer_full_SRCS := $(BM_SRCS)
+bm_buffer_full_FLAGS := -Wno-UNUSEDPARAM -GNUM_PORTS=4 -GNUM_CELLS=256
+bm_buffer_full_BUILD := bm_admission
+bm_buffer_full_ARGS := +seed=14 +test=buffer_full
