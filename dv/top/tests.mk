@@ -39,7 +39,12 @@ TOP_TESTS := \
   table_race:27:600000 \
   buffer_full:28:900000 \
   repl_full:29:300000 \
-  port_down:30:300000
+  port_down:30:300000 \
+  express_all_ports:31:300000 \
+  sched_pools:32:600000 \
+  rx_preemption:33:300000 \
+  psfp_gates:34:400000 \
+  psfp_meters:35:400000
 
 define TOP_TEST_RULE
 WTS_TESTS += top_$(1)

@@ -162,6 +162,13 @@ package wts_env_pkg;
   // Cycle in which the next frame of a stream presents the word with byte 64, 0 for any
   longint rx_byte64_at[MAX_STREAMS];
 
+  // Receive preemption: an express frame may interrupt the preemptable frame on the wire,
+  // which then pauses from each recorded start (1/256 cycle) for the recorded length
+  bit rx_preempt_enable[MAX_PORTS];
+  longint rx_pmac_start[MAX_PORTS];
+  longint rx_pause_from[MAX_PORTS][$];
+  longint rx_pause_length[MAX_PORTS][$];
+
   function automatic bit rx_idle();
     for (int s = 0; s < MAX_STREAMS; s++) if (rx_pending[s].size() != 0 || rx_busy[s]) return 0;
     return 1;

@@ -18,6 +18,9 @@ module wts_mac_rx #(
   import wts_env_pkg::*;
 
   localparam int PORT = STREAM / 2;
+  localparam bit PREEMPTABLE = STREAM % 2;
+  // mCRC of the interrupted fragment and the preamble of its continuation
+  localparam int FRAGMENT_OVERHEAD = 12;
 
   // Times are kept in 1/256 of a core cycle
   wts_frame frame;
@@ -33,8 +36,27 @@ module wts_mac_rx #(
 
   function automatic longint word_ready(input int index);
     int last_byte = (index + 1) * 8;
+    longint ready_at;
     if (last_byte > bytes.size()) last_byte = bytes.size();
-    return start_time + longint'($ceil(last_byte * byte_time));
+    ready_at = start_time + longint'($ceil(last_byte * byte_time));
+
+    // Shift the bytes that follow each express interruption
+    if (PREEMPTABLE)
+      foreach (rx_pause_from[PORT][i])
+        if (ready_at > rx_pause_from[PORT][i]) ready_at += rx_pause_length[PORT][i];
+    return ready_at;
+  endfunction
+
+  function automatic bit interrupts();
+    if (PREEMPTABLE || !rx_preempt_enable[PORT] || !rx_busy[STREAM+1]) return 0;
+    return start_time < rx_wire_free[PORT] &&
+        start_time >= rx_pmac_start[PORT] + longint'($ceil(64 * byte_time));
+  endfunction
+
+  function automatic longint paused_total();
+    longint total = 0;
+    if (PREEMPTABLE) foreach (rx_pause_length[PORT][i]) total += rx_pause_length[PORT][i];
+    return total;
   endfunction
 
   task automatic present_word(input int index);
@@ -84,7 +106,7 @@ module wts_mac_rx #(
         if (word_index == word_count) begin
           frame.last_cycle = now;
           next_start = start_time + longint'($ceil((bytes.size() + WIRE_OVERHEAD) * byte_time)) +
-              256 * rx_gap_cycles[STREAM];
+              paused_total() + 256 * rx_gap_cycles[STREAM];
           frame = null;
           rx_busy[STREAM] = 0;
         end
@@ -117,7 +139,8 @@ module wts_mac_rx #(
         if (rx_byte64_at[STREAM] != 0) begin
           automatic int head_bytes = (bytes.size() < 64) ? bytes.size() : 64;
           start_time = rx_byte64_at[STREAM] * 256 - longint'($ceil(head_bytes * byte_time));
-          check(start_time >= now * 256 && rx_wire_free[PORT] <= start_time, $sformatf(
+          check(start_time >= now * 256 && (rx_wire_free[PORT] <= start_time || interrupts()),
+                $sformatf(
                 "rx stream %0d: frame %0d cannot reach byte 64 in cycle %0d",
                 STREAM,
                 frame.id,
@@ -127,10 +150,24 @@ module wts_mac_rx #(
           rx_byte64_at[STREAM] = 0;
         end
 
-        // Take the wire of the port, so both streams together stay within the line rate
-        if (rx_wire_free[PORT] > start_time) start_time = rx_wire_free[PORT];
-        rx_wire_free[PORT] = start_time +
-            longint'($ceil((bytes.size() + WIRE_OVERHEAD) * byte_time));
+        // Take the wire of the port, so both streams together stay within the line rate.
+        // An express frame may instead interrupt a preemptable frame past its first 64 bytes.
+        if (interrupts()) begin
+          automatic longint pause = longint'($ceil(
+              (bytes.size() + WIRE_OVERHEAD + FRAGMENT_OVERHEAD) * byte_time));
+          rx_pause_from[PORT].push_back(start_time);
+          rx_pause_length[PORT].push_back(pause);
+          rx_wire_free[PORT] += pause;
+        end else begin
+          if (rx_wire_free[PORT] > start_time) start_time = rx_wire_free[PORT];
+          rx_wire_free[PORT] = start_time +
+              longint'($ceil((bytes.size() + WIRE_OVERHEAD) * byte_time));
+        end
+        if (PREEMPTABLE) begin
+          rx_pmac_start[PORT] = start_time;
+          rx_pause_from[PORT] = {};
+          rx_pause_length[PORT] = {};
+        end
         word_index = 0;
         stall_reported = 0;
         word_count = (bytes.size() + 7) / 8;

@@ -30,7 +30,7 @@ module wts_merge_model #(
   localparam int EXPRESS = 0;
   localparam int PMAC = 1;
   localparam real BUCKET_DEPTH = 8.0;
-  // FCS, preamble and gap of every frame, charged as whole words
+  // FCS, preamble and gap of every frame, 24 bytes
   localparam real FRAME_OVERHEAD_WORDS = 3.0;
 
   // Handshake of each stream as sampled at the clock edge
@@ -173,9 +173,10 @@ module wts_merge_model #(
           tx_preemptions[PORT]++;
         sample_stream(EXPRESS);
         sample_stream(PMAC);
+        // Charge the bytes on the wire, so a short last word costs only its bytes
         for (int s = 0; s < 2; s++)
         if (valid[s] && ready[s]) begin
-          tokens -= 1.0;
+          tokens -= real'($countones(keep[s])) / 8.0;
           if (last[s]) tokens -= FRAME_OVERHEAD_WORDS;
         end
       end

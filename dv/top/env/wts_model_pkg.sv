@@ -520,7 +520,6 @@ package wts_model_pkg;
       header_t h;
       vlan_entry_t vlan;
       bit [11:0] fdb_dest;
-      bit [11:0] fdb_untag;
       int fdb_reason;
       bit [11:0] dest;
       bit [11:0] untag;
@@ -574,7 +573,6 @@ package wts_model_pkg;
       vlan = vlans[h.vid];
       fdb_reason = WTS_DROP_NONE;
       fdb_dest = 0;
-      fdb_untag = 0;
       if (port_ctrl[p][WTS_PORT_CTRL_INGRESS_FILTER] && !vlan.member[p]) begin
         fdb_reason = WTS_DROP_VLAN_INGRESS;
       end else begin
@@ -595,12 +593,8 @@ package wts_model_pkg;
         end else begin
           fdb_dest = ports & vlan.member & ~(12'(1) << p) & port_mask;
           if (fdb_dest == 0) fdb_reason = WTS_DROP_NO_DEST;
-          fdb_untag = vlan.untag & fdb_dest;
         end
-        if (fdb_reason != WTS_DROP_NONE) begin
-          fdb_dest  = 0;
-          fdb_untag = 0;
-        end
+        if (fdb_reason != WTS_DROP_NONE) fdb_dest = 0;
       end
 
       // Learning at header time
@@ -652,8 +646,10 @@ package wts_model_pkg;
         generators[h.handle].seq++;
         generated[h.handle]++;
       end
-      untag = (reason == WTS_DROP_NONE) ? fdb_untag : 0;
       if (reason != WTS_DROP_NONE) dest = 0;
+
+      // The untagged set of the VLAN applies to the final destinations, split ports included
+      untag = vlan.untag & dest;
 
       // Cut-through rule, checked at the decision
       cut_through = reason == WTS_DROP_NONE && stream % 2 == 0 && !gen.rcv_en;

@@ -113,3 +113,126 @@ task automatic test_split_exhaust();
   expect_cells_free("after the release");
   board.leniency_off();
 endtask
+
+// Wait until the used cell count has not moved for a while
+task automatic wait_cells_steady(input int steady_cycles, input int limit);
+  longint start = cycle;
+  longint last_change = cycle;
+  int last_used = int'(dut.bm_used_count);
+  while (cycle - last_change < steady_cycles && cycle - start < limit) begin
+    @(negedge clk);
+    if (int'(dut.bm_used_count) != last_used) begin
+      last_used = int'(dut.bm_used_count);
+      last_change = cycle;
+    end
+  end
+endtask
+
+// Buffer exhaustion while both copies of every split frame wait on held ports
+task automatic test_split_hold();
+  localparam int HANDLE = 6;
+  int source = 0;
+  int first = FAST_PORT_BASE + 1;
+  int second = FAST_PORT_BASE + 2;
+  bit [11:0] split_ports = 12'((1 << first) | (1 << second));
+  bit [47:0] split_da = 48'h02_00_00_00_0F_01;
+  int split_sent = 0;
+  int split_ids[int];
+  int used_held;
+
+  bench.wait_init();
+  learn_stations();
+  board.clear_figures();
+  note($sformatf("split stream from port %0d to ports %0d and %0d, both held", source, first,
+                 second));
+  bench.sid_write(WTS_SID_TYPE_NULL, 1, split_da, HANDLE);
+  bench.filter_write(HANDLE, 1'b0, 1'b0, 8'hFF, 0);
+  bench.generator_write(HANDLE, 1'b1, 0, split_ports, 12'h0);
+  bench.reg_write(WTS_WIN_GLOBAL + 20'(WTS_REG_SCHED_CELL_RESERVE), 32'h0);
+  bench.reg_write(WTS_WIN_GLOBAL + 20'(WTS_REG_SCHED_DESC_RESERVE), 32'h0);
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    board.lossy[2*p] = 1;
+    board.lossy[2*p+1] = 1;
+    tx_blocked[p] = 1;
+  end
+  tally.clear_drops();
+
+  // Split frames on both held ports, bulk to the other held ports until the cells run out
+  note("bulk to every other held port until the buffer is exhausted");
+  traffic_stop = 0;
+  fork
+    begin
+      int sent;
+      feed_stream(source, 1'b0, split_da, station(source), no_tags, 64, 1518, 1500, cycle + 90_000,
+                  sent);
+      split_sent = sent;
+    end
+    begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (p == source) continue;
+        fork
+          automatic int port = p;
+          bulk_stream(port, 1'b0, 12'(port_set & ~split_ports), 1000, 1518, cycle + 80_000);
+        join_none
+      end
+      wait fork;
+    end
+  join
+  report_drops("exhaustion");
+  note($sformatf("%0d split frames sent, lowest free count %0d, %0d cells used", split_sent,
+                 tally.free_low, dut.bm_used_count));
+  check(tally.copy_drops[WTS_DROP_ADMIT_CELLS] + tally.frame_drops[WTS_DROP_BUFFER_FULL] > 0,
+        "the buffer ran out and frames were refused");
+  check(board.delivered_from_to[2*source][first] == 0 &&
+            board.delivered_from_to[2*source][second] == 0,
+        "no split copy left while both ports were held");
+
+  // Release every port but the first split port; its copies keep their cells
+  for (int p = 0; p < NUM_PORTS; p++) if (p != first) tx_blocked[p] = 0;
+  wait_cells_steady(3000, 400_000);
+  used_held = int'(dut.bm_used_count);
+  note($sformatf("%0d split copies left port %0d, %0d cells still used for port %0d",
+                 board.delivered_from_to[2*source][second], second, used_held, first));
+  check(board.delivered_from_to[2*source][second] > 0 &&
+            board.delivered_from_to[2*source][first] == 0 && used_held > 0,
+        "split copies left one port while their cells stayed for the other");
+
+  // Fresh traffic that would take any cell freed too early
+  note("fresh traffic to the open ports while the first split port is held");
+  traffic_stop = 0;
+  fork
+    begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (p == first) continue;
+        fork
+          automatic int port = p;
+          bulk_stream(port, 1'b0, 12'(port_set & ~(1 << first)), 64, 1518, cycle + 20_000);
+        join_none
+      end
+      wait fork;
+    end
+  join
+  wait_cells_steady(3000, 200_000);
+  check(int'(dut.bm_used_count) == used_held,
+        $sformatf("%0d cells used with only the held copies left, %0d before the fresh traffic",
+                  dut.bm_used_count, used_held));
+
+  // Release the last port, every admitted copy must leave intact
+  release_holds();
+  drain_to_empty(500, 600_000);
+  board.settle();
+  bench.expect_delivered("split hold");
+  expect_copy_accounting("split hold", 2);
+  foreach (board.lost_copies[i]) begin
+    if (board.lost_copies[i].ingress_stream == 2 * source)
+      split_ids[board.lost_copies[i].frame_id]++;
+  end
+  foreach (split_ids[id])
+    check(split_ids[id] == 2, $sformatf("split frame %0d lost %0d of its 2 copies", id, split_ids[id]));
+  check(board.delivered_from_to[2*source][first] == board.delivered_from_to[2*source][second],
+        $sformatf("split copies left port %0d %0d times and port %0d %0d times", first,
+                  board.delivered_from_to[2*source][first], second,
+                  board.delivered_from_to[2*source][second]));
+  expect_cells_free("after the split hold");
+  board.leniency_off();
+endtask

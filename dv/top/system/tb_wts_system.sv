@@ -264,17 +264,31 @@ module tb_wts_system;
   logic [19:0] probe_awaddr;
   logic [31:0] probe_wdata;
 
-  assign s_axil_arvalid = probe_read_on ? probe_arvalid : master_arvalid;
-  assign s_axil_araddr = probe_read_on ? probe_araddr : master_araddr;
-  assign s_axil_arprot = probe_read_on ? 3'b000 : master_arprot;
-  assign s_axil_rready = probe_read_on ? 1'b1 : master_rready;
-  assign s_axil_awvalid = probe_write_on ? probe_awvalid : master_awvalid;
-  assign s_axil_awaddr = probe_write_on ? probe_awaddr : master_awaddr;
-  assign s_axil_awprot = probe_write_on ? 3'b000 : master_awprot;
-  assign s_axil_wvalid = probe_write_on ? probe_wvalid : master_wvalid;
-  assign s_axil_wdata = probe_write_on ? probe_wdata : master_wdata;
-  assign s_axil_wstrb = probe_write_on ? 4'hF : master_wstrb;
-  assign s_axil_bready = probe_write_on ? 1'b1 : master_bready;
+  // Direct drive of both channels, for the register tests
+  logic direct_on;
+  logic direct_awvalid;
+  logic [19:0] direct_awaddr;
+  logic [2:0] direct_awprot;
+  logic direct_wvalid;
+  logic [31:0] direct_wdata;
+  logic [3:0] direct_wstrb;
+  logic direct_bready;
+  logic direct_arvalid;
+  logic [19:0] direct_araddr;
+  logic [2:0] direct_arprot;
+  logic direct_rready;
+
+  assign s_axil_arvalid = probe_read_on ? probe_arvalid : direct_on ? direct_arvalid : master_arvalid;
+  assign s_axil_araddr = probe_read_on ? probe_araddr : direct_on ? direct_araddr : master_araddr;
+  assign s_axil_arprot = probe_read_on ? 3'b000 : direct_on ? direct_arprot : master_arprot;
+  assign s_axil_rready = probe_read_on ? 1'b1 : direct_on ? direct_rready : master_rready;
+  assign s_axil_awvalid = probe_write_on ? probe_awvalid : direct_on ? direct_awvalid : master_awvalid;
+  assign s_axil_awaddr = probe_write_on ? probe_awaddr : direct_on ? direct_awaddr : master_awaddr;
+  assign s_axil_awprot = probe_write_on ? 3'b000 : direct_on ? direct_awprot : master_awprot;
+  assign s_axil_wvalid = probe_write_on ? probe_wvalid : direct_on ? direct_wvalid : master_wvalid;
+  assign s_axil_wdata = probe_write_on ? probe_wdata : direct_on ? direct_wdata : master_wdata;
+  assign s_axil_wstrb = probe_write_on ? 4'hF : direct_on ? direct_wstrb : master_wstrb;
+  assign s_axil_bready = probe_write_on ? 1'b1 : direct_on ? direct_bready : master_bready;
 
   // Raise a read in the present cycle, then wait for its response
   task automatic probe_read(input logic [19:0] addr, output logic [31:0] data,
@@ -441,6 +455,10 @@ module tb_wts_system;
   `include "system_reset.svh"
   `include "system_exhaust.svh"
   `include "system_review.svh"
+  `include "system_axil.svh"
+  `include "system_csr.svh"
+  `include "system_tables.svh"
+  `include "system_mgmt.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -450,9 +468,17 @@ module tb_wts_system;
       "core_reset": test_core_reset();
       "port_reset": test_port_reset();
       "split_exhaust": test_split_exhaust();
+      "split_hold": test_split_hold();
       "headroom": test_headroom();
       "sched_bulk": test_sched_bulk();
       "sid_linerate": test_sid_linerate();
+      "axil": test_axil();
+      "reg_map": test_reg_map();
+      "irq": test_irq();
+      "init": test_init();
+      "counter_read": test_counter_read();
+      "csr_top_regs": test_csr_top_regs();
+      "top_table_reset": test_top_table_reset();
       default: check(0, {"unknown test ", name});
     endcase
   endtask
@@ -467,6 +493,7 @@ module tb_wts_system;
     probe_araddr = '0;
     probe_awaddr = '0;
     probe_wdata = '0;
+    direct_on = 1'b0;
     passed = 0;
     failed = 0;
     monitor_on = 0;
@@ -479,6 +506,7 @@ module tb_wts_system;
       tx_verify_status[p] = WTS_VERIFY_DISABLED;
       tx_preempt_active[p] = 0;
       rx_expect_ready[p] = 0;
+      rx_preempt_enable[p] = 0;
     end
     for (int s = 0; s < MAX_STREAMS; s++) begin
       rx_pending[s] = {};

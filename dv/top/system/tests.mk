@@ -8,7 +8,9 @@ SYSTEM_ENV := dv/top/env/wts_env_pkg.sv dv/top/env/wts_model_pkg.sv dv/top/env/w
 SYSTEM_CHECKERS := $(foreach m,$(basename $(notdir $(SYSTEM_RTL))),$(wildcard dv/checkers/$(m)_chk.sv))
 SYSTEM_SRCS := $(SYSTEM_RTL) $(SYSTEM_CHECKERS) dv/top/system/wts_system_chk.sv \
   $(SYSTEM_ENV) dv/top/system/wts_system_pkg.sv dv/top/system/tb_wts_system.sv
-SYSTEM_FLAGS := +incdir+dv/top/system
+# Units that are still being written may warn, which the lint target reports, so warnings do
+# not stop this build
+SYSTEM_FLAGS := -Wno-fatal +incdir+dv/top/system
 SYSTEM_INCLUDES := $(wildcard dv/top/system/*.svh)
 
 # Included files are not sources of their own, so they only trigger a rebuild
@@ -32,6 +34,27 @@ $(eval $(call SYSTEM_TEST,cells,+seed=21 +max_cycles=1500000))
 $(eval $(call SYSTEM_TEST,core_reset,+seed=31 +max_cycles=1000000))
 $(eval $(call SYSTEM_TEST,port_reset,+seed=32 +max_cycles=1000000))
 $(eval $(call SYSTEM_TEST,split_exhaust,+seed=41 +max_cycles=1000000))
+$(eval $(call SYSTEM_TEST,split_hold,+seed=42 +max_cycles=1500000))
 $(eval $(call SYSTEM_TEST,headroom,+seed=51 +max_cycles=1000000))
 $(eval $(call SYSTEM_TEST,sched_bulk,+seed=52 +max_cycles=1000000))
 $(eval $(call SYSTEM_TEST,sid_linerate,+seed=53 +max_cycles=1000000))
+
+# Management interface, register map, interrupts, initialization and counter reads
+$(eval $(call SYSTEM_TEST,axil,+seed=61 +max_cycles=400000))
+$(eval $(call SYSTEM_TEST,reg_map,+seed=62 +max_cycles=400000))
+$(eval $(call SYSTEM_TEST,irq,+seed=63 +max_cycles=600000))
+$(eval $(call SYSTEM_TEST,init,+seed=64 +max_cycles=600000))
+$(eval $(call SYSTEM_TEST,counter_read,+seed=65 +max_cycles=400000))
+
+# Register and table tests of the csr, under their own names
+define SYSTEM_NAMED_TEST
+WTS_TESTS += $(1)
+$(1)_TOP := tb_wts_system
+$(1)_SRCS := $(SYSTEM_SRCS)
+$(1)_FLAGS := $(SYSTEM_FLAGS)
+$(1)_BUILD := system_full
+$(1)_ARGS := +test=$(1) $(2) +verilator+error+limit+100
+endef
+
+$(eval $(call SYSTEM_NAMED_TEST,csr_top_regs,+seed=1 +max_cycles=2000000))
+$(eval $(call SYSTEM_NAMED_TEST,top_table_reset,+seed=1 +max_cycles=1000000))

@@ -111,3 +111,156 @@
       return t + horizon;
     endfunction
   endclass
+
+// Stream gate list model, times in whole nanoseconds
+  localparam longint SGATE_MIN_INTERVAL = 2048;
+  localparam longint SGATE_SETUP_NS = 4096;
+
+  typedef struct {
+    bit open;
+    bit ipv_valid;
+    int ipv;
+  } sgate_state_t;
+
+  typedef struct {
+    sgate_state_t state;
+    longint interval;
+  } sgate_entry_t;
+
+  class wts_sgate_list;
+    sgate_entry_t entries[$];
+    longint cycle_time;
+    longint start;
+
+    function longint cycle_start(input longint t);
+      return start + ((t - start) / cycle_time) * cycle_time;
+    endfunction
+
+    function longint step(input int i);
+      return (entries[i].interval < SGATE_MIN_INTERVAL) ? SGATE_MIN_INTERVAL : entries[i].interval;
+    endfunction
+
+    // Start of the entry that sets the gate at t, the state kept to the cycle end
+    function longint event_at(input longint t, output sgate_state_t state);
+      longint base = cycle_start(t);
+      longint at = base;
+      longint last = base;
+      state = entries[0].state;
+      foreach (entries[i]) begin
+        if (at + SGATE_MIN_INTERVAL > base + cycle_time || at > t) break;
+        state = entries[i].state;
+        last = at;
+        at += step(i);
+      end
+      return last;
+    endfunction
+  endclass
+
+  class wts_sgate_model;
+    sgate_state_t admin;
+    wts_sgate_list lists[$];
+
+    function new();
+      admin = '{open: 1, ipv_valid: 0, ipv: 0};
+    endfunction
+
+    // Change time of a request whose A is R + 4096
+    function longint change_time(input longint request, input longint base, input longint now);
+      longint earliest = request + SGATE_SETUP_NS;
+      int k = -1;
+      foreach (lists[i]) if (lists[i].start <= now) k = i;
+      if (base >= earliest) return base;
+      if (k < 0) return earliest;
+      return lists[k].cycle_start(earliest - 1) + lists[k].cycle_time;
+    endfunction
+
+    // An event of the old list less than 2048 ns before the change time is not taken
+    function sgate_state_t state(input longint t);
+      int k = -1;
+      sgate_state_t value;
+      longint at;
+      foreach (lists[i]) if (lists[i].start <= t) k = i;
+      if (k < 0) return admin;
+      at = lists[k].event_at(t, value);
+      if (k + 1 < lists.size())
+        while (at > lists[k].start && at + SGATE_MIN_INTERVAL > lists[k+1].start)
+          at = lists[k].event_at(at - 1, value);
+      return value;
+    endfunction
+  endclass
+
+// Two-rate three-color meter with its buckets known only within bounds, because the
+// testbench sees neither the refresh phase nor the coloring cycle exactly
+  class wts_meter_model;
+    longint cir;
+    longint eir;
+    longint cbs;
+    longint ebs;
+    bit coupling;
+    bit aware;
+    bit drop_yellow;
+    bit mark_red_en;
+    bit mark_red;
+    longint c_low;
+    longint c_high;
+    longint e_low;
+    longint e_high;
+    int green;
+    int yellow;
+    int red;
+
+    function void configure();
+      c_low = 1024 * cbs;
+      c_high = c_low;
+      e_low = 1024 * ebs;
+      e_high = e_low;
+      mark_red = 0;
+    endfunction
+
+    static function void refresh(input wts_meter_model m, inout longint c, inout longint e);
+      longint c1 = c + m.cir;
+      longint over = c1 - 1024 * m.cbs;
+      if (over < 0) over = 0;
+      c = (c1 < 1024 * m.cbs) ? c1 : 1024 * m.cbs;
+      e = e + m.eir + (m.coupling ? over : 0);
+      if (e > 1024 * m.ebs) e = 1024 * m.ebs;
+    endfunction
+
+    function void refreshes(input int least, input int most);
+      for (int i = 0; i < least; i++) refresh(this, c_low, e_low);
+      for (int i = 0; i < most; i++) refresh(this, c_high, e_high);
+    endfunction
+
+    // 0 green, 1 yellow, 2 red, -1 when the bounds allow two colors
+    function int color(input int stored, input bit dei);
+      longint charge = 1024 * longint'(stored + 4);
+      if (mark_red) return 2;
+      if (!(aware && dei)) begin
+        if (charge <= c_low) return 0;
+        if (charge <= c_high) return -1;
+      end
+      if (charge <= e_low) return 1;
+      if (charge <= e_high) return -1;
+      return 2;
+    endfunction
+
+    function void take(input int stored, input int result);
+      longint charge = 1024 * longint'(stored + 4);
+      case (result)
+        0: begin
+          c_low -= charge;
+          c_high -= charge;
+          green++;
+        end
+        1: begin
+          e_low -= charge;
+          e_high -= charge;
+          yellow++;
+        end
+        default: begin
+          if (mark_red_en) mark_red = 1;
+          red++;
+        end
+      endcase
+    endfunction
+  endclass

@@ -13,6 +13,8 @@ package wts_top_tests_pkg;
   localparam bit [47:0] BROADCAST = 48'hFFFF_FFFF_FFFF;
   localparam int LEARN_SPACING = 120;
   localparam int CUT_THROUGH_BUDGET = 64;
+  // Cycles from an express class becoming eligible to its first word, the express target
+  localparam int EXPRESS_BUDGET = 4;
   localparam bit [47:0] GPTP_PEER = 48'h0180_C200_000E;
   localparam bit [47:0] GPTP_E2E = 48'h011B_1900_0000;
   localparam longint TAS_SETUP_NS = 2000;
@@ -1017,6 +1019,8 @@ package wts_top_tests_pkg;
     `include "wts_top_ct_tests.svh"
     `include "wts_top_stats_tests.svh"
     `include "wts_top_drop_tests.svh"
+    `include "wts_top_review_tests.svh"
+    `include "wts_top_psfp_tests.svh"
 
     task run_test(input string name);
       case (name)
@@ -1050,6 +1054,11 @@ package wts_top_tests_pkg;
         "buffer_full": test_buffer_full();
         "repl_full": test_repl_full();
         "port_down": test_port_down();
+        "express_all_ports": test_express_all_ports();
+        "sched_pools": test_sched_pools();
+        "rx_preemption": test_rx_preemption();
+        "psfp_gates": test_psfp_gates();
+        "psfp_meters": test_psfp_meters();
         default: check(0, {"unknown test ", name});
       endcase
     endtask
