@@ -374,7 +374,7 @@ Time and timestamps
 
 The time base counts seconds (48 bits), nanoseconds (32 bits, wrapping at
 10^9) and fractional nanoseconds (32 bits). Every cycle it adds the addend, an
-8.32 fixed-point number of nanoseconds (nominal 0x2_AAAA_AAAB at 384 MHz). The
+8.32 fixed-point number of nanoseconds (nominal 0x2_9AAA_AAAB at 384 MHz). The
 distributed time is visible on ``ptp_time_out``. A free-running residence
 counter (32-bit nanoseconds and 32-bit fraction) adds the same increments but
 is never stepped or set. Residence times are measured with it, so a step of

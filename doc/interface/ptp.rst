@@ -10,7 +10,7 @@ counter ``ptp_resid_lead`` (64 bits, modulo 2^64) adds the same increments but
 is never stepped, and ``ptp_resid`` is its delayed value. ``ptp_addend`` is the
 increment that produced the current ``ptp_time``, and ``ptp_step`` is high in
 the cycle ``ptp_time`` first shows a step. All values are zero after reset and
-the addend is ``0x2_AAAA_AAAB``.
+the addend is ``0x2_9AAA_AAAB``.
 
 Because the increment is below 16 ns, a window flag (nanoseconds at or above
 999,999,984) is registered a cycle ahead, and the wrap is taken from it and
@@ -44,7 +44,7 @@ Unlisted offsets answer with an error.
    * - 0x010
      - ADDEND_LO
      - rw
-     - 0xAAAA_AAAB
+     - 0x9AAA_AAAB
      - write stages the low word, read returns the active addend
    * - 0x014
      - ADDEND_HI

@@ -68,7 +68,7 @@ localparam integer WTS_NS_PER_SEC = 1000000000;
 localparam integer WTS_RESID_W = 64;
 // Addend: nanoseconds per cycle in units of 2^-32 ns
 localparam integer WTS_ADDEND_W = 40;
-localparam [39:0] WTS_ADDEND_NOMINAL = 40'h02_AAAA_AAAB;
+localparam [39:0] WTS_ADDEND_NOMINAL = 40'h02_9AAA_AAAB;
 localparam integer WTS_SUBCYCLE_W = 8;
 // Cycles by which the lead time runs ahead of the distributed time
 localparam integer WTS_PTP_LEAD = 8;

@@ -210,10 +210,16 @@ module wts_ptp (
     end
   end
 
-  always @(posedge clk) begin
-    for (c = 0; c < NUM_CAPTURE; c = c + 1) begin
-      if (capture_edge[c]) begin
-        ptp_cap_time[c] <= ptp_time;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < NUM_CAPTURE; c = c + 1) begin
+        ptp_cap_time[c] <= {WTS_TIME_W{1'b0}};
+      end
+    end else begin
+      for (c = 0; c < NUM_CAPTURE; c = c + 1) begin
+        if (capture_edge[c]) begin
+          ptp_cap_time[c] <= ptp_time;
+        end
       end
     end
   end

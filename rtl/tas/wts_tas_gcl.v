@@ -475,8 +475,16 @@ module wts_tas_gcl (
       end
     end
     if (result_use) begin
+      pend_skip_q <= result_skip;
+    end
+  end
+
+  // Change time, read back by software
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_change_q <= {WTS_TAS_TIME_W{1'b0}};
+    end else if (result_use) begin
       pend_change_q <= result_change;
-      pend_skip_q   <= result_skip;
     end
   end
 

@@ -18,7 +18,7 @@ module tb_wts_gcl;
   localparam int LEAD = WTS_PTP_LEAD;
   // Register write to gate_state when no list runs
   localparam int ADMIN_LATENCY = 6;
-  localparam longint NOMINAL = 64'h2_AAAA_AAAB;
+  localparam longint NOMINAL = 64'h2_9AAA_AAAB;
 
   typedef struct {
     bit [7:0] gates;
