@@ -48,7 +48,8 @@ first matching row of this table gives ``psfp_sf``.
      - 0, 0
 
 A header whose ``prs_ph`` comes in cycle ``t`` sees the gate as it stands for
-the ``ptp_time`` of cycle ``t``.
+the ``ptp_time`` of cycle ``t``. A gate whose closing latch is set is closed
+(see Gate closing).
 
 The unit keeps one context per ingress stream, written at header time and
 read by the end token of the same frame: whether the filter applies, the
@@ -68,8 +69,9 @@ oversize frame is dropped with ``PSFP_SDU``, and when the filter has
 blocking enabled its latch is set.
 
 A frame is metered when its filter applied with ``meter_en``, it was neither
-blocked nor gated at header time, it is not oversize and it has no receive
-error. Only metered frames take tokens.
+blocked nor gated at header time, it is not oversize, it did not exceed the
+octet limit of its gate and it has no receive error. Only metered frames take
+tokens.
 
 .. list-table:: End record fields set by the unit, first matching row
    :header-rows: 1
@@ -87,6 +89,9 @@ error. Only metered frames take tokens.
      - 0
      - ``PSFP_BLOCKED``
    * - Gate closed at header time
+     - 0
+     - ``PSFP_GATE``
+   * - Octet limit of the gate exceeded
      - 0
      - ``PSFP_GATE``
    * - Metered red, or yellow with ``drop_yellow``
@@ -203,6 +208,46 @@ A register request that still waits for the sequencer at cycle ``c`` takes
 ``R`` of the step as its request time. The sequencer serves every gate's
 re-anchor within about 400 cycles, well inside the setup time of 4,096 ns.
 
+Gate closing
+''''''''''''
+
+A gate can close itself and stay closed until you clear the latch that closed
+it. Every gate has two latches in ``CLOSE_STATUS``, each with its own enable in
+``CLOSE_CTRL``. While either latch is set, every filter on the gate finds it
+closed and ``OPER_STATE`` reads with bit 0 clear. The list keeps running
+underneath, so the gate shows the state of its list again as soon as you
+clear the latch.
+
+The invalid receive latch (``INVALID_RX``) is set by a header that finds the
+gate closed, when ``INVALID_RX_EN`` is set. Only a header whose filter
+applies with ``gate_en`` and is not blocked counts. A gate closed by its
+other latch counts as closed here too.
+
+The octets latch (``OCTETS``) works on the octet limit of the list entries. When
+the gate takes the state of an entry, its octet budget is loaded with the
+limit of that entry, and a limit of 0 means no limit. A gate that shows its
+admin state has no limit. An end token is charged to the gate when all of
+these hold:
+
+* its filter applied with ``gate_en``
+* the frame passed the gate at header time
+* the frame has no receive error and is not oversize
+
+The charge is the stored length. It goes to the entry that a header with
+``prs_ph`` in the cycle of the ``prs_end`` would see, so a frame that starts in
+one entry and ends in the next is charged to the next. A frame longer than
+the budget left is dropped with ``PSFP_GATE`` and leaves the budget unchanged.
+It also sets the latch when ``OCTETS_EN`` is set. Any other charged frame
+reduces the budget by its length. A latch set by a header or an end token is
+seen by every header token in a later slot.
+
+A write of 1 to a bit of ``CLOSE_STATUS`` clears that latch. When a clear and
+a set meet on one latch in the same cycle, the latch is set. Clearing an
+enable leaves the latch as it is. The two closing registers answer in the
+cycle after the request without waiting for the sequencer, and a write to
+them acts on every ``prs_ph`` and ``prs_end`` in cycle ``a - 2`` or later,
+where ``a`` is the cycle of ``psfp_reg_ack``.
+
 Registers
 '''''''''
 
@@ -288,15 +333,42 @@ event.
      - RO
      - Bit 0 change pending, bit 1 list running, bit 2 change time known,
        bit 3 copy-back running, bit 4 held after a time step
+   * - 0x38
+     - ``CLOSE_CTRL``
+     - 1:0
+     - 0
+     - RW
+     - Bit 0 ``INVALID_RX_EN``, bit 1 ``OCTETS_EN``
+   * - 0x3C
+     - ``CLOSE_STATUS``
+     - 1:0
+     - 0
+     - RW1C
+     - Bit 0 ``INVALID_RX``, bit 1 ``OCTETS``, closing latches
 
 Table SGATE_LIST
 ''''''''''''''''
 
 The table id is ``WTS_TBL_SGATE_LIST`` (6). The index is ``g * 32 + entry``
 for the admin list of gate ``g`` and ``0x8000 + g * 32 + entry`` for its
-operational list. An entry keeps its state in ``TBL_DATA0`` bits 4:0 (laid
-out as ``ADMIN_STATE``) and its interval in ns in ``TBL_DATA1`` bits 29:0.
-All other bits read as 0 and are ignored on write.
+operational list. All bits not in this table read as 0 and are ignored on
+write.
+
+.. list-table:: Gate list entry
+   :header-rows: 1
+
+   * - Bits of TBL_DATA
+     - Field
+     - Meaning
+   * - 4:0 (DATA0)
+     - ``state``
+     - Gate state, laid out as ``ADMIN_STATE``
+   * - 61:32 (DATA1 29:0)
+     - ``interval``
+     - Time interval in ns
+   * - 92:64 (DATA2 28:0)
+     - ``octets``
+     - Octet limit of the entry in bytes, 0 for no limit
 
 .. list-table::
    :header-rows: 1
@@ -458,7 +530,7 @@ filter applied. ``filter`` is the handle and ``match`` is 1.
      - ``good`` is 1 in the end record and the frame has no receive error
    * - ``gate_drop``
      - The gate was closed at header time and the frame is neither blocked
-       nor oversize
+       nor oversize, or the frame exceeded the octet limit of its gate
    * - ``sdu_drop``
      - The frame is oversize
    * - ``meter_drop``
@@ -520,9 +592,6 @@ it. Reset clears every latch, stops every gate and sets every gate to the
 reset ``ADMIN_STATE`` (open, no IPV). A cleared meter has no tokens and no
 rates, so a frame on it is red.
 
-The optional gate closing on invalid receive and on octets exceeded of IEEE
-802.1Qci are not built.
-
 Verification
 ^^^^^^^^^^^^
 
@@ -541,7 +610,10 @@ Verification
        reads back to back across the time of a first change, disable.
        Forward and backward time steps with lists running and changes
        pending (base ahead of and behind the new setup point), ``STATUS.HOLD``
-       and the restart time, and an advance too small to count as a step
+       and the restart time, and an advance too small to count as a step.
+       Gate closing on 8 gates with every pair of enables, octet limits in
+       every list, the end record of every frame against the model, latches
+       read and cleared three times under traffic
    * - ``hdr_meter``
      - 12 meters against a model, random lengths and arrival times, color
        blind and aware, coupled and not, drop on yellow, mark all frames red,

@@ -23,11 +23,18 @@ module wts_psfp_chk #(
     csr_tbl_valid,
     csr_tbl_id,
     psfp_tbl_ack,
-    psfp_init_done
+    psfp_init_done,
+    gate_reg_ack,
+    close_reg_ack,
+    gate_latched,
+    filter_gate_state,
+    charge_valid,
+    charge_exceeded
 );
 
   `include "wts_defs.vh"
   `include "wts_regs.vh"
+  `include "wts_psfp.vh"
 
   input logic clk;
   input logic rst_n;
@@ -50,6 +57,12 @@ module wts_psfp_chk #(
   input logic [WTS_TBL_ID_W-1:0] csr_tbl_id;
   input logic psfp_tbl_ack;
   input logic psfp_init_done;
+  input logic gate_reg_ack;
+  input logic close_reg_ack;
+  input logic [WTS_NUM_SGATES-1:0] gate_latched;
+  input logic [WTS_NUM_SGATES*WTS_SGATE_STATE_W-1:0] filter_gate_state;
+  input logic charge_valid;
+  input logic charge_exceeded;
 
   localparam int NUM_STREAMS = 2 * NUM_PORTS;
 
@@ -156,6 +169,26 @@ module wts_psfp_chk #(
   a_reg_ack :
   assert property (@(posedge clk) disable iff (!rst_n) psfp_reg_ack |-> reg_pending);
 
+  // Answer a register from one source only
+  a_reg_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(gate_reg_ack && close_reg_ack));
+
+  // Show a latched gate closed to the filters
+  logic [WTS_NUM_SGATES-1:0] latched_open;
+
+  always_comb begin
+    for (int g = 0; g < WTS_NUM_SGATES; g++) begin
+      latched_open[g] = gate_latched[g] && filter_gate_state[g*WTS_SGATE_STATE_W+WTS_SGATE_OPEN];
+    end
+  end
+
+  a_latched_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) latched_open == '0);
+
+  // Exceed only on a charged frame
+  a_exceed_charged :
+  assert property (@(posedge clk) disable iff (!rst_n) charge_exceeded |-> charge_valid);
+
 endmodule
 
 bind wts_psfp wts_psfp_chk #(
@@ -181,5 +214,11 @@ bind wts_psfp wts_psfp_chk #(
     .csr_tbl_valid(csr_tbl_valid),
     .csr_tbl_id(csr_tbl_id),
     .psfp_tbl_ack(psfp_tbl_ack),
-    .psfp_init_done(psfp_init_done)
+    .psfp_init_done(psfp_init_done),
+    .gate_reg_ack(gate_reg_ack),
+    .close_reg_ack(close_reg_ack),
+    .gate_latched(gate_latched),
+    .filter_gate_state(filter_gate_state),
+    .charge_valid(charge_valid),
+    .charge_exceeded(charge_exceeded)
 );

@@ -45,6 +45,8 @@ localparam [5:0] WTS_SGATE_REG_CHANGE_TIME_NS = 6'h28;
 localparam [5:0] WTS_SGATE_REG_CHANGE_TIME_SEC_LO = 6'h2C;
 localparam [5:0] WTS_SGATE_REG_CHANGE_TIME_SEC_HI = 6'h30;
 localparam [5:0] WTS_SGATE_REG_STATUS = 6'h34;
+localparam [5:0] WTS_SGATE_REG_CLOSE_CTRL = 6'h38;
+localparam [5:0] WTS_SGATE_REG_CLOSE_STATUS = 6'h3C;
 
 // CTRL, STATUS and gate state fields
 localparam integer WTS_SGATE_CTRL_ENABLE = 0;
@@ -60,6 +62,11 @@ localparam integer WTS_SGATE_IPV_LSB = 2;
 localparam integer WTS_SGATE_STATE_W = 5;
 localparam [4:0] WTS_SGATE_STATE_RESET = 5'b00001;
 
+// Gate closing, same bit in CLOSE_CTRL (enable) and CLOSE_STATUS (latch)
+localparam integer WTS_SGATE_CLOSE_INVALID_RX = 0;
+localparam integer WTS_SGATE_CLOSE_OCTETS = 1;
+localparam integer WTS_SGATE_CLOSE_W = 2;
+
 // Gate list: 32 entries per gate, two banks
 localparam integer WTS_SGATE_ENTRIES = 32;
 localparam integer WTS_SGATE_ENTRY_W = 5;
@@ -67,10 +74,14 @@ localparam integer WTS_SGATE_LEN_W = 6;
 localparam integer WTS_SGATE_TBL_OPER_BIT = 15;
 localparam integer WTS_SGATE_LIST_ADDR_W = 12;
 
-// List entry in TBL_DATA and in the list RAM: {interval 30, state 5}
+// List entry in TBL_DATA and in the list RAM: {octet limit 29, interval 30,
+// state 5}. The limit fills the 64-bit word of the list macros.
 localparam integer WTS_SGATE_T_STATE_LSB = 0;
 localparam integer WTS_SGATE_T_INTERVAL_LSB = 32;
-localparam integer WTS_SGATE_WORD_W = 35;
+localparam integer WTS_SGATE_T_OCTETS_LSB = 64;
+localparam integer WTS_SGATE_OCTETS_W = 29;
+localparam integer WTS_SGATE_WORD_OCTETS_LSB = 35;
+localparam integer WTS_SGATE_WORD_W = 64;
 
 // Schedule time {seconds 48, nanoseconds 30}, ordered as one number
 localparam integer WTS_SGATE_TIME_W = 78;

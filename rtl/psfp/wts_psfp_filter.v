@@ -23,6 +23,13 @@ module wts_psfp_filter (
     psfp_init_done,
     psfp_irq_blocked,
     gate_state,
+    invalid_valid,
+    invalid_gate,
+    charge_select,
+    charge_valid,
+    charge_gate,
+    charge_len,
+    charge_exceeded,
     meter_valid,
     meter_id,
     meter_len,
@@ -71,6 +78,13 @@ module wts_psfp_filter (
   output reg psfp_init_done;
   output reg psfp_irq_blocked;
   input wire [WTS_NUM_SGATES*WTS_SGATE_STATE_W-1:0] gate_state;
+  output wire invalid_valid;
+  output wire [WTS_SGATE_W-1:0] invalid_gate;
+  output wire [WTS_SGATE_W-1:0] charge_select;
+  output wire charge_valid;
+  output wire [WTS_SGATE_W-1:0] charge_gate;
+  output wire [WTS_LEN_W-1:0] charge_len;
+  input wire charge_exceeded;
   output wire meter_valid;
   output wire [WTS_METER_W-1:0] meter_id;
   output wire [WTS_LEN_W-1:0] meter_len;
@@ -180,6 +194,10 @@ module wts_psfp_filter (
   wire ipv_valid_h2 = gated_h2 && !blocked_h2 && gate_h2[WTS_SGATE_OPEN] &&
       gate_h2[WTS_SGATE_IPV_VALID];
   wire metered_h2 = applies_h2 && ram_rdata[WTS_FILTER_E_METER_EN_LSB];
+
+  // A header that finds its gate closed may close it for good
+  assign invalid_valid = hdr_valid_h2 && gate_closed_h2 && !blocked_h2;
+  assign invalid_gate  = gate_id_h2;
   wire [WTS_METER_W-1:0] meter_id_h2 = ram_rdata[WTS_FILTER_E_METER_ID_LSB+:WTS_METER_W];
 
   // Per-stream context for the end token
@@ -188,11 +206,13 @@ module wts_psfp_filter (
   reg [NUM_STREAMS-1:0] ctx_block_en;
   reg [NUM_STREAMS-1:0] ctx_blocked;
   reg [NUM_STREAMS-1:0] ctx_gate_closed;
+  reg [NUM_STREAMS-1:0] ctx_gated;
   reg [NUM_STREAMS-1:0] ctx_metered;
   reg [NUM_STREAMS-1:0] ctx_dei;
   reg [WTS_HANDLE_W-1:0] ctx_handle[0:NUM_STREAMS-1];
   reg [WTS_LEN_W-1:0] ctx_max_sdu[0:NUM_STREAMS-1];
   reg [WTS_METER_W-1:0] ctx_meter[0:NUM_STREAMS-1];
+  reg [WTS_SGATE_W-1:0] ctx_gate[0:NUM_STREAMS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -201,6 +221,7 @@ module wts_psfp_filter (
       ctx_block_en <= {NUM_STREAMS{1'b0}};
       ctx_blocked <= {NUM_STREAMS{1'b0}};
       ctx_gate_closed <= {NUM_STREAMS{1'b0}};
+      ctx_gated <= {NUM_STREAMS{1'b0}};
       ctx_metered <= {NUM_STREAMS{1'b0}};
     end else if (hdr_valid_h2) begin
       ctx_applies[stream_h2] <= applies_h2;
@@ -208,6 +229,7 @@ module wts_psfp_filter (
       ctx_block_en[stream_h2] <= ram_rdata[WTS_FILTER_E_BLOCK_EN_LSB];
       ctx_blocked[stream_h2] <= blocked_h2;
       ctx_gate_closed[stream_h2] <= gate_closed_h2;
+      ctx_gated[stream_h2] <= gated_h2;
       ctx_metered[stream_h2] <= metered_h2;
     end
   end
@@ -217,6 +239,7 @@ module wts_psfp_filter (
       ctx_handle[stream_h2] <= handle_h2;
       ctx_max_sdu[stream_h2] <= ram_rdata[WTS_FILTER_E_MAX_SDU_LSB+:WTS_LEN_W];
       ctx_meter[stream_h2] <= meter_id_h2;
+      ctx_gate[stream_h2] <= gate_id_h2;
       ctx_dei[stream_h2] <= dei_h2;
     end
   end
@@ -281,6 +304,7 @@ module wts_psfp_filter (
   assign meter_id = bypass_e1 ? meter_id_h2 : ctx_meter[context_e1];
   assign meter_dei = bypass_e1 ? dei_h2 : ctx_dei[context_e1];
   assign meter_len = end_e1[WTS_END_LEN_LSB+:WTS_LEN_W];
+  assign charge_select = bypass_e1 ? gate_id_h2 : ctx_gate[context_e1];
 
   // Maximum SDU check against the header-time context
   wire [STREAM_SEL_W-1:0] context_e2 = end_e2[WTS_END_STREAM_LSB+:STREAM_SEL_W];
@@ -294,9 +318,17 @@ module wts_psfp_filter (
   wire sdu_drop_e2 = applies_e2 && !rx_error_e2 && oversize_e2;
   wire header_pass_e2 = ctx_pass[context_e2];
   wire filter_blocked_e2 = ctx_blocked[context_e2];
-  wire pass_e2 = !applies_e2 || (header_pass_e2 && !sdu_drop_e2);
-  wire gate_drop_e2 = applies_e2 && !sdu_drop_e2 && ctx_gate_closed[context_e2] &&
-      !filter_blocked_e2;
+
+  // Charge a frame that passed its gate to the gate's octet budget
+  assign charge_valid = end_valid_e2 && applies_e2 && ctx_gated[context_e2] && header_pass_e2 &&
+      !rx_error_e2 && !sdu_drop_e2;
+  assign charge_gate = ctx_gate[context_e2];
+  assign charge_len = len_e2;
+
+  wire octets_drop_e2 = charge_exceeded;
+  wire pass_e2 = !applies_e2 || (header_pass_e2 && !sdu_drop_e2 && !octets_drop_e2);
+  wire gate_drop_e2 = applies_e2 && !sdu_drop_e2 &&
+      ((ctx_gate_closed[context_e2] && !filter_blocked_e2) || octets_drop_e2);
   wire set_latch_e2 = end_valid_e2 && sdu_drop_e2 && ctx_block_en[context_e2];
 
   // Blocked latches, an end-token set wins over a table write

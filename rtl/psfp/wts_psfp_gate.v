@@ -20,6 +20,9 @@ module wts_psfp_gate (
     gate_tbl_rdata,
     gate_tbl_status,
     gate_state,
+    gate_latched,
+    gate_restart,
+    gate_restart_octets,
     gate_init_done
 );
 
@@ -51,12 +54,16 @@ module wts_psfp_gate (
   output reg [WTS_TBL_DATA_W-1:0] gate_tbl_rdata;
   output reg [WTS_TBL_STATUS_W-1:0] gate_tbl_status;
   output wire [GATES*WTS_SGATE_STATE_W-1:0] gate_state;
+  input wire [GATES-1:0] gate_latched;
+  output reg [GATES-1:0] gate_restart;
+  output reg [GATES*WTS_SGATE_OCTETS_W-1:0] gate_restart_octets;
   output wire gate_init_done;
 
   // Per-gate event registers
   reg [TW-1:0] next_time[0:GATES-1];
   reg [WTS_SGATE_STATE_W-1:0] next_state[0:GATES-1];
   reg [WTS_SGATE_STATE_W-1:0] state_q[0:GATES-1];
+  reg [WTS_SGATE_OCTETS_W-1:0] next_octets[0:GATES-1];
   reg [GATES-1:0] next_valid;
   reg [GATES-1:0] fire_q;
   reg [GATES-1:0] refill_req;
@@ -128,7 +135,7 @@ module wts_psfp_gate (
   wire unused_request = &{
     1'b0,
     reg_addr[WTS_AXI_ADDR_W-1:16],
-    tbl_wdata[WTS_TBL_DATA_W-1:WTS_SGATE_T_INTERVAL_LSB+32],
+    tbl_wdata[WTS_TBL_DATA_W-1:WTS_SGATE_T_OCTETS_LSB+WTS_SGATE_OCTETS_W],
     tbl_wdata[WTS_SGATE_T_INTERVAL_LSB-1:WTS_SGATE_STATE_W]
   };
   wire tbl_op_ok = (tbl_op == WTS_TBL_OP_READ) || ((tbl_op == WTS_TBL_OP_WRITE) && !tbl_oper);
@@ -199,6 +206,8 @@ module wts_psfp_gate (
   wire [WTS_SGATE_WORD_W-1:0] list_rdata;
   wire [WTS_SGATE_STATE_W-1:0] list_state = list_rdata[WTS_SGATE_STATE_W-1:0];
   wire [NSW-1:0] list_interval = list_rdata[WTS_SGATE_STATE_W+:NSW];
+  wire [WTS_SGATE_OCTETS_W-1:0] list_octets =
+      list_rdata[WTS_SGATE_WORD_OCTETS_LSB+:WTS_SGATE_OCTETS_W];
 
   // Context RAM port
   reg ctx_en;
@@ -263,7 +272,9 @@ module wts_psfp_gate (
   wire replace_known = !word_running || (eng_next_min > change_time);
   wire replace_boundary = (word_kind == WTS_SGATE_KIND_CYCLE) && (eng_time >= eng_end);
 
-  // Register view of the context word
+  // Register view of the context word, a closed latch clears the open bit
+  wire [WTS_SGATE_STATE_W-1:0] oper_shown = state_q[eng_gate] &
+      ~{{(WTS_SGATE_STATE_W - 1) {1'b0}}, gate_latched[eng_gate]};
   wire [WTS_AXI_DATA_W-1:0] read_value;
   wire [WTS_SGATE_C_W-1:0] written_word;
 
@@ -272,7 +283,7 @@ module wts_psfp_gate (
       .reg_offset(reg_offset),
       .reg_wdata(reg_wdata),
       .eng_word(eng_word),
-      .oper_state(state_q[eng_gate]),
+      .oper_state(oper_shown),
       .copy_back(copy_req[eng_gate]),
       .read_value(read_value),
       .written_word(written_word)
@@ -309,6 +320,7 @@ module wts_psfp_gate (
       for (k = 0; k < GATES; k = k + 1) begin
         state_q[k] <= WTS_SGATE_STATE_RESET;
         next_state[k] <= WTS_SGATE_STATE_RESET;
+        next_octets[k] <= {WTS_SGATE_OCTETS_W{1'b0}};
         next_time[k] <= {TW{1'b0}};
       end
     end else begin
@@ -482,6 +494,7 @@ module wts_psfp_gate (
           if (eng_load) begin
             next_time[eng_gate] <= eng_event;
             next_state[eng_gate] <= list_state;
+            next_octets[eng_gate] <= list_octets;
             next_valid[eng_gate] <= 1'b1;
             fire_q[eng_gate] <= 1'b0;
           end
@@ -560,7 +573,27 @@ module wts_psfp_gate (
       if (eng_state == WTS_SGATE_ENG_LOAD && tbl_op == WTS_TBL_OP_READ) begin
         gate_tbl_rdata[WTS_SGATE_T_STATE_LSB+:WTS_SGATE_STATE_W] <= list_state;
         gate_tbl_rdata[WTS_SGATE_T_INTERVAL_LSB+:NSW] <= list_interval;
+        gate_tbl_rdata[WTS_SGATE_T_OCTETS_LSB+:WTS_SGATE_OCTETS_W] <= list_octets;
       end
+    end
+  end
+
+  // Interval restarts, in the cycle that writes the shown state. The admin
+  // state has no octet limit.
+  wire admin_apply = (eng_state == WTS_SGATE_ENG_LOAD) && (eng_job == WTS_SGATE_JOB_REG) &&
+      !word_running && ((eng_load || !word_pending) || (next_valid[eng_gate] && !fire_q[eng_gate]));
+
+  integer r;
+
+  always @(*) begin
+    gate_restart = fire_q;
+    for (r = 0; r < GATES; r = r + 1) begin
+      gate_restart_octets[r*WTS_SGATE_OCTETS_W+:WTS_SGATE_OCTETS_W] = next_octets[r];
+    end
+    if (admin_apply) begin
+      gate_restart[eng_gate] = 1'b1;
+      gate_restart_octets[eng_gate*WTS_SGATE_OCTETS_W+:WTS_SGATE_OCTETS_W] =
+          {WTS_SGATE_OCTETS_W{1'b0}};
     end
   end
 
@@ -638,6 +671,8 @@ module wts_psfp_gate (
         list_wdata[WTS_SGATE_STATE_W+:NSW] =
             (tbl_wdata[WTS_SGATE_T_INTERVAL_LSB+:32] > {2'b00, WTS_SGATE_NS_MAX}) ?
             WTS_SGATE_NS_MAX : tbl_wdata[WTS_SGATE_T_INTERVAL_LSB+:NSW];
+        list_wdata[WTS_SGATE_WORD_OCTETS_LSB+:WTS_SGATE_OCTETS_W] =
+            tbl_wdata[WTS_SGATE_T_OCTETS_LSB+:WTS_SGATE_OCTETS_W];
       end
       default: begin
       end

@@ -30,6 +30,11 @@ module tb_wts_psfp;
   localparam int REG_OPER_LIST_LEN = 'h20;
   localparam int REG_CHANGE_TIME_NS = 'h28;
   localparam int REG_STATUS = 'h34;
+  localparam int REG_CLOSE_CTRL = 'h38;
+  localparam int REG_CLOSE_STATUS = 'h3C;
+  localparam int CLOSE_INVALID_RX = 0;
+  localparam int CLOSE_OCTETS = 1;
+  localparam int LIST_OCTETS_LSB = 64;
   localparam int FLT_GATE_ID_LSB = 32;
   localparam int FLT_GATE_EN = 47;
   localparam int FLT_METER_ID_LSB = 48;
@@ -297,6 +302,7 @@ module tb_wts_psfp;
     bit ipv_valid;
     bit [2:0] ipv;
     longint interval;
+    longint octets;
   } entry_t;
 
   typedef struct {
@@ -320,6 +326,12 @@ module tb_wts_psfp;
     int next_kind;
     bit [4:0] state;
     bit hold;
+    bit invalid_en;
+    bit octets_en;
+    bit invalid_latch;
+    bit octets_latch;
+    bit octets_limited;
+    longint octets_left;
   } gate_t;
 
   localparam int KIND_ENTRY = 0;
@@ -382,6 +394,8 @@ module tb_wts_psfp;
         end
       endcase
       gates[n].state = entry_state(gates[n].oper_list[gates[n].index]);
+      gates[n].octets_left = gates[n].oper_list[gates[n].index].octets;
+      gates[n].octets_limited = gates[n].octets_left != 0;
       plan_next(gates[n], t);
     end
   endfunction
@@ -478,8 +492,10 @@ module tb_wts_psfp;
       en.ipv = 3'($urandom);
       en.interval = ($urandom_range(4) == 0) ? $urandom_range(2047, 100) :
           $urandom_range(6000, 2048);
+      en.octets = ($urandom_range(1) == 0) ? 0 : $urandom_range(2500, 100);
       d[4:0] = entry_state(en);
       d[32+:30] = 30'(en.interval);
+      d[LIST_OCTETS_LSB+:29] = 29'(en.octets);
       if (e < len) begin
         tbl_write(WTS_TBL_SGATE_LIST, n * ENTRIES + e, d);
         gates[n].admin_list[e] = en;
@@ -511,6 +527,7 @@ module tb_wts_psfp;
     bit dei;
     int len;
     bit fcs;
+    bit passed;
   } frame_t;
 
   frame_t frames[$];
@@ -545,36 +562,79 @@ module tb_wts_psfp;
   bit gate_traffic = 0;
   bit meter_traffic = 0;
 
+  // Closing counts, and the expected end records of the gate traffic
+  int focus_handles[$];
+  int invalid_closes = 0;
+  int octets_closes = 0;
+  int octets_drops = 0;
+  int octets_charged = 0;
+  bit [1:0] exp_end[$];
+  bit gate_end_check = 0;
+
+  // Octet budget of the running interval, a gate without a list has none
+  function automatic bit octets_exceeded(int n, int len);
+    return gates[n].running && gates[n].octets_limited && len > gates[n].octets_left;
+  endfunction
+
   task automatic gate_drive();
-    if (rst_n && psfp_init_done && gate_traffic) begin
-      if (rx_slot_first) begin
+    if (rst_n && psfp_init_done && (gate_traffic || frames.size() != 0)) begin
+      if (rx_slot_first && gate_traffic) begin
         frame_t f;
         bit [WTS_SF_W-1:0] sf = '0;
         bit [4:0] st;
         int n;
         f.stream = $urandom_range(NUM_STREAMS - 1);
-        f.handle = $urandom_range(63);
+        f.handle = (focus_handles.size() != 0 && $urandom_range(1) == 0) ?
+            focus_handles[$urandom_range(focus_handles.size() - 1)] : $urandom_range(63);
         f.pcp = 3'($urandom);
         f.dei = 0;
-        f.len = 100;
+        f.len = $urandom_range(600, 60);
         f.fcs = 0;
         n = handle_gate[f.handle];
         step_check();
         gate_advance(n, ns_of(ptp_time));
         st = gates[n].running ? gates[n].state : gates[n].admin_state;
+        if (gates[n].invalid_latch || gates[n].octets_latch) st[0] = 0;
         sf[WTS_SF_PASS_LSB] = st[0];
         sf[WTS_SF_REASON_LSB+:5] = st[0] ? WTS_DROP_NONE : WTS_DROP_PSFP_GATE;
         sf[WTS_SF_IPV_VALID_LSB] = st[0] && st[1];
         sf[WTS_SF_IPV_LSB+:3] = (st[0] && st[1]) ? st[4:2] : 3'd0;
         if (!st[0]) gate_closed_seen++;
         if (st[0] && st[1]) gate_ipv_seen++;
+
+        // Mark a closed gate for good when its invalid receive closing is on
+        if (!st[0] && gates[n].invalid_en && !gates[n].invalid_latch) begin
+          gates[n].invalid_latch = 1;
+          invalid_closes++;
+        end
+        f.passed = st[0];
         exp_sf.push_back(sf);
         prs_ph <= header(f);
         prs_ph_valid <= 1'b1;
         frames.push_back(f);
         gate_headers++;
-      end else if (frames.size() != 0) begin
+      end else if (!rx_slot_first && frames.size() != 0) begin
         frame_t f = frames.pop_front();
+        int n = handle_gate[f.handle];
+        bit good = f.passed;
+
+        // Charge the frame to the interval its end token meets
+        step_check();
+        gate_advance(n, ns_of(ptp_time));
+        if (f.passed) begin
+          if (octets_exceeded(n, f.len)) begin
+            good = 0;
+            octets_drops++;
+            if (gates[n].octets_en && !gates[n].octets_latch) begin
+              gates[n].octets_latch = 1;
+              octets_closes++;
+            end
+          end else if (gates[n].running && gates[n].octets_limited) begin
+            gates[n].octets_left -= f.len;
+            octets_charged++;
+          end
+        end
+        exp_end.push_back({good, f.passed});
         prs_end <= end_token(f);
         prs_end_valid <= 1'b1;
         stream_tag[f.stream]++;
@@ -589,6 +649,22 @@ module tb_wts_psfp;
         automatic bit [WTS_SF_W-1:0] e = exp_sf.pop_front();
         if (psfp_sf !== e) check(0, $sformatf("psfp_sf %h, model %h", psfp_sf, e));
         else check(1, "psfp_sf");
+      end
+    end
+  end
+
+  // End records of the gate traffic: good, or dropped by the stream gate
+  always @(posedge clk) begin
+    if (rst_n && psfp_end_valid && gate_end_check) begin
+      if (exp_end.size() == 0) check(0, "psfp_end without an end token");
+      else begin
+        automatic bit [1:0] e = exp_end.pop_front();
+        automatic bit [4:0] reason = e[1] ? WTS_DROP_NONE : WTS_DROP_PSFP_GATE;
+        if (psfp_end[WTS_END_GOOD_LSB] !== e[1] || psfp_end[WTS_END_REASON_LSB+:5] !== reason) begin
+          check(0, $sformatf("psfp_end good %0d reason %0d, model %0d %0d (header %s)",
+                             psfp_end[WTS_END_GOOD_LSB], psfp_end[WTS_END_REASON_LSB+:5], e[1],
+                             reason, e[0] ? "passed" : "closed"));
+        end else check(1, "psfp_end");
       end
     end
   end
@@ -628,9 +704,11 @@ module tb_wts_psfp;
     for (int e = 0; e < len; e++) begin
       entry_t en = oper ? gates[n].oper_list[e] : gates[n].admin_list[e];
       tbl_read(WTS_TBL_SGATE_LIST, (oper ? 16'h8000 : 0) + n * ENTRIES + e, rdata);
-      check(rdata[4:0] == entry_state(en) && rdata[32+:30] == 30'(en.interval), $sformatf(
-            "gate %0d %s entry %0d reads %h %0d, model %h %0d", n, oper ? "operational" : "admin",
-            e, rdata[4:0], rdata[32+:30], entry_state(en), en.interval));
+      check(rdata[4:0] == entry_state(en) && rdata[32+:30] == 30'(en.interval) &&
+            rdata[LIST_OCTETS_LSB+:29] == 29'(en.octets), $sformatf(
+            "gate %0d %s entry %0d reads %h %0d %0d, model %h %0d %0d", n,
+            oper ? "operational" : "admin", e, rdata[4:0], rdata[32+:30],
+            rdata[LIST_OCTETS_LSB+:29], entry_state(en), en.interval, en.octets));
     end
   endtask
 
@@ -752,6 +830,90 @@ module tb_wts_psfp;
                                                     steps_seen - steps_before));
   endtask
 
+  // Gate closing: invalid receive and octets exceeded, with lists running
+  localparam int CLOSE_GATE = 48;
+  localparam int CLOSE_GATES = 8;
+
+  task automatic close_status_compare(string when);
+    bit [31:0] rdata;
+    for (int n = CLOSE_GATE; n < CLOSE_GATE + CLOSE_GATES; n++) begin
+      reg_read(n, REG_CLOSE_STATUS, rdata);
+      check(rdata[1:0] == {gates[n].octets_latch, gates[n].invalid_latch}, $sformatf(
+            "gate %0d closing status %b %s, model %b", n, rdata[1:0], when,
+            {gates[n].octets_latch, gates[n].invalid_latch}));
+      reg_read(n, REG_OPER_STATE, rdata);
+      if (gates[n].octets_latch || gates[n].invalid_latch) begin
+        check(!rdata[0], $sformatf("gate %0d shows closed while latched", n));
+      end
+    end
+  endtask
+
+  task automatic test_close();
+    bit [31:0] rdata;
+    longint now;
+    int invalid_before = invalid_closes;
+    int octets_before = octets_closes;
+    $display("sgate: gate closing on invalid receive and on octets exceeded");
+
+    // Enables: invalid receive, octets, both, none
+    gates_pause(1);
+    for (int n = CLOSE_GATE; n < CLOSE_GATE + CLOSE_GATES; n++) begin
+      bit [1:0] en = 2'(n % 4);
+      reg_write(n, REG_CLOSE_CTRL, en);
+      gates[n].invalid_en = en[CLOSE_INVALID_RX];
+      gates[n].octets_en  = en[CLOSE_OCTETS];
+      reg_read(n, REG_CLOSE_CTRL, rdata);
+      check(rdata == 32'(en), $sformatf("gate %0d closing enables read %h", n, rdata));
+    end
+    for (int h = 0; h < GATES; h++) begin
+      if (handle_gate[h] >= CLOSE_GATE && handle_gate[h] < CLOSE_GATE + CLOSE_GATES) begin
+        focus_handles.push_back(h);
+      end
+    end
+    gates_pause(0);
+
+    // Lists with octet limits on every gate
+    now = ns_of(ptp_time);
+    for (int n = CLOSE_GATE; n < CLOSE_GATE + CLOSE_GATES; n++) begin
+      gate_list_write(n, $urandom_range(6, 2), $urandom_range(20000, 8000),
+                      now + $urandom_range(30000, 10000));
+      gate_request(n);
+    end
+    gates_run(30000);
+    close_status_compare("after the first lists");
+
+    // Clear the latches and let them close again
+    repeat (3) begin
+      gates_pause(1);
+      for (int n = CLOSE_GATE; n < CLOSE_GATE + CLOSE_GATES; n++) begin
+        reg_write(n, REG_CLOSE_STATUS, 32'h3);
+        gates[n].invalid_latch = 0;
+        gates[n].octets_latch  = 0;
+      end
+      close_status_compare("after the clear");
+      gates_pause(0);
+      gates_run(12000);
+      close_status_compare("after more traffic");
+    end
+
+    // Switch the closing off and clear, so later steps see plain gates
+    gates_pause(1);
+    for (int n = CLOSE_GATE; n < CLOSE_GATE + CLOSE_GATES; n++) begin
+      reg_write(n, REG_CLOSE_CTRL, 0);
+      reg_write(n, REG_CLOSE_STATUS, 32'h3);
+      gates[n].invalid_en = 0;
+      gates[n].octets_en = 0;
+      gates[n].invalid_latch = 0;
+      gates[n].octets_latch = 0;
+    end
+    gates_pause(0);
+    focus_handles.delete();
+    $display("sgate: %0d invalid receive closings, %0d octet closings, %0d octet drops",
+             invalid_closes - invalid_before, octets_closes - octets_before, octets_drops);
+    check(invalid_closes - invalid_before > 3 && octets_closes - octets_before > 3,
+          "both closings seen");
+  endtask
+
   task automatic test_sgate();
     bit [31:0] rdata;
     bit err;
@@ -765,6 +927,7 @@ module tb_wts_psfp;
     end
     rate_wander  = 1;
     gate_compare = 1;
+    gate_end_check = 1;
     gate_traffic = 1;
 
     $display("sgate: admin states and IPV without a list");
@@ -831,11 +994,15 @@ module tb_wts_psfp;
     check(status == WTS_TBL_BAD_OP, "operational list write answers BAD_OP");
     tbl_op(WTS_TBL_SGATE_LIST, WTS_TBL_OP_READ, 16'h0800, '0, tdata, status);
     check(status == WTS_TBL_BAD_INDEX, "index above the gates answers BAD_INDEX");
-    reg_op(0, 0, 'h38, 0, rdata, err);
-    check(err, "unmapped gate register answers SLVERR");
+    reg_op(0, GATES, 0, 0, rdata, err);
+    check(err, "register above the gates answers SLVERR");
+    reg_op(0, 0, REG_CLOSE_STATUS + 2, 0, rdata, err);
+    check(err, "unaligned gate register answers SLVERR");
     gates_run(2000);
 
     test_first_change_reads();
+
+    test_close();
 
     test_steps();
 
@@ -860,6 +1027,9 @@ module tb_wts_psfp;
     $display("sgate: %0d headers, %0d closed, %0d with IPV, %0d cycles of gate states compared",
              gate_headers, gate_closed_seen, gate_ipv_seen, gate_compares);
     check(gate_closed_seen > 100 && gate_ipv_seen > 100, "both gate outcomes seen");
+    check(octets_drops > 20 && octets_charged > 100, $sformatf(
+          "octet limits met, %0d frames charged, %0d dropped", octets_charged, octets_drops));
+    check(exp_end.size() == 0, $sformatf("%0d end records missing", exp_end.size()));
   endtask
 
   initial begin
