@@ -121,11 +121,12 @@ SIM_FLAGS := --binary --timing --assert -Wall \
   +incdir+rtl/include \
   $(RTL_WAIVERS) $(DV_WAIVERS)
 
-# COVERAGE=1 adds line and branch coverage to every simulation build, and each
-# run then writes coverage.dat into its output folder. The scope file keeps the
-# testbench and the checkers uninstrumented.
+# COVERAGE=1 adds line, branch and cover point coverage to every simulation
+# build, and each run then writes coverage.dat into its output folder. The
+# scope file keeps the testbench and the checkers uninstrumented, while their
+# cover points are still collected.
 COVERAGE ?= 0
-COVERAGE_FLAGS ?= --coverage-line
+COVERAGE_FLAGS ?= --coverage-line --coverage-user
 ifeq ($(COVERAGE),1)
 SIM_FLAGS += $(COVERAGE_FLAGS) dv/coverage/scope.vlt
 endif
@@ -198,7 +199,8 @@ test-%:
 #
 # coverage runs the selected tests with COVERAGE=1, then merges and reports.
 # coverage-report only merges and reports, after a run that already had
-# COVERAGE=1. Both fail below 90% of the RTL's lines or branches.
+# COVERAGE=1, so a CI run compiles nothing twice. Both fail below 90% of the
+# RTL's lines or branches and when a cover point is never hit.
 
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 
