@@ -91,6 +91,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 #   NAME_TOP   := testbench top module
 #   NAME_SRCS  := sources, compiled in this order
 #   NAME_ARGS  := run-time plusargs (optional)
+#   NAME_TIME_LIMIT := wall-clock limit in seconds (optional, 600 by default)
 #   NAME_FLAGS := extra Verilator flags such as -D or -G (optional)
 #   NAME_BUILD := build shared with other tests of the same TOP, SRCS and
 #                 FLAGS (optional, defaults to NAME)
@@ -164,7 +165,7 @@ endef
 define SIM_TEST_RULE
 $(RESULT_DIR)/$(1).result: $(SIM_DIR)/$(call test_build,$(1))/sim FORCE
 	@mkdir -p $(RESULT_DIR)
-	@scripts/run_test $(1) $(SIM_DIR)/$(call test_build,$(1))/sim $(RESULT_DIR) $(SIM_SEED) $($(1)_ARGS)
+	@$(if $($(1)_TIME_LIMIT),WTS_TEST_TIME_LIMIT=$($(1)_TIME_LIMIT)) scripts/run_test $(1) $(SIM_DIR)/$(call test_build,$(1))/sim $(RESULT_DIR) $(SIM_SEED) $($(1)_ARGS)
 endef
 
 # Declare each build once, from the first test that names it and has a top

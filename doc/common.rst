@@ -334,6 +334,8 @@ The ``Makefile`` includes every ``tests.mk`` in the first three levels below
      - Extra Verilator options such as ``-D`` and ``-G`` (optional)
    * - ``NAME_BUILD``
      - Build shared with other tests (optional, defaults to ``NAME``)
+   * - ``NAME_TIME_LIMIT``
+     - Wall-clock limit of the run in seconds (optional, defaults to 600)
 
 Tests that share a ``NAME_BUILD`` compile once. The build takes ``_TOP``,
 ``_SRCS`` and ``_FLAGS`` from the first of them that has a ``_TOP``, so you
@@ -347,7 +349,7 @@ Every build runs ``verilator --binary --timing --assert -Wall`` with
 testbench waivers in ``dv/lint_waivers.vlt``. Warnings are fatal. Each run
 gets ``+verilator+seed+1``, ``+verilator+rand+reset+2`` (so every variable
 starts random), ``+outdir=DIR`` for files it writes, and a time limit of 600
-seconds. Because a variable can start low, a testbench should drive
+seconds unless ``NAME_TIME_LIMIT`` sets another. Because a variable can start low, a testbench should drive
 ``rst_n`` high at time zero and low shortly after, so that the asynchronous
 reset sees an edge.
 

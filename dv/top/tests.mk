@@ -59,3 +59,7 @@ $(foreach t,$(TOP_TESTS),$(eval $(call TOP_TEST_RULE,$(word 1,$(subst :, ,$(t)))
 
 # The test classes include their parts, which are no sources of their own
 $(SIM_DIR)/top_full/sim: $(wildcard dv/top/tests/*.svh)
+
+# Two aging periods of 1 ms take about 770,000 cycles, several minutes on a
+# loaded machine
+top_aging_TIME_LIMIT := 1800
