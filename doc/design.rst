@@ -113,6 +113,127 @@ per cycle, within the credits that ``wts_tx`` returns (``WTS_TX_CREDITS`` beats
 per stream). ``wts_tx`` edits the frame in one shared pipeline, then packs it
 into per-stream output FIFOs and 256-to-64 gearboxes.
 
+Egress latency
+--------------
+
+A copy takes this path from its enqueue to its first word on the MAC
+interface. The figures hold for an idle egress stream, a free read port and a
+stored copy or a cut-through copy whose writer is ahead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - ``bm_enq`` to ``qm_head_valid``
+     - 1
+   * - Head valid to ``tas_deq_req`` and its grant
+     - 1
+   * - Grant to ``qm_deq_valid``
+     - 3
+   * - ``qm_deq_valid`` to the first beat on ``bm_rd``
+     - 2
+   * - Last beat on ``bm_rd`` to first word valid, frame of up to 4 output
+       beats
+     - 4
+   * - Fifth beat on ``bm_rd`` to first word valid, longer frame
+     - 2
+
+The start rule of ``wts_tx`` counts the beats that have passed ``bm_rd`` but
+not yet reached the output FIFO, so a long frame starts while its fourth
+output beat is still in the edit pipeline. A copy longer than 128 bytes thus
+waits for five beats from the one read port, and the reads of different
+streams share that port.
+
+With twelve aligned cut-through headers the copy served last, a 10 Gb/s
+frame, leaves 62 cycles after its 64th byte, inside the budget of 64
+cycles. An eleven-copy multicast that is the last of twelve aligned headers
+does not fit. Its copies are enqueued one per cycle up to 54 cycles
+after the 64th byte, and then need five reads each, so they leave 80 to 82
+cycles after it on 10 Gb/s ports and 102 to 110 cycles after it on 2.5 Gb/s
+ports. Even a start on two beats, the least that the 8-word burst of the MAC
+transmit contract allows, needs 22 reads for the eleven copies. The first of
+them cannot be read before about 50 cycles after the 64th byte, so with the
+read port serving nothing else the last copy would still leave about 75
+cycles after it. The budget's 10 cycles for the eleventh copy and 4 cycles
+from eligible to the first word cannot hold this.
+
+Express prefetch
+----------------
+
+Only the held frame of ``wts_tx`` is built (inputs ``bm_pf_hold`` and
+``bm_pf_discard``, tied low in ``wts_top``). The prefetch choice in
+``wts_tas``, the descriptor read in ``wts_qm`` and the prefetch reads in
+``wts_bm`` are not built. This section gives the design that the units will
+follow and the bound that it must meet.
+
+Bound
+~~~~~
+
+Let ``g`` be the first cycle in which ``tas_gate_state`` shows an express
+class ``c`` of port ``p`` open. If in cycle ``g`` all of these hold, the
+express stream of ``p`` has its first word valid (``tx_e_tvalid``) in one of
+the cycles ``g`` to ``g + 4``:
+
+- ``c`` is the highest express class of ``p`` that is a candidate in cycle
+  ``g`` (head valid, gate open, shaper and guard band passed);
+- the head of queue ``(p, c)`` has been the same copy since cycle ``g - 160``,
+  its gate state in the coming list entry has been known since then, and no
+  other head of the port's express classes has changed since then;
+- the express stream of ``p`` is idle, that is, no express copy is being read,
+  is in the output FIFO or is on the MAC interface, while the preemptable
+  stream may be sending;
+- the copy is stored, or it is a cut-through copy whose frame has ended.
+
+The bound holds for every port at once, so twelve ports whose class 7 gates
+open in the same cycle all meet it. The MAC's ``tready`` does not enter the
+bound.
+
+Design
+~~~~~~
+
+Each port chooses its prefetch with the lead time value and the gate states
+of the coming list entry, the head cache and the shaper state, exactly as
+its express selector will choose in cycle ``g``. The choice is held while it
+stays the same. ``wts_tas`` gives it to ``wts_qm`` as a port and class,
+without popping anything. ``wts_qm`` reads the head descriptor of that queue
+in a cycle in which no dequeue uses the descriptor RAM and passes it to
+``wts_bm``. ``wts_bm`` loads the idle express read context of the port in a
+prefetch state and reads the beats of the head cell, at most four, and one
+beat more for a frame whose edits remove bytes. These reads neither finish
+cells nor take queue charges. ``wts_bm`` raises ``bm_pf_hold`` of the port
+before the first of them, and ``wts_tx`` keeps the beats in the express
+output FIFO without starting the frame.
+
+The gate states of cycle ``g`` are known from the lead time. When the
+express selector, working with them in cycle ``g - 1``, chooses the
+prefetched class, ``wts_tas`` releases the frame. ``wts_bm`` lowers the hold,
+``wts_tx`` starts the frame in the next cycle because its held beats meet the
+start rule, and ``wts_bm`` continues the same copy from the next beat at once.
+A frame whose edits remove bytes (a popped tag or a stripped R-TAG) gives only
+three output beats from four read beats, so for such a frame the prefetch
+also reads the first beat of the second cell. That read follows the link of
+the head cell, and the finish of the head cell then waits for the release.
+
+The dequeue request follows the normal path. When ``qm_deq_valid`` arrives
+for the stream, ``wts_bm`` only settles the queue charges and finishes the
+head cell if the prefetch has read its last beat. The dequeue bookkeeping
+thus lags the selection by up to one grant per port, about 15 cycles for
+twelve ports.
+
+When the queue head or the choice changes before the release, ``wts_bm``
+discards the prefetch with ``bm_pf_discard``. ``wts_tx`` drops the held beats
+and returns their credits without a statistics event, and the new choice is
+fetched again. A port reset discards the prefetch, and so does a change of
+the port's class map, because ``wts_pre`` does not see a held frame as busy.
+
+Twelve ports need up to 60 beat reads for their prefetches. Prefetch reads go
+after urgent reads and before the others. With the read port loaded by other
+streams at 60 Gb/s (0.61 beats per cycle) the 60 reads fit in 160 cycles, so
+the bound asks for the head to stand that long. The held beats cover the MAC
+until the continued reads of all twelve ports have come through the read
+port.
+
 Registers, tables and counters
 ------------------------------
 

@@ -300,7 +300,7 @@ module wts_top (
 
   // time and gate outputs
   assign ptp_time_out = ptp_time;
-  assign gate_state = tas_gate_state;
+  assign gate_state   = tas_gate_state;
 
   // ptp
   wts_ptp u_ptp (
@@ -655,6 +655,9 @@ module wts_top (
       .csr_reg_sel(csr_reg_sel[WTS_REG_SEL_TX]),
       .bm_rd_valid(bm_rd_valid),
       .bm_rd(bm_rd),
+      // No frame is held until wts_bm fetches ahead
+      .bm_pf_hold({NUM_PORTS{1'b0}}),
+      .bm_pf_discard({NUM_PORTS{1'b0}}),
       .tx_e_tvalid(tx_e_tvalid),
       .tx_e_tready(tx_e_tready),
       .tx_e_tdata(tx_e_tdata),

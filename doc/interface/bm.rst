@@ -11,7 +11,11 @@ bits), the share record (number of copies and pool) and the end record
 (stored beats, bytes in the last beat and error).
 
 A frame is either stored and forwarded or cut through, and all its copies
-are handled the same way. The express prefetch is not built yet.
+are handled the same way. The express prefetch of the design document is not
+built yet. When it is, the idle express read context of a port will read up
+to the four beats of the head cell of the prefetched copy without finishing
+cells, continue the same copy when the selection releases it, and settle its
+queue charges when the dequeue arrives later.
 
 Normal operation
 ~~~~~~~~~~~~~~~~
@@ -57,6 +61,14 @@ a cell when it has read the cell's last beat, or when the release walker
 passes the cell. The cell returns to the free list in the cycle its reference
 count reaches zero.
 
+For a cut-through frame the share record holds the admitted copies plus one,
+and the retirement of the frame hands it to the release walker, which
+finishes every cell of the frame once more. A cut-through frame therefore
+keeps its cells until it has retired and every copy has read them. This is
+needed because the copies can finish the head cell long before the frame
+ends, and the records at the head cell (copies, end record) are still read
+at retirement.
+
 Read side
 ~~~~~~~~~
 
@@ -64,7 +76,9 @@ Each egress stream has one read context. ``bm_rd_ctx_free[s]`` is high while
 stream ``s`` has no copy being read, no dropped copy being released and no
 drop event of its own waiting (see Drops). A
 dequeue (``qm_deq_valid`` with ``qm_deq_drop`` low) loads the context, and
-its first beat can be read two cycles later. One beat is read per cycle over
+its first beat can be read in the next cycle. A cut-through copy whose frame
+has already retired waits one cycle more for the end record at its head
+cell. One beat is read per cycle over
 all streams. A context is eligible when it has a credit, is not waiting
 for the next cell's link and, for a cut-through copy, its next beat may be
 read (see below). Eligible contexts whose output FIFO level
@@ -137,8 +151,8 @@ buffer no earlier than the cycle after the end record.
      - ``err = 1`` on the last stored beat, 32 bytes
      - ``BUFFER_FULL``
 
-In every case the cells are released by the copies as they are read, never
-returned directly. A cut-through copy dequeued with ``qm_deq_drop`` is read
+In every case the cells are released by the copies as they are read and by
+the walker pass after retirement, never returned directly. A cut-through copy dequeued with ``qm_deq_drop`` is read
 to its end without output and without credits, because its frame may still
 be arriving. Its context stays busy meanwhile.
 
@@ -163,7 +177,9 @@ always sees every charge of the one before it. Let ``P`` be the ingress port
    * - Symbol
      - Value
    * - ``need``
-     - ``ceil(PORT_MAX_LEN[P] / 128)`` cells, reserved per copy at the decision
+     - ``ceil(PORT_MAX_LEN[P] / 128)`` cells, reserved per copy at the
+       decision. When the frame already holds that many cells or more at
+       the decision, ``need`` is one more than the cells it holds
    * - ``cells``
      - ``ceil(len / 128)`` for the stored length ``len``
    * - ``H``
@@ -198,19 +214,27 @@ Let ``nb`` and ``ns`` be the bulk and scheduled copies left after step 3. The
 descriptor pools are then checked for all copies of the frame at once:
 
 4. Bulk copies pass if ``Bd + nb <= D - Rd`` (with ``D - Rd`` taken as 0 when
-   negative). Scheduled copies pass if ``Sd + Bd + nb' + ns <= D``, where
-   ``nb'`` is ``nb`` if the bulk copies passed and 0 otherwise. Copies that
-   fail: ``ADMIT_DESC``.
+   negative) and ``Sd + Bd + nb <= D``. Scheduled copies pass if
+   ``Sd + Bd + nb' + ns <= D``, where ``nb'`` is ``nb`` if the bulk copies
+   passed and 0 otherwise. Copies that fail: ``ADMIT_DESC``.
 5. The frame is scheduled if any copy left is scheduled. A scheduled frame
-   passes if ``Sc + Bc + need <= NUM_CELLS - H``, a bulk frame if
-   ``Bc + need <= NUM_CELLS - H - Rc`` (0 when negative). If it fails, every
-   copy left is refused with ``ADMIT_CELLS``.
+   passes if ``Sc + Bc + need <= NUM_CELLS - H``. A bulk frame passes if
+   that holds and also ``Bc + need <= NUM_CELLS - H - Rc`` (0 when
+   negative). If the frame fails, every copy left is refused with
+   ``ADMIT_CELLS``.
 
 Bulk traffic can therefore never take the last ``Rc`` cells or ``Rd``
-descriptors, while scheduled traffic can use the whole pool. The headroom
-``H`` is never charged to any frame and covers the cells written before the
-decision. Note that the bulk copies of a scheduled frame ride on the
-scheduled pool.
+descriptors, while scheduled traffic can use the whole pool. Whatever the
+registers, ``Sc + Bc`` never exceeds ``NUM_CELLS - H`` and ``Sd + Bd`` never
+exceeds ``D``, so qm always has a free descriptor for an admitted copy. The
+headroom ``H`` is never charged to any frame and covers the cells written
+before the decision. Note that the bulk copies of a scheduled frame ride on
+the scheduled pool.
+
+After its decision a frame with admitted copies never holds more than
+``need`` cells. A beat that would take one more cell cuts the frame as if no
+cell were free (see Drops). This only happens when ``PORT_MAX_LEN`` of the
+ingress port was raised while the frame was arriving.
 
 Each admitted copy adds ``need`` to ``Qc[q]`` and ``Pc[p]`` and 1 to
 ``Qd[q]``, ``Pd[p]`` and ``Sd`` or ``Bd``. The frame adds ``need`` once to
@@ -320,8 +344,35 @@ one field of an event:
 
 A frame whose copies are all refused at admission has its remaining beats
 discarded, and its cells are returned when it retires. A frame that finds no
-free cell in mid-frame is cut: its later beats are dropped and its cells are
-returned at retirement.
+free cell in mid-frame, or that would grow past its reservation, is cut: its
+later beats are dropped and its cells are returned at retirement.
+
+Buffer exhaustion
+~~~~~~~~~~~~~~~~~
+
+``BUFFER_FULL`` is reached in two ways.
+
+A frame that grows past its reservation is cut. You can drive this at the
+ports as follows. Set ``PORT_MAX_LEN`` of a 1 Gb/s ingress port to 256, so
+``need`` is 2 cells. Send a 1,000-byte frame to a store-and-forward port.
+Its decision arrives while fewer than 128 bytes have been received. About
+500 cycles after its first word, well before its 256th byte, write 2000 to
+``PORT_MAX_LEN``. The frame is then received whole, but ``wts_bm`` cuts it
+at its third cell. No copy leaves, and the frame counts once as a
+``BUFFER_FULL`` frame drop at its ingress port. A cut-through frame cut the
+same way leaves with the error marker on its 256th byte.
+
+The free list can also run empty. The pool limits keep ``NUM_CELLS - H``
+cells for admitted frames, and the headroom ``H`` must hold every cell that
+is not charged. These are the cells written before the decision, the cells
+of frames that the decision dropped or whose copies were all refused until
+they retire, and the cells of returned frames that the walker has not yet
+freed. With static registers these stay below ``H`` at the rates of the
+ports, so ``BUFFER_FULL`` from an empty free list is not expected at the
+ports, and you should use the sequence above to test the drop. In the unit
+testbench the free list is emptied by holding the decisions while frames
+keep arriving, which ``wts_bm`` allows because it only relies on the first
+beat coming before the decision.
 
 Port reset
 ~~~~~~~~~~
@@ -356,8 +407,9 @@ Latencies
    * - k-th copy of that frame
      - 4 + (k - 1)
    * - ``qm_deq`` to the first ``bm_rd`` beat of the copy
-     - 3 with a credit and no other stream eligible, and for a cut-through
-       copy once its second beat is written or its frame has ended
+     - 2 with a credit and no other stream eligible, and for a cut-through
+       copy once its second beat is written or its frame has ended. 3 for
+       a cut-through copy whose frame has retired
    * - ``rst_n`` rising to ``bm_init_done``
      - ``NUM_CELLS`` + 1 (count RAM sweep)
 

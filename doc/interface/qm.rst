@@ -32,14 +32,20 @@ Dequeue
 
 The selection logic requests a dequeue for egress stream ``s`` with
 ``tas_deq_req[s]``, the class ``tas_deq_tc`` and the drop flag
-``tas_deq_drop``. A request is only considered while the head of its queue is
-valid and stream ``s`` is ready. A stream is ready while
-``bm_rd_ctx_free[s]`` is high and it has had no grant in the last three
-cycles. The second condition covers the grants that the buffer manager has
+``tas_deq_drop``. A request is only considered while stream ``s`` is ready.
+A stream is ready while ``bm_rd_ctx_free[s]`` is high and it has had no grant
+in the last three cycles. The second condition covers the grants that the buffer manager has
 not yet seen, because ``bm_rd_ctx_free[s]`` falls only in the cycle after
 ``qm_deq_valid``. Every dequeue of any kind therefore reaches the buffer
 manager while the stream's read context is free, and a stream is dequeued at
 most once every four cycles.
+
+You must raise a request only for a class whose head is valid
+(``qm_head_valid``) in the cycle before the request. That head stays valid
+until the request is granted, because nothing else takes it. The grant
+therefore does not look at the head again, and ``tas_deq_tc`` only selects
+the queue that the grant pops. A request for an invalid head is an error that
+the bound checker reports.
 
 One request is granted per cycle, round-robin over the streams, and
 ``qm_deq_grant[s]`` is high in the same cycle as the granted request. The
@@ -59,10 +65,10 @@ number of cycles after the grant.
    * - Grant of queue ``q`` holding another descriptor
      - ``qm_head_valid[q]`` high again from cycle ``t + 3``
    * - Enqueue into an empty queue ``q``
-     - ``qm_head_valid[q]`` high from cycle ``t + 2``
+     - ``qm_head_valid[q]`` high from cycle ``t + 1``
 
 In general the head of a queue is valid in cycle ``c`` when the queue holds a
-descriptor that was enqueued in cycle ``c - 2`` or earlier and the queue's
+descriptor that was enqueued in cycle ``c - 1`` or earlier and the queue's
 last grant was in cycle ``c - 3`` or earlier. ``qm_head_len`` and
 ``qm_head_ct`` are those of that descriptor whenever the head is valid.
 Because the head is invalid between a grant and the next head, the same head
@@ -74,8 +80,19 @@ The grant is taken first: it removes the head that was valid in that cycle,
 and the enqueued descriptor joins the tail after it. A queue that held one
 descriptor then holds only the new one, whose head is valid from cycle
 ``t + 3``. A grant needs a valid head, so an empty queue is never granted.
-An enqueue into a queue that a grant emptied one or two cycles earlier is an
-enqueue into an empty queue, and its head is valid two cycles after it.
+An enqueue into a queue that a grant in cycle ``g`` emptied is an enqueue
+into an empty queue, and its head is valid from cycle ``g + 3``, which is two
+cycles after an enqueue in cycle ``g + 1`` and one cycle after an enqueue in
+cycle ``g + 2``.
+
+Express prefetch
+^^^^^^^^^^^^^^^^
+
+The express prefetch of the design document is not built. When it is, the
+unit will read the head descriptor of the class that the selection logic
+names for a port's prefetch, in a cycle in which no dequeue reads the
+descriptor RAM, and pass it to the buffer manager without popping the queue.
+The head cache and the dequeue timing above stay as they are.
 
 Per-port reset
 ^^^^^^^^^^^^^^

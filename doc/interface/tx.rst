@@ -120,11 +120,23 @@ copy's last read beat has ``err`` set.
 Transmission
 ^^^^^^^^^^^^
 
-A frame starts on the MAC interface when its last output beat is in the FIFO
-or when the FIFO holds 4 output beats (128 bytes) of it. A frame of up to 128
-bytes after its edits is therefore always sent whole from the FIFO. A PTP event
-frame must in addition have its timestamp record ready, as the next sections
-describe. Once the
+A frame starts on the MAC interface when its first output beat is at the head
+of the FIFO and one of these holds:
+
+- its last output beat is in the FIFO;
+- the FIFO holds 4 output beats (128 bytes) of it;
+- the FIFO entries plus the read beats of the stream that have passed
+  ``bm_rd`` but have not yet reached the FIFO number at least 5.
+
+A read beat counts as not yet in the FIFO until the entry that holds its last
+byte is written or its credit is returned. The third rule starts a frame up to
+3 cycles before its fourth output beat is written. It asks for one beat more
+than the second rule, because an edit can leave the last byte of one beat
+waiting for the next beat, and every beat after the first entry then gives
+one output beat within the 3 cycles of the edit pipeline. A frame of up to 128
+bytes after its edits has therefore been read whole when it starts. A PTP
+event frame must in addition have its timestamp record ready, as the next
+sections describe. Once the
 first word is valid, ``tvalid`` stays high until the last word is accepted,
 and every word but the last has all 8 bytes enabled.
 
@@ -132,12 +144,12 @@ To keep a frame free of gaps, the buffer manager must deliver the remaining
 beats in time. The MAC can accept word ``w`` of a frame no earlier than
 ``(w - 8) * 24.576 Gb/s / R`` cycles after the first word, where ``R`` is the
 port's line rate, and a beat takes 4 cycles from ``bm_rd`` to the gearbox.
-With 4 beats banked at the start and 8 credits, this is met when the buffer
-manager serves every stream that holds a credit and has a beat ready at least
-once every ``floor(98.3 / R)`` cycles with ``R`` in Gb/s (9 cycles at
-10 Gb/s, 19 at 5 Gb/s, 39 at 2.5 Gb/s and 98 at 1 Gb/s). A returned credit
-then reaches the FIFO as a beat at least 15 cycles before it is needed at
-10 Gb/s. For a cut-through copy the same holds when the ingress port delivers
+With 4 beats banked at the start (or due within 3 cycles) and 8 credits,
+this is met when the buffer manager serves every stream that holds a credit
+and has a beat ready at least once every ``floor(98.3 / R)`` cycles with
+``R`` in Gb/s (9 cycles at 10 Gb/s, 19 at 5 Gb/s, 39 at 2.5 Gb/s and 98 at
+1 Gb/s). A returned credit then reaches the FIFO as a beat at least 12 cycles
+before it is needed at 10 Gb/s. For a cut-through copy the same holds when the ingress port delivers
 at least at the egress rate, which the cut-through rule ensures.
 
 If a word is still missing when the MAC could take it, the unit ends the frame
@@ -145,6 +157,44 @@ with a one-byte word of value 0x00 with ``tlast`` and ``tuser`` set, and
 discards the rest of the frame as it arrives. This keeps the MAC contract but
 loses the frame, and it happens only when the buffer manager misses the
 requirement above.
+
+Held frames
+^^^^^^^^^^^
+
+The express prefetch of the design document fetches the first beats of a
+port's next express frame before it may start. The unit keeps such a frame in
+the express FIFO with two inputs per port, which nothing drives yet because
+the prefetch of ``wts_bm`` is not built (``wts_top`` ties them low).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Width
+     - Meaning
+   * - ``bm_pf_hold``
+     - P
+     - While high, the express stream of the port starts no frame
+   * - ``bm_pf_discard``
+     - P
+     - One-cycle pulse that drops the held frame
+
+You may raise ``bm_pf_hold[p]`` only in a cycle after one in which
+``tx_stream_busy[2 * p]`` is low, so every beat that arrives while it is high
+belongs to the held frame. While the frame is held, ``tx_stream_busy[2 * p]``
+stays low, because the selection must be able to choose it. When the hold
+falls, the frame starts as soon as its start rule is met. A whole held frame
+meets it, and so do 4 held beats unless the edits remove bytes from the
+frame, in which case they give only 3 output beats and the frame waits for
+its fifth beat. Send at most one held frame at a time.
+
+A discard pulse, given while the hold is high and at least 4 cycles after the
+last held beat was on ``bm_rd``, drops every entry of the held frame and its
+timestamp record, returns their credits, and gives no ``tx_stat`` event. Later
+beats of the frame are dropped as well. If the held frame had not ended, the
+credit of its last beat comes back when the next first beat of the stream
+passes the edit pipeline. You can keep the hold high and send the beats of
+another frame, or lower it.
 
 Per-port reset
 ^^^^^^^^^^^^^^
@@ -206,7 +256,10 @@ Latency
    * - Beat on ``bm_rd`` to FIFO entry written
      - 3
    * - Beat on ``bm_rd`` that meets the start rule to first word valid
-     - 4
+     - 4, or 2 when it meets the rule of beats not yet in the FIFO
+   * - First cycle with ``bm_pf_hold`` low, for a held frame that meets the
+       start rule, to first word valid
+     - 1
    * - Last word of a FIFO entry taken to its credit pulse
      - 1, later while earlier credits are queued
    * - Beat on ``bm_rd`` that completes a one-step record to first word

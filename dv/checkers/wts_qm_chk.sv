@@ -88,8 +88,14 @@ module wts_qm_chk #(
   // Compare the head cache with the shadow lists
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      head_wrong[q] = qm_head_valid[q] &&
-          (shadow[q].size() == 0 || shadow[q][0] != {qm_head_ct[q], qm_head_len[q*11+:11]});
+      // A descriptor entering an empty queue shows in the head cache in the
+      // cycle its list update runs, before the shadow list takes it
+      if (shadow[q].size() == 0) begin
+        head_wrong[q] = qm_head_valid[q] && !(enq_accept_s1 && enq_queue_s1 == q &&
+            {enq_ct_s1, enq_len_s1} == {qm_head_ct[q], qm_head_len[q*11+:11]});
+      end else begin
+        head_wrong[q] = qm_head_valid[q] && shadow[q][0] != {qm_head_ct[q], qm_head_len[q*11+:11]};
+      end
       head_missing[q] = !qm_head_valid[q] && shadow[q].size() != 0 && !granted_1[q] &&
           !granted_2[q] && !(deq_valid_s0 && deq_queue_s0 == q);
     end

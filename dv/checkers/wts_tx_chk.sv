@@ -20,7 +20,10 @@ module wts_tx_chk #(
     input logic [NUM_PORTS-1:0] tx_p_tlast,
     input logic [NUM_PORTS-1:0] tx_p_tuser,
     input logic [NUM_PORTS-1:0] csr_port_rst,
-    input logic [2*NUM_PORTS-1:0] tx_credit
+    input logic [2*NUM_PORTS-1:0] tx_credit,
+    input logic [NUM_PORTS-1:0] bm_pf_hold,
+    input logic [NUM_PORTS-1:0] bm_pf_discard,
+    input logic [2*NUM_PORTS-1:0] tx_stream_busy
 );
 
   `include "wts_defs.vh"
@@ -121,6 +124,21 @@ module wts_tx_chk #(
     else $error("wts_tx: stream %0d got a beat without a credit", s);
   end
 
+  // Prefetch hold of the express streams
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    a_hold_on_idle :
+    assert property ($rose(bm_pf_hold[p]) |-> $past(!tx_stream_busy[2*p]))
+    else $error("wts_tx: port %0d hold raised while its express stream is busy", p);
+
+    a_hold_no_start :
+    assert property (bm_pf_hold[p] && !$past(tvalid[2*p]) |-> !tvalid[2*p])
+    else $error("wts_tx: port %0d express frame started while held", p);
+
+    a_discard_held :
+    assert property (bm_pf_discard[p] |-> bm_pf_hold[p])
+    else $error("wts_tx: port %0d discard without hold", p);
+  end
+
 endmodule
 
 bind wts_tx wts_tx_chk #(
@@ -143,5 +161,8 @@ bind wts_tx wts_tx_chk #(
     .tx_p_tlast(tx_p_tlast),
     .tx_p_tuser(tx_p_tuser),
     .csr_port_rst(csr_port_rst),
-    .tx_credit(tx_credit)
+    .tx_credit(tx_credit),
+    .bm_pf_hold(bm_pf_hold),
+    .bm_pf_discard(bm_pf_discard),
+    .tx_stream_busy(tx_stream_busy)
 );

@@ -24,7 +24,10 @@ module wts_tx_stream_chk (
     input logic tsq_valid,
     input logic discard_first,
     input logic discard_head,
-    input logic [4:0] discard_count
+    input logic [4:0] discard_count,
+    input logic read_beat,
+    input logic [3:0] beats_inflight,
+    input logic [3:0] beats_landed
 );
 
   `include "wts_defs.vh"
@@ -73,6 +76,11 @@ module wts_tx_stream_chk (
   assert property ((discard_first || discard_head) |-> discard_count < 5'd30)
   else $error("wts_tx_stream: discard count %0d about to wrap", discard_count);
 
+  // Beats between the read port and the FIFO
+  a_inflight_range :
+  assert property (int'(beats_inflight) + int'(read_beat) - int'(beats_landed) inside {[0 : WTS_TX_CREDITS]})
+  else $error("wts_tx_stream: %0d read beats in flight", beats_inflight);
+
   a_capture_free :
   assert property (ts_capture |-> !ts_captured)
   else $error("wts_tx_stream: strobe captured over an unread capture");
@@ -103,5 +111,8 @@ bind wts_tx_stream wts_tx_stream_chk u_wts_tx_stream_chk (
     .tsq_valid(tsq_valid),
     .discard_first(discard_first),
     .discard_head(discard_head),
-    .discard_count(discard_count)
+    .discard_count(discard_count),
+    .read_beat(read_beat),
+    .beats_inflight(beats_inflight),
+    .beats_landed(beats_landed)
 );

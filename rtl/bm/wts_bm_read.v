@@ -234,6 +234,10 @@ module wts_bm_read (
   assign deq_release_sched = qm_deq_desc[WTS_DESC_SCHED_LSB];
   assign deq_release_cells = deq_cells;
 
+  // Dequeue of the last cycle, whose share record is read now
+  reg deq_r1_valid;
+  reg [SIDX_W-1:0] deq_r1_stream;
+
   // Pick a context, urgent ones first. A cut-through context holds back the
   // newest beat of its writer until the next one is stored or the frame
   // ends, because the beat that turns out to be the last must carry the
@@ -308,11 +312,15 @@ module wts_bm_read (
   assign link_rd_en = rd_fire && rd_cross;
   assign link_rd_addr = rd_cell;
 
+  // Take the share record from the RAM while it is being loaded, because a
+  // context can read in the cycle after its dequeue
+  wire rd_share_bypass = deq_r1_valid && (deq_r1_stream == rd_stream);
+
   // Count the cell once its last beat is read
   assign done_valid = rd_fire && ((rd_slot == LAST_SLOT) || rd_last);
   assign done_cell = rd_cell;
-  assign done_copies = ctx_copies[rd_stream];
-  assign done_pool = ctx_pool[rd_stream];
+  assign done_copies = rd_share_bypass ? share_rd_data[WTS_BM_COPIES_W-1:0] : ctx_copies[rd_stream];
+  assign done_pool = rd_share_bypass ? share_rd_data[WTS_BM_COPIES_W] : ctx_pool[rd_stream];
 
   // Beat in flight
   reg r1_valid;
@@ -355,11 +363,7 @@ module wts_bm_read (
     end
   end
 
-
   // Remember which context waits for its share record
-  reg deq_r1_valid;
-  reg [SIDX_W-1:0] deq_r1_stream;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       deq_r1_valid  <= 1'b0;
@@ -447,7 +451,7 @@ module wts_bm_read (
       end
       if (deq_load) begin
         ctx_active[deq_sidx] <= 1'b1;
-        ctx_ready[deq_sidx] <= 1'b0;
+        ctx_ready[deq_sidx] <= !deq_ct || probe_hit;
         ctx_first[deq_sidx] <= 1'b1;
         ctx_link_wait[deq_sidx] <= 1'b0;
         ctx_ct[deq_sidx] <= deq_ct;

@@ -76,7 +76,6 @@ module wts_qm (
   reg qm_init_done_q;
 
   // Dequeue request decode
-  reg [WTS_NUM_TC-1:0] port_head_valid_s0;
   wire [NUM_STREAMS-1:0] stream_ready_s0;
   reg [NUM_STREAMS-1:0] deq_req_ok_s0;
   reg [NUM_PORTS-1:0] flush_req_s0;
@@ -131,12 +130,13 @@ module wts_qm (
   // though its context still reads free.
   assign stream_ready_s0 = bm_rd_ctx_free & ~(grant_s1 | grant_s2 | grant_s3);
 
-  // Pass a request only while its head is valid and its context is free
+  // Pass a request while its context is free. The head is not looked up
+  // here, to keep tas_deq_tc off the grant path. tas only requests a valid
+  // head, and that head stays valid until the request is granted, which the
+  // bound checker asserts.
   always @(*) begin
     for (stream = 0; stream < NUM_STREAMS; stream = stream + 1) begin
-      port_head_valid_s0 = qm_head_valid_q[(stream/2)*WTS_NUM_TC+:WTS_NUM_TC];
-      deq_req_ok_s0[stream] = tas_deq_req[stream] && stream_ready_s0[stream] &&
-          port_head_valid_s0[tas_deq_tc[stream*WTS_TC_W+:WTS_TC_W]];
+      deq_req_ok_s0[stream] = tas_deq_req[stream] && stream_ready_s0[stream];
     end
   end
 
@@ -241,6 +241,16 @@ module wts_qm (
       (!free_fifo_empty || fresh_left_s1);
   wire [INDEX_W-1:0] enq_index_s1 = free_fifo_empty ? qm_fresh_count[INDEX_W-1:0] : free_fifo_data;
 
+  // Show a descriptor that enters an empty queue in the head cache one cycle
+  // ahead of the list update. A queue that the list update of this cycle
+  // empties or fills takes the normal path instead.
+  wire [WTS_PORT_W-1:0] enq_port_s0 = bm_enq_desc[WTS_DESC_PORT_LSB+:WTS_PORT_W];
+  wire [QUEUE_INDEX_W-1:0] enq_queue_s0 = {
+    enq_port_s0[PORT_INDEX_W-1:0], bm_enq_desc[WTS_DESC_TC_LSB+:WTS_TC_W]
+  };
+  wire enq_early_s0 = bm_enq_valid && (enq_port_s0 <= LAST_PORT) && !qm_nonempty[enq_queue_s0] &&
+      !(enq_accept_s1 && (enq_queue_s1 == enq_queue_s0));
+
   // Resolve an enqueue and a dequeue of one queue in the same cycle
   wire enq_same_s1 = deq_valid_s1 && enq_accept_s1 && (enq_queue_s1 == deq_queue_s1);
   wire enq_forward_s1 = enq_same_s1 && deq_last_s1;
@@ -341,6 +351,7 @@ module wts_qm (
       wire enq_here_s1 = enq_accept_s1 && (enq_queue_s1 == QUEUE);
       wire empties_here_s1 = deq_empties_s1 && (deq_queue_s1 == QUEUE);
       wire load_here_s2 = load_valid_s2 && (load_queue_s2 == QUEUE);
+      wire early_here_s0 = enq_early_s0 && (enq_queue_s0 == QUEUE);
 
       // List occupancy and head cache
       always @(posedge clk or negedge rst_n) begin
@@ -358,11 +369,14 @@ module wts_qm (
 
           if (grant_here_s0) begin
             qm_head_valid_q[q] <= 1'b0;
-          end else if ((enq_here_s1 && enq_to_empty_s1) || load_here_s2) begin
+          end else if (early_here_s0 || (enq_here_s1 && enq_to_empty_s1) || load_here_s2) begin
             qm_head_valid_q[q] <= 1'b1;
           end
 
-          if (enq_here_s1 && enq_to_empty_s1) begin
+          if (early_here_s0) begin
+            qm_head_len_q[q*WTS_LEN_W+:WTS_LEN_W] <= bm_enq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W];
+            qm_head_ct_q[q] <= bm_enq_desc[WTS_DESC_CT_LSB];
+          end else if (enq_here_s1 && enq_to_empty_s1) begin
             qm_head_len_q[q*WTS_LEN_W+:WTS_LEN_W] <= enq_len_s1;
             qm_head_ct_q[q] <= enq_ct_s1;
           end else if (load_here_s2) begin

@@ -10,6 +10,8 @@ module wts_tx (
     csr_reg_sel,
     bm_rd_valid,
     bm_rd,
+    bm_pf_hold,
+    bm_pf_discard,
     tx_e_tvalid,
     tx_e_tready,
     tx_e_tdata,
@@ -63,6 +65,8 @@ module wts_tx (
   input wire csr_reg_sel;
   input wire bm_rd_valid;
   input wire [WTS_RD_W-1:0] bm_rd;
+  input wire [NUM_PORTS-1:0] bm_pf_hold;
+  input wire [NUM_PORTS-1:0] bm_pf_discard;
   output wire [NUM_PORTS-1:0] tx_e_tvalid;
   input wire [NUM_PORTS-1:0] tx_e_tready;
   output wire [NUM_PORTS * WTS_WORD_DATA_W-1:0] tx_e_tdata;
@@ -168,6 +172,17 @@ module wts_tx (
 
   wire [31:0] resid_ahead4_lo = resid_ahead[AHEAD_DEPTH-1][31:0];
 
+  // Prefetch hold and discard act on express streams only
+  wire [NUM_STREAMS-1:0] stream_hold;
+  wire [NUM_STREAMS-1:0] stream_discard;
+  wire [NUM_STREAMS-1:0] stream_held;
+
+  // Mark a stream whose held frame was discarded while its last beat still
+  // owes a credit in the edit state. The edit state reads busy until the next
+  // first beat of the stream cancels it, which must not keep the stream busy.
+  reg [NUM_STREAMS-1:0] edit_orphan;
+  wire [NUM_STREAMS-1:0] read_first;
+
   // Per-stream FIFOs and gearboxes
   wire [NUM_STREAMS-1:0] stream_tvalid;
   wire [NUM_STREAMS-1:0] stream_tready;
@@ -194,6 +209,9 @@ module wts_tx (
           .clk(clk),
           .rst_n(rst_n),
           .port_reset(port_reset[g/2]),
+          .read_beat(bm_rd_valid && (bm_rd[WTS_RD_STREAM_LSB+:WTS_STREAM_W] == g[WTS_STREAM_W-1:0])),
+          .hold(stream_hold[g]),
+          .discard(stream_discard[g]),
           .push0(edit_push0 && stream_hit),
           .push1(edit_push1 && stream_hit),
           .push_entry0(edit_entry0),
@@ -224,8 +242,22 @@ module wts_tx (
           .stat_record(stat_record[WTS_TX_STATQ_W*g+:WTS_TX_STATQ_W]),
           .credit(tx_credit[g]),
           .busy(stream_busy[g]),
-          .quiesced(stream_quiesced[g])
+          .quiesced(stream_quiesced[g]),
+          .held(stream_held[g])
       );
+
+      assign read_first[g] = bm_rd_valid && bm_rd[WTS_RD_FIRST_LSB] &&
+          (bm_rd[WTS_RD_STREAM_LSB+:WTS_STREAM_W] == g[WTS_STREAM_W-1:0]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          edit_orphan[g] <= 1'b0;
+        end else if (read_first[g] || port_reset[g/2]) begin
+          edit_orphan[g] <= 1'b0;
+        end else if (stream_discard[g] && stream_held[g]) begin
+          edit_orphan[g] <= 1'b1;
+        end
+      end
     end
 
     // Map streams onto the express and preemptable MAC interfaces
@@ -258,12 +290,18 @@ module wts_tx (
       assign stream_sof_offset[WTS_SUBCYCLE_W*PREEMPTABLE+:WTS_SUBCYCLE_W] =
           tx_p_sof_offset[WTS_SUBCYCLE_W*g+:WTS_SUBCYCLE_W];
 
+      assign stream_hold[EXPRESS] = bm_pf_hold[g];
+      assign stream_hold[PREEMPTABLE] = 1'b0;
+      assign stream_discard[EXPRESS] = bm_pf_discard[g];
+      assign stream_discard[PREEMPTABLE] = 1'b0;
+
       assign tx_port_quiesced[g] = csr_port_rst_req[g] &&
           stream_quiesced[EXPRESS] && stream_quiesced[PREEMPTABLE];
     end
   endgenerate
 
-  assign tx_stream_busy = stream_busy | edit_busy;
+  // A held frame leaves the stream free for the selection to release it
+  assign tx_stream_busy = (stream_busy | (edit_busy & ~edit_orphan)) & ~stream_held;
 
   // Serialize the statistics records
   wire [NUM_STREAMS-1:0] stat_grant;

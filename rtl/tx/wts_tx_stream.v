@@ -4,6 +4,9 @@ module wts_tx_stream (
     clk,
     rst_n,
     port_reset,
+    read_beat,
+    hold,
+    discard,
     push0,
     push1,
     push_entry0,
@@ -34,7 +37,8 @@ module wts_tx_stream (
     stat_record,
     credit,
     busy,
-    quiesced
+    quiesced,
+    held
 );
 
   `include "wts_defs.vh"
@@ -46,6 +50,9 @@ module wts_tx_stream (
   input wire clk;
   input wire rst_n;
   input wire port_reset;
+  input wire read_beat;
+  input wire hold;
+  input wire discard;
   input wire push0;
   input wire push1;
   input wire [WTS_TXQ_W-1:0] push_entry0;
@@ -77,6 +84,7 @@ module wts_tx_stream (
   output wire credit;
   output wire busy;
   output wire quiesced;
+  output wire held;
 
   function [WTS_TX_FIFO_PTR_W-1:0] next_slot;
     input [WTS_TX_FIFO_PTR_W-1:0] slot;
@@ -156,10 +164,29 @@ module wts_tx_stream (
   wire [WTS_WORD_KEEP_W-1:0] word_keep = word_entry_end ? (8'hFF >> (3'd7 - word_tail)) : 8'hFF;
   wire [WTS_TX_WORD_COUNT_W-1:0] word_count = word_entry_end ? {1'b0, word_tail} + 1'b1 : 4'd8;
 
-  // Start a frame only when it is whole or deep enough to run without a gap
+  // Count read beats whose credit is not yet in a FIFO entry or returned
+  reg [WTS_TX_CREDIT_COUNT_W-1:0] beats_inflight;
+  wire [WTS_TX_CREDIT_COUNT_W-1:0] beats_landed =
+      {2'd0, push0 ? push_entry0[WTS_TXQ_CREDITS_LSB+:WTS_TXQ_CREDITS_W] : 2'd0} +
+      {2'd0, push1 ? push_entry1[WTS_TXQ_CREDITS_LSB+:WTS_TXQ_CREDITS_W] : 2'd0} +
+      {2'd0, credit_direct};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_inflight <= {WTS_TX_CREDIT_COUNT_W{1'b0}};
+    end else begin
+      beats_inflight <= beats_inflight + {3'd0, read_beat} - beats_landed;
+    end
+  end
+
+  // Start a frame only when it is whole or deep enough to run without a gap.
+  // Beats still in the edit pipeline count as well, with one beat of margin,
+  // because a beat that owes its credit to the next entry lands only with it.
   wire ts_ready;
-  wire start_ready = head_valid && head_first && (!head_event || ts_ready) &&
-      ((fifo_last_count != {WTS_TX_FIFO_COUNT_W{1'b0}}) || (fifo_count >= START_BEATS));
+  wire [WTS_TX_CREDIT_COUNT_W:0] start_level = {1'b0, fifo_count} + {1'b0, beats_inflight};
+  wire start_deep = (fifo_count >= START_BEATS) || (start_level > {1'b0, START_BEATS});
+  wire start_ready = head_valid && head_first && !hold && (!head_event || ts_ready) &&
+      ((fifo_last_count != {WTS_TX_FIFO_COUNT_W{1'b0}}) || start_deep);
 
   // Output word register
   reg out_valid;
@@ -180,6 +207,10 @@ module wts_tx_stream (
   reg gear_load;
   reg gear_end;
 
+  // Drop a held frame that was not released. Its later entries are not
+  // first entries, so the idle gearbox drops them as they come.
+  wire discard_held = discard && hold && (gear_state == WTS_TXG_IDLE) && head_valid && head_first;
+
   always @(*) begin
     fifo_pop = 1'b0;
     gear_load = 1'b0;
@@ -187,7 +218,7 @@ module wts_tx_stream (
     gear_state_next = gear_state;
     case (gear_state)
       WTS_TXG_IDLE: begin
-        if (port_reset || (head_valid && !head_first)) begin
+        if (port_reset || discard_held || (head_valid && !head_first)) begin
           fifo_pop = head_valid;
         end else if (start_ready && out_free) begin
           gear_load = 1'b1;
@@ -448,6 +479,8 @@ module wts_tx_stream (
     end
   end
 
+  // A held event frame owns the newest record, because nothing follows it
+  wire tsq_drop = discard_held && head_event && tsq_valid;
   wire [WTS_TX_TSQ_COUNT_W-1:0] tsq_count_push = tsq_count + {2'b00, ts_push};
 
   always @(posedge clk or negedge rst_n) begin
@@ -456,12 +489,12 @@ module wts_tx_stream (
     end else if (port_reset) begin
       tsq_count <= {WTS_TX_TSQ_COUNT_W{1'b0}};
     end else begin
-      tsq_count <= tsq_count_push - {2'b00, tsq_pop};
+      tsq_count <= tsq_count_push - {2'b00, tsq_pop} - {2'b00, tsq_drop};
     end
   end
 
   // Count the cycles the oldest record has stood unchanged
-  wire head_change = tsq_pop || (ts_push && !tsq_valid) ||
+  wire head_change = tsq_pop || tsq_drop || (ts_push && !tsq_valid) ||
       (field_merge && (tsq_newest == {WTS_TX_TSQ_COUNT_W{1'b0}}));
   reg [WTS_TX_PRIME_W-1:0] prime_count;
   wire primed = (prime_count == WTS_TX_PRIME_CYCLES[WTS_TX_PRIME_W-1:0]);
@@ -580,5 +613,6 @@ module wts_tx_stream (
   assign credit = credit_out;
   assign busy = head_valid || (gear_state != WTS_TXG_IDLE) || out_valid;
   assign quiesced = (gear_state != WTS_TXG_SEND) && !out_valid;
+  assign held = hold && (gear_state == WTS_TXG_IDLE) && !out_valid;
 
 endmodule

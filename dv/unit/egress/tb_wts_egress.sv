@@ -14,7 +14,7 @@ module tb_wts_egress;
   localparam int BEAT = WTS_BEAT_BYTES;
 
   // Queue timing from the specification
-  localparam int ENQ_TO_HEAD = 2;
+  localparam int ENQ_TO_HEAD = 1;
   localparam int GRANT_TO_HEAD = 3;
   localparam int GRANT_TO_DEQ = 3;
 
@@ -64,6 +64,10 @@ module tb_wts_egress;
   logic csr_tbl_valid;
   logic [WTS_TBL_ID_W-1:0] csr_tbl_id;
   logic [WTS_TBL_OP_W-1:0] csr_tbl_op;
+  logic [WTS_TBL_INDEX_W-1:0] csr_tbl_index;
+  logic [WTS_TBL_DATA_W-1:0] csr_tbl_wdata;
+  logic [WTS_TIME_W-1:0] ptp_time;
+  logic [WTS_TIME_W-1:0] ptp_lead_time;
 
   // Unit outputs
   wire qm_deq_valid;
@@ -130,10 +134,10 @@ module tb_wts_egress;
       .csr_tbl_valid(csr_tbl_valid),
       .csr_tbl_id(csr_tbl_id),
       .csr_tbl_op(csr_tbl_op),
-      .csr_tbl_index('0),
-      .csr_tbl_wdata('0),
-      .ptp_time('0),
-      .ptp_lead_time('0),
+      .csr_tbl_index(csr_tbl_index),
+      .csr_tbl_wdata(csr_tbl_wdata),
+      .ptp_time(ptp_time),
+      .ptp_lead_time(ptp_lead_time),
       .ptp_step(1'b0),
       .qm_head_valid(qm_head_valid),
       .qm_head_len(qm_head_len),
@@ -228,6 +232,27 @@ module tb_wts_egress;
   // Idle slopes of classes 4 to 6 in 2^-20 bytes per cycle (0.03, 0.05, 0.1 bytes)
   localparam longint shaper_slope[3] = '{31457, 52429, 104858};
 
+  // Time base, running only while gate lists are tested
+  bit time_on;
+  bit lists_on;
+  longint lead_ns;
+  longint lead_frac;
+  longint time_hist[WTS_PTP_LEAD+1];
+
+  always @(negedge clk) begin
+    if (time_on) begin
+      automatic longint total = lead_frac + longint'(WTS_ADDEND_NOMINAL);
+      lead_ns   = lead_ns + (total >>> 32);
+      lead_frac = total & 64'hFFFF_FFFF;
+      for (int i = WTS_PTP_LEAD; i > 0; i--) time_hist[i] = time_hist[i-1];
+      time_hist[0] = lead_ns;
+      ptp_lead_time = {48'(lead_ns / 1000000000), 32'(lead_ns % 1000000000), 32'(lead_frac)};
+      ptp_time = {
+        48'(time_hist[WTS_PTP_LEAD] / 1000000000), 32'(time_hist[WTS_PTP_LEAD] % 1000000000), 32'd0
+      };
+    end
+  end
+
   // Stimulus knobs
   int enq_percent;
   bit directed_enq;
@@ -284,7 +309,7 @@ module tb_wts_egress;
     return ((len + 4 < 64) ? 64 : len + 4) + 20;
   endfunction
 
-  // A head is visible two cycles after its enqueue and three after the last grant
+  // A head is visible one cycle after its enqueue and three after the last grant
   function automatic bit visible(int q, int c);
     if (model_queue[q].size() == 0) return 0;
     return model_queue[q][0].enq_cycle <= c - ENQ_TO_HEAD && last_grant[q] <= c - GRANT_TO_HEAD;
@@ -370,7 +395,9 @@ module tb_wts_egress;
             automatic bit eligible = visible_prev[q] && pmac_prev[q] == s[0];
             if (eligible && (shaper_ok || oversize(model_queue[q][0], q))) best = h;
           end
-          check(tc == best, $sformatf("stream %0d requests class %0d, model %0d", s, tc, best));
+          if (!lists_on) begin
+            check(tc == best, $sformatf("stream %0d requests class %0d, model %0d", s, tc, best));
+          end
           check(ctx_free_prev[s] && !rst_prev[p] && tx_en_prev[p], $sformatf(
                 "stream %0d request while busy, in reset or disabled", s));
           if (model_queue[queue_of(p, tc)].size() != 0) begin
@@ -915,6 +942,126 @@ module tb_wts_egress;
     end
   endtask
 
+  // Gate list table write
+  task automatic write_gate_entry(int port, int entry, bit [7:0] gates, int interval);
+    automatic int waited = 0;
+    @(negedge clk);
+    csr_tbl_valid = 1'b1;
+    csr_tbl_id = WTS_TBL_GATE_LIST;
+    csr_tbl_op = WTS_TBL_OP_WRITE;
+    csr_tbl_index = WTS_TBL_INDEX_W'(port * WTS_TAS_LIST_DEPTH + entry);
+    csr_tbl_wdata = '0;
+    csr_tbl_wdata[7:0] = gates;
+    csr_tbl_wdata[63:32] = 32'(interval);
+    @(negedge clk);
+    csr_tbl_valid = 1'b0;
+    while (!tas_tbl_ack && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(tas_tbl_ack && tas_tbl_status == WTS_TBL_OK, $sformatf(
+          "port %0d gate entry %0d written", port, entry));
+  endtask
+
+  task automatic reg_write(int port, int offset, int wdata);
+    automatic int rdata;
+    automatic bit err;
+    reg_access(1, port, offset, wdata, rdata, err);
+    check(!err, $sformatf("port %0d write of offset %h accepted", port, offset));
+  endtask
+
+  // Twelve ports send preemptable frames, and class 7 opens on all of them in
+  // one cycle. The express start of each port is its grant plus the path of
+  // the design document for an idle read port, against the bound of 4 cycles.
+  localparam int EXPRESS_BOUND = 4;
+  localparam int EXPRESS_PATH = GRANT_TO_DEQ + 2 + 4 + 2;
+  localparam int GATE_INTERVAL = 3000;
+
+  task automatic express_all_ports();
+    automatic longint base;
+    automatic int open_cycle[NUM_PORTS];
+    automatic int grant_cycle[NUM_PORTS];
+    automatic int waited = 0;
+    automatic int worst = 0;
+
+    // Preemptable classes 0 to 6, express class 7
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      csr_port_preempt_en[p] = 1'b1;
+      csr_port_preempt_class[p*WTS_NUM_TC+:WTS_NUM_TC] = 8'h7F;
+      mac_verify_status[p*2+:2] = WTS_VERIFY_DISABLED;
+      csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W] = (p >= NUM_PORTS * 2 / 3) ? WTS_SPEED_10G :
+          WTS_SPEED_2G5;
+    end
+    time_on = 1;
+    run(20);
+
+    // Same list on every port: class 7 closed, then open
+    base = ((lead_ns + 40000) / (2 * GATE_INTERVAL) + 1) * (2 * GATE_INTERVAL);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      write_gate_entry(p, 0, 8'h7F, GATE_INTERVAL);
+      write_gate_entry(p, 1, 8'hFF, GATE_INTERVAL);
+      reg_write(p, int'(WTS_TAS_REG_ADMIN_LIST_LEN), 2);
+      reg_write(p, int'(WTS_TAS_REG_ADMIN_CYCLE_TIME), 2 * GATE_INTERVAL);
+      reg_write(p, int'(WTS_TAS_REG_ADMIN_BASE_NS), int'(base % 1000000000));
+      reg_write(p, int'(WTS_TAS_REG_ADMIN_BASE_SEC_LO), int'(base / 1000000000));
+    end
+    lists_on = 1;
+    for (int p = 0; p < NUM_PORTS; p++) reg_write(p, int'(WTS_TAS_REG_GATE_CTRL), 3);
+    $display("egress: lists start at %0d ns, class 7 opens at %0d ns", base, base + GATE_INTERVAL);
+
+    // Preemptable frames in flight on every port across the gate event
+    tx_fixed = 1500;
+    while (time_hist[WTS_PTP_LEAD] < base + 200) run(1);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      enqueue_now(p, 0, 1500);
+      enqueue_now(p, 0, 1500);
+    end
+    while (time_hist[WTS_PTP_LEAD] < base + GATE_INTERVAL / 2) run(1);
+    for (int p = 0; p < NUM_PORTS; p++) enqueue_now(p, 7, 200);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      open_cycle[p]  = -1;
+      grant_cycle[p] = -1;
+    end
+
+    // Note the gate opening and the express grant of every port
+    while (waited < 3000) begin
+      @(negedge clk);
+      waited++;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (open_cycle[p] < 0 && time_hist[WTS_PTP_LEAD] >= base &&
+            tas_gate_state[p*WTS_NUM_TC+7]) begin
+          open_cycle[p] = cycle;
+        end
+        if (open_cycle[p] >= 0 && grant_cycle[p] < 0 && qm_deq_grant[2*p]) grant_cycle[p] = cycle;
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      automatic int start = grant_cycle[p] + EXPRESS_PATH;
+      check(open_cycle[p] >= 0 && open_cycle[p] == open_cycle[0], $sformatf(
+            "port %0d class 7 opens in cycle %0d with port 0", p, open_cycle[p]));
+      check(grant_cycle[p] >= 0, $sformatf("port %0d express frame granted", p));
+      $display(
+          "egress: port %0d class 7 open in cycle %0d, grant %0d, express start %0d cycles after",
+          p, open_cycle[p], grant_cycle[p], start - open_cycle[p]);
+      check(start - open_cycle[p] <= EXPRESS_BOUND, $sformatf(
+            "port %0d express start %0d cycles after its gate opened, bound %0d",
+            p,
+            start - open_cycle[p],
+            EXPRESS_BOUND
+            ));
+      if (start - open_cycle[p] > worst) worst = start - open_cycle[p];
+    end
+    $display("egress: worst express start %0d cycles after the gate opened", worst);
+
+    // Stop the lists and drain
+    for (int p = 0; p < NUM_PORTS; p++) reg_write(p, int'(WTS_TAS_REG_GATE_CTRL), 0);
+    run(20);
+    lists_on = 0;
+    tx_fixed = 0;
+    drain("express on all ports");
+    csr_port_preempt_en = '0;
+  endtask
+
   task automatic apply_reset(bit mid_traffic);
     automatic int saved = enq_percent;
     enq_percent  = 0;
@@ -968,6 +1115,15 @@ module tb_wts_egress;
     csr_tbl_valid = 1'b0;
     csr_tbl_id = '0;
     csr_tbl_op = '0;
+    csr_tbl_index = '0;
+    csr_tbl_wdata = '0;
+    ptp_time = '0;
+    ptp_lead_time = '0;
+    time_on = 0;
+    lists_on = 0;
+    lead_ns = 1000000;
+    lead_frac = 0;
+    for (int i = 0; i <= WTS_PTP_LEAD; i++) time_hist[i] = lead_ns;
     outstanding = 0;
     next_id = 0;
     visible_prev = '0;
@@ -1011,164 +1167,169 @@ module tb_wts_egress;
     run(2);
     while (!tas_init_done) run(1);
 
-    $display("egress: registers");
-    register_checks();
+    if ($test$plusargs("express_test")) begin
+      $display("egress: class 7 opens on every port during preemptable frames");
+      express_all_ports();
+    end else begin
+      $display("egress: registers");
+      register_checks();
 
-    $display("egress: same-queue enqueue and dequeue in one cycle");
-    same_cycle_case(0, 5, 1, "one queued");
-    same_cycle_case(0, 5, 3, "three queued");
-    same_cycle_case(1, 2, 1, "one queued, second port");
+      $display("egress: same-queue enqueue and dequeue in one cycle");
+      same_cycle_case(0, 5, 1, "one queued");
+      same_cycle_case(0, 5, 3, "three queued");
+      same_cycle_case(1, 2, 1, "one queued, second port");
 
-    $display("egress: random traffic, strict priority, no preemption");
-    enq_percent = 60;
-    run(4000);
-    drain("strict priority");
-
-    ctx_delay_max = 3;
-    $display("egress: queueMaxSDU drops");
-    begin
-      automatic int drops_before = count_drops;
-      enq_percent = 0;
-      csr_class_max_sdu[queue_of(1, 3)*WTS_LEN_W+:WTS_LEN_W] = WTS_LEN_W'(300);
-      enqueue_now(1, 3, 299);
-      enqueue_now(1, 3, 300);
-      enqueue_now(1, 3, 301);
-      enqueue_now(1, 3, 1518);
-      drain("queueMaxSDU boundary");
-      check(count_drops == drops_before + 2, $sformatf(
-            "%0d of 4 boundary frames dropped, expected 2", count_drops - drops_before));
+      $display("egress: random traffic, strict priority, no preemption");
       enq_percent = 60;
-    end
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      csr_class_max_sdu[q*WTS_LEN_W+:WTS_LEN_W] = ($urandom_range(1) == 1) ?
-          WTS_LEN_W'($urandom_range(1400, 100)) : '0;
-    end
-    run(3000);
-    drain("queueMaxSDU");
-    csr_class_max_sdu = '0;
-
-    $display("egress: preemption on, classes split over two streams");
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      csr_port_preempt_en[p] = 1'b1;
-      csr_port_preempt_class[p*WTS_NUM_TC+:WTS_NUM_TC] = 8'($urandom_range(255));
-      mac_verify_status[p*2+:2] = (p % 2 == 0) ? WTS_VERIFY_SUCCEEDED : WTS_VERIFY_DISABLED;
-    end
-    run(3000);
-
-    $display("egress: mode changes under traffic");
-    for (int i = 0; i < 40; i++) begin
-      automatic int p = $urandom_range(NUM_PORTS - 1);
-      automatic int change = $urandom_range(4);
-      case (change)
-        0: csr_port_preempt_en[p] = !csr_port_preempt_en[p];
-        1: mac_verify_status[p*2+:2] = 2'($urandom_range(3));
-        2: csr_port_preempt_class[p*WTS_NUM_TC+:WTS_NUM_TC] = 8'($urandom_range(255));
-        3: pre_gate_hold = NUM_PORTS'($urandom());
-        default: csr_port_tx_en[p] = !csr_port_tx_en[p];
-      endcase
-      run($urandom_range(200, 20));
-    end
-    csr_port_tx_en = '1;
-    drain("mode changes");
-    check(count_pmac != 0, "preemptable stream used");
-
-    $display("egress: port flush");
-    run(500);
-    for (int i = 0; i < 4; i++) begin
-      automatic int p = $urandom_range(NUM_PORTS - 1);
-      automatic int waited = 0;
-
-      // Enter reset in the cycle of a grant, which turns it into a drop
-      @(negedge clk);
-      while (!(|qm_deq_grant[2*p+:2]) && waited < 2000) begin
-        @(negedge clk);
-        waited++;
-      end
-      if (|qm_deq_grant[2*p+:2]) count_reset_grants++;
-      csr_port_rst[p] = 1'b1;
-      port_mask[p] = 1'b0;
-      run($urandom_range(300, 100));
-      @(negedge clk);
-      csr_port_rst[p] = 1'b0;
-      port_mask[p] = 1'b1;
-      run(200);
-    end
-    drain("port flush");
-    check(count_flush != 0, "flush dequeues seen");
-    check(count_reset_grants != 0, "reset met a grant");
-
-    $display("egress: port flush waits for free read contexts");
-    flush_held_case(1);
-    flush_held_case(NUM_PORTS - 1);
-    drain("held flush");
-    csr_port_preempt_en = '0;
-
-    $display("egress: credit-based shapers on a 1 Gb/s port");
-    shaper_check = 1;
-    len_min = 60;
-    len_max = 300;
-    ct_percent = 10;
-    port_mask = 1;
-    class_mask = 8'h70;
-    csr_class_max_sdu[queue_of(0, 5)*WTS_LEN_W+:WTS_LEN_W] = WTS_LEN_W'(300);
-    tx_fixed = 688;
-    csr_port_preempt_en[0] = 1'b1;
-    mac_verify_status[1:0] = WTS_VERIFY_SUCCEEDED;
-    csr_port_preempt_class[7:0] = 8'h20;
-    for (int tc = 4; tc < 7; tc++) begin
-      csr_class_idle_slope[queue_of(0, tc)*32+:32] = 32'(shaper_slope[tc-4]);
-    end
-    for (int q = 0; q < NUM_QUEUES; q++) shaped_bytes[q] = 0;
-    run(SHAPER_CYCLES);
-    for (int tc = 4; tc < 7; tc++) begin
-      automatic longint target = longint'(SHAPER_CYCLES) * shaper_slope[tc-4] / 1048576;
-      automatic longint sent = shaped_bytes[queue_of(0, tc)];
-      $display("egress: class %0d sent %0d bytes, idle slope allows %0d", tc, sent, target);
-      // The last charge may be a cut-through copy at its class maximum
-      check(sent <= target + 1542 + 324 && sent >= target - 2 * 1542, $sformatf(
-            "class %0d shaped to its idle slope", tc));
-    end
-    check(credit_compares != 0, "credits compared");
-
-    // Drain unshaped, then send single frames so credits return to zero
-    enq_percent = 0;
-    csr_class_idle_slope = '0;
-    drain("shaper backlog");
-    for (int tc = 4; tc < 7; tc++) begin
-      csr_class_idle_slope[queue_of(0, tc)*32+:32] = 32'(shaper_slope[tc-4]);
-    end
-    for (int i = 0; i < 15; i++) begin
-      enqueue_now(0, $urandom_range(6, 4), $urandom_range(300, 60));
       run(4000);
+      drain("strict priority");
+
+      ctx_delay_max = 3;
+      $display("egress: queueMaxSDU drops");
+      begin
+        automatic int drops_before = count_drops;
+        enq_percent = 0;
+        csr_class_max_sdu[queue_of(1, 3)*WTS_LEN_W+:WTS_LEN_W] = WTS_LEN_W'(300);
+        enqueue_now(1, 3, 299);
+        enqueue_now(1, 3, 300);
+        enqueue_now(1, 3, 301);
+        enqueue_now(1, 3, 1518);
+        drain("queueMaxSDU boundary");
+        check(count_drops == drops_before + 2, $sformatf(
+              "%0d of 4 boundary frames dropped, expected 2", count_drops - drops_before));
+        enq_percent = 60;
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        csr_class_max_sdu[q*WTS_LEN_W+:WTS_LEN_W] = ($urandom_range(1) == 1) ?
+            WTS_LEN_W'($urandom_range(1400, 100)) : '0;
+      end
+      run(3000);
+      drain("queueMaxSDU");
+      csr_class_max_sdu = '0;
+
+      $display("egress: preemption on, classes split over two streams");
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        csr_port_preempt_en[p] = 1'b1;
+        csr_port_preempt_class[p*WTS_NUM_TC+:WTS_NUM_TC] = 8'($urandom_range(255));
+        mac_verify_status[p*2+:2] = (p % 2 == 0) ? WTS_VERIFY_SUCCEEDED : WTS_VERIFY_DISABLED;
+      end
+      run(3000);
+
+      $display("egress: mode changes under traffic");
+      for (int i = 0; i < 40; i++) begin
+        automatic int p = $urandom_range(NUM_PORTS - 1);
+        automatic int change = $urandom_range(4);
+        case (change)
+          0: csr_port_preempt_en[p] = !csr_port_preempt_en[p];
+          1: mac_verify_status[p*2+:2] = 2'($urandom_range(3));
+          2: csr_port_preempt_class[p*WTS_NUM_TC+:WTS_NUM_TC] = 8'($urandom_range(255));
+          3: pre_gate_hold = NUM_PORTS'($urandom());
+          default: csr_port_tx_en[p] = !csr_port_tx_en[p];
+        endcase
+        run($urandom_range(200, 20));
+      end
+      csr_port_tx_en = '1;
+      drain("mode changes");
+      check(count_pmac != 0, "preemptable stream used");
+
+      $display("egress: port flush");
+      run(500);
+      for (int i = 0; i < 4; i++) begin
+        automatic int p = $urandom_range(NUM_PORTS - 1);
+        automatic int waited = 0;
+
+        // Enter reset in the cycle of a grant, which turns it into a drop
+        @(negedge clk);
+        while (!(|qm_deq_grant[2*p+:2]) && waited < 2000) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (|qm_deq_grant[2*p+:2]) count_reset_grants++;
+        csr_port_rst[p] = 1'b1;
+        port_mask[p] = 1'b0;
+        run($urandom_range(300, 100));
+        @(negedge clk);
+        csr_port_rst[p] = 1'b0;
+        port_mask[p] = 1'b1;
+        run(200);
+      end
+      drain("port flush");
+      check(count_flush != 0, "flush dequeues seen");
+      check(count_reset_grants != 0, "reset met a grant");
+
+      $display("egress: port flush waits for free read contexts");
+      flush_held_case(1);
+      flush_held_case(NUM_PORTS - 1);
+      drain("held flush");
+      csr_port_preempt_en = '0;
+
+      $display("egress: credit-based shapers on a 1 Gb/s port");
+      shaper_check = 1;
+      len_min = 60;
+      len_max = 300;
+      ct_percent = 10;
+      port_mask = 1;
+      class_mask = 8'h70;
+      csr_class_max_sdu[queue_of(0, 5)*WTS_LEN_W+:WTS_LEN_W] = WTS_LEN_W'(300);
+      tx_fixed = 688;
+      csr_port_preempt_en[0] = 1'b1;
+      mac_verify_status[1:0] = WTS_VERIFY_SUCCEEDED;
+      csr_port_preempt_class[7:0] = 8'h20;
+      for (int tc = 4; tc < 7; tc++) begin
+        csr_class_idle_slope[queue_of(0, tc)*32+:32] = 32'(shaper_slope[tc-4]);
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) shaped_bytes[q] = 0;
+      run(SHAPER_CYCLES);
+      for (int tc = 4; tc < 7; tc++) begin
+        automatic longint target = longint'(SHAPER_CYCLES) * shaper_slope[tc-4] / 1048576;
+        automatic longint sent = shaped_bytes[queue_of(0, tc)];
+        $display("egress: class %0d sent %0d bytes, idle slope allows %0d", tc, sent, target);
+        // The last charge may be a cut-through copy at its class maximum
+        check(sent <= target + 1542 + 324 && sent >= target - 2 * 1542, $sformatf(
+              "class %0d shaped to its idle slope", tc));
+      end
+      check(credit_compares != 0, "credits compared");
+
+      // Drain unshaped, then send single frames so credits return to zero
+      enq_percent = 0;
+      csr_class_idle_slope = '0;
+      drain("shaper backlog");
+      for (int tc = 4; tc < 7; tc++) begin
+        csr_class_idle_slope[queue_of(0, tc)*32+:32] = 32'(shaper_slope[tc-4]);
+      end
+      for (int i = 0; i < 15; i++) begin
+        enqueue_now(0, $urandom_range(6, 4), $urandom_range(300, 60));
+        run(4000);
+      end
+      drain("shaper, light load");
+      csr_class_idle_slope = '0;
+      csr_port_preempt_en = '0;
+      csr_class_max_sdu = '0;
+      drain("shaper");
+      shaper_check = 0;
+      tx_fixed = 0;
+      port_mask = '1;
+      class_mask = 8'hFF;
+      len_min = 64;
+      len_max = 1518;
+      ct_percent = 10;
+
+      $display("egress: reset in mid-traffic");
+      enq_percent = 60;
+      run(700);
+      apply_reset(1);
+      run(1000);
+      drain("after reset");
+
+      $display(
+          "egress: %0d requests checked, %0d enqueues into a queue emptied one or two cycles before",
+          count_requests, count_refill);
+      check(count_refill != 0, "enqueue right after a queue emptied");
+      $display(
+          "egress: %0d grants, %0d drops, %0d flush, %0d same-cycle (%0d one, %0d many), %0d preemptable",
+          count_grants, count_drops, count_flush, count_same, count_same_one, count_same_many,
+          count_pmac);
     end
-    drain("shaper, light load");
-    csr_class_idle_slope = '0;
-    csr_port_preempt_en = '0;
-    csr_class_max_sdu = '0;
-    drain("shaper");
-    shaper_check = 0;
-    tx_fixed = 0;
-    port_mask = '1;
-    class_mask = 8'hFF;
-    len_min = 64;
-    len_max = 1518;
-    ct_percent = 10;
-
-    $display("egress: reset in mid-traffic");
-    enq_percent = 60;
-    run(700);
-    apply_reset(1);
-    run(1000);
-    drain("after reset");
-
-    $display(
-        "egress: %0d requests checked, %0d enqueues into a queue emptied one or two cycles before",
-        count_requests, count_refill);
-    check(count_refill != 0, "enqueue right after a queue emptied");
-    $display(
-        "egress: %0d grants, %0d drops, %0d flush, %0d same-cycle (%0d one, %0d many), %0d preemptable",
-        count_grants, count_drops, count_flush, count_same, count_same_one, count_same_many,
-        count_pmac);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -25,3 +25,11 @@ egress_queues_full_TOP := tb_wts_egress
 egress_queues_full_SRCS := $(EGRESS_SRCS)
 egress_queues_full_FLAGS := -GNUM_PORTS=12 -GNUM_CELLS=512
 egress_queues_full_ARGS := +seed=3
+
+# Class 7 opens on all twelve ports in one cycle during preemptable frames
+WTS_TESTS += egress_express_all
+egress_express_all_TOP := tb_wts_egress
+egress_express_all_SRCS := $(EGRESS_SRCS)
+egress_express_all_FLAGS := -GNUM_PORTS=12 -GNUM_CELLS=512
+egress_express_all_BUILD := egress_queues_full
+egress_express_all_ARGS := +seed=4 +express_test

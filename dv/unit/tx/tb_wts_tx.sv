@@ -56,6 +56,8 @@ module tb_wts_tx #(
   logic csr_reg_sel;
   logic bm_rd_valid;
   logic [WTS_RD_W-1:0] bm_rd;
+  logic [NUM_PORTS-1:0] pf_hold;
+  logic [NUM_PORTS-1:0] pf_discard;
   logic [NUM_PORTS-1:0] tx_e_tvalid;
   logic [NUM_PORTS-1:0] tx_e_tready;
   logic [NUM_PORTS*WTS_WORD_DATA_W-1:0] tx_e_tdata;
@@ -103,6 +105,8 @@ module tb_wts_tx #(
       .csr_reg_sel(csr_reg_sel),
       .bm_rd_valid(bm_rd_valid),
       .bm_rd(bm_rd),
+      .bm_pf_hold(pf_hold),
+      .bm_pf_discard(pf_discard),
       .tx_e_tvalid(tx_e_tvalid),
       .tx_e_tready(tx_e_tready),
       .tx_e_tdata(tx_e_tdata),
@@ -151,6 +155,7 @@ module tb_wts_tx #(
   bit starve_test = 1'b0;
   bit ptp_test = 1'b0;
   bit back_to_back = 1'b0;
+  bit hold_test = 1'b0;
   int frames_per_stream = FRAMES_PER_STREAM;
   int stall[NUM_STREAMS];
 
@@ -463,13 +468,14 @@ module tb_wts_tx #(
   int credits[NUM_STREAMS];
   bit stopped[NUM_STREAMS];
   bit inject[NUM_STREAMS];
+  int limit[NUM_STREAMS];
   int injected_started;
   int rr_next;
   int combo_hits[32];
   int padded_frames = 0;
 
   function automatic bit has_beat(int s);
-    if (stopped[s] || stall[s] > 0) return 1'b0;
+    if (stopped[s] || stall[s] > 0 || limit[s] == 0) return 1'b0;
     if (current[s] != null) return 1'b1;
     return (send_q[s].size() != 0) && (inject[s] || (!csr_port_rst_req[s/2] && !csr_port_rst[s/2]));
   endfunction
@@ -537,6 +543,7 @@ module tb_wts_tx #(
           bm_rd <= beat;
           bm_rd_valid <= 1'b1;
           credits[s]--;
+          if (limit[s] > 0) limit[s]--;
           rr_next = (s + 1) % NUM_STREAMS;
           sent = 1'b1;
         end
@@ -873,6 +880,100 @@ module tb_wts_tx #(
     end
   end
 
+  // Prefetched express frames: hold the first beats, then release or discard
+  int held_released = 0;
+  int held_discarded = 0;
+  int release_worst = 0;
+
+  task automatic wait_idle(int s);
+    int waited = 0;
+    while ((tx_stream_busy[s] || current[s] != null || send_q[s].size() != 0 ||
+            expect_q[s].size() != 0) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 20000, $sformatf("stream %0d idle before a held frame", s));
+  endtask
+
+  // Send up to four beats of a new frame while the hold is up
+  task automatic send_held(int p, output tx_frame f, output int beats);
+    int s = 2 * p;
+    f = make_frame(s);
+    beats = (f.stored.size() + 31) / 32;
+    if (beats > 4) beats = 4;
+    limit[s] = beats;
+    send_q[s].push_back(f);
+    while (limit[s] != 0 || send_q[s].size() != 0) @(posedge clk);
+    repeat (8) begin
+      @(posedge clk);
+      check(!tx_e_tvalid[p], $sformatf("port %0d held frame started", p));
+      check(!tx_stream_busy[s], $sformatf("port %0d held frame shows the stream busy", p));
+    end
+  endtask
+
+  task automatic release_held(int p);
+    int s = 2 * p;
+    int waited = 0;
+    pf_hold[p] <= 1'b0;
+    limit[s]   = -1;
+    @(posedge clk);
+    while (!tx_e_tvalid[p] && waited < 50) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited <= 1, $sformatf(
+          "port %0d released frame valid %0d cycles after the release", p, waited + 1));
+    if (waited + 1 > release_worst) release_worst = waited + 1;
+    held_released++;
+  endtask
+
+  task automatic discard_held(int p, tx_frame f);
+    int s = 2 * p;
+    @(posedge clk);
+    pf_discard[p] <= 1'b1;
+    @(posedge clk);
+    pf_discard[p] <= 1'b0;
+    current[s] = null;
+    limit[s] = -1;
+    check(expect_q[s].size() == 1 && expect_q[s][0] == f, $sformatf(
+          "port %0d discarded frame is the only one expected", p));
+    void'(expect_q[s].pop_front());
+    held_discarded++;
+  endtask
+
+  task automatic hold_phase();
+    tx_frame f;
+    int beats;
+    for (int round = 0; round < 6; round++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        int s = 2 * p;
+        wait_idle(s);
+        @(posedge clk);
+        pf_hold[p] <= 1'b1;
+        send_held(p, f, beats);
+        case (round % 3)
+          0: release_held(p);
+          1: begin
+            // Discard, fetch another frame and release it
+            discard_held(p, f);
+            send_held(p, f, beats);
+            release_held(p);
+          end
+          default: begin
+            // Discard and drop the hold, then send a frame the normal way
+            discard_held(p, f);
+            pf_hold[p] <= 1'b0;
+            repeat (6) @(posedge clk);
+            check(!tx_stream_busy[s], $sformatf("port %0d busy after a discard", p));
+            send_q[s].push_back(make_frame(s));
+          end
+        endcase
+      end
+      $display("held frames: round %0d done, %0d released, %0d discarded", round, held_released,
+               held_discarded);
+    end
+  endtask
+
   function automatic int records_left();
     int n = 0;
     for (int s = 0; s < NUM_STREAMS; s++) n += ts_expected[s].size();
@@ -889,6 +990,7 @@ module tb_wts_tx #(
     starve_test = $test$plusargs("starve_test");
     ptp_test = $test$plusargs("ptp_test");
     back_to_back = $test$plusargs("back_to_back");
+    hold_test = $test$plusargs("hold_test");
     void'($value$plusargs("frames=%d", frames_per_stream));
     void'($urandom(seed));
     begin
@@ -897,6 +999,7 @@ module tb_wts_tx #(
       if (starve_test) options = {options, ", read stalls"};
       if (ptp_test) options = {options, ", PTP frames"};
       if (back_to_back) options = {options, ", MAC ready every cycle"};
+      if (hold_test) options = {options, ", held express frames"};
       $display("tb_wts_tx: %0d ports, %0d frames per stream, seed %0d%s", NUM_PORTS,
                frames_per_stream, seed, options);
     end
@@ -909,6 +1012,8 @@ module tb_wts_tx #(
     csr_reg_sel = 1'b0;
     csr_port_rst_req = '0;
     csr_port_rst = '0;
+    pf_hold = '0;
+    pf_discard = '0;
     time_steps = 0;
     irq_pulses = 0;
     resid_model[0] = -(64'd20000 * {24'h0, WTS_ADDEND_NOMINAL});
@@ -947,6 +1052,7 @@ module tb_wts_tx #(
       stopped[s] = 1'b0;
       inject[s] = 1'b0;
       stall[s] = 0;
+      limit[s] = -1;
       for (int i = 0; i < frames_per_stream; i++) send_q[s].push_back(make_frame(s));
     end
 
@@ -975,6 +1081,17 @@ module tb_wts_tx #(
       end
     end
     check(traffic_done(), $sformatf("all traffic drained within %0d cycles", TIMEOUT_CYCLES));
+
+    if (hold_test) begin
+      hold_phase();
+      for (int i = 0; i < 20000 && !traffic_done(); i++) @(posedge clk);
+      check(traffic_done(), "traffic after the held frames drained");
+      check(held_released > 0 && held_discarded > 0, $sformatf(
+            "%0d held frames released and %0d discarded", held_released, held_discarded));
+      $display(
+          "held frames: %0d released, worst first word %0d cycles after the release, %0d discarded",
+          held_released, release_worst, held_discarded);
+    end
 
     // Read the remaining two-step records
     for (int i = 0; i < 5000 && records_left() != 0; i++) @(posedge clk);
