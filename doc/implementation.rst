@@ -41,6 +41,28 @@ takes those layout parameters that it declares and ignores the others. The
 simulation models in ``rtl/asap7`` are never read, because the flow takes
 the macros from their Liberty files as black boxes.
 
+``make synth`` maps the full design hierarchically, because a flat run of
+it passed 7.9 GB in technology mapping. The target sets
+``SYNTH_HIERARCHICAL=1``, so every module of at least ``SYN_KEEP_SIZE`` gate
+equivalents (1,000 by default, the platform's value) is mapped as a netlist
+of its own and smaller modules are flattened into their parents. The slang
+front end elaborates one copy of a module per instance, so the flow would
+still map the 24 receive and 24 transmit stream front ends one by one. To
+avoid this, ``syn/share.tcl`` runs during elaboration
+(``SYNTH_CANONICALIZE_TCL``) and points every instance of the following
+modules at one copy, which is then mapped once:
+
+- ``wts_rx_stream``, ``wts_rx_stamp`` and ``wts_ptp_time_add``
+- ``wts_tx_stream``
+- ``wts_tas_sel``, ``wts_tas_guard``, ``wts_tas_gen`` and ``wts_tas_cbs``
+
+These modules take no parameters, so all their copies are equal. A module
+that gains a parameter must leave the list. The script also compares the
+cell counts of every copy with those of the first one and maps a copy that
+differs on its own. The netlist keeps the hierarchy, and both timing steps
+read it whole, so a path from one unit into another is timed like a path
+inside a unit.
+
 ``make synth-units`` runs as many units at once as make has jobs, so use
 ``make -j2 synth-units`` on a shared machine. The largest units (``wts_rx``
 and ``wts_tx``) take about 16 minutes each and up to 1.5 GB. Each design
@@ -77,7 +99,8 @@ Flow settings
 -------------
 
 ``syn/config.mk`` is the only flow configuration. The per-unit targets
-override its design name, sources and parameters on the command line.
+override its design name, sources and parameters on the command line, and
+``make synth`` adds the hierarchical settings described above.
 
 .. list-table::
    :header-rows: 1
@@ -223,12 +246,12 @@ must change.
      - 1,974
      - 1,972
    * - ``wts_tx``
-     - ``make synth-units``
-     - 248,192
-     - 44,099
+     - ``make synth-tx``
+     - 246,095
+     - 44,396
      - 0
-     - 922
-     - 794
+     - 846
+     - 759
    * - ``wts_csr``
      - ``make synth-units``
      - 72,723
@@ -252,11 +275,11 @@ must change.
      - 415
    * - ``wts_top``
      - ``make synth``
-     - stopped, see below
-     -
-     -
-     -
-     -
+     - 2,885,304
+     - 425,976
+     - 2,656
+     - -45,990
+     - -95
 
 Every unit meets 2,604 ps at layout size once its high-fanout nets are
 buffered. Before buffering, ``wts_prs``, ``wts_psfp``, ``wts_csr`` and
@@ -292,14 +315,61 @@ without wires, so placement will take part of the margin.
      - ``u_arb.rx_hdr``
      - 981
 
-``make synth`` stops in the flow's memory check at full size. The egress
-edit stage infers ``u_tx.u_edit.st_carry`` as a memory of 24 words of 256
-bits, and its 6,144 bits exceed the flow's limit of 4,096 bits
-(``SYNTH_MEMORY_MAX_BITS``). At layout size the same array holds 2,048 bits
-and passes.
+Full design
+~~~~~~~~~~~
 
-With the limit raised to 6,144 bits on the command line, Yosys passed the
-memory check but had reached 7.9 GB after 16 minutes, in technology mapping,
-and the run was stopped there. A flat synthesis of the full design needs
-more than 8 GB, so the unit figures above are the measured ones until the
-full build fits.
+``make synth`` takes the full design through Yosys in 79 minutes with a
+peak of 4.6 GB. Writing the flow's database then needs 7 GB and the ``sta``
+step 10 GB, so run the target alone on a shared machine. No array of the
+design exceeds the flow's memory limit of 4,096 bits
+(``SYNTH_MEMORY_MAX_BITS``). The edit stage of ``wts_tx`` keeps the carry of
+each of its 24 streams in a flop bank with a registered read for this
+reason, because as an array of 6,144 bits it was inferred as a memory.
+
+The netlist holds 2,885,304 cells, 425,976 flops and 2,656 macros. Before
+buffering the worst slack is -45,990 ps, and the 500 worst endpoints are
+all macro pins. The worst of them is the read address of the frame info RAM
+of ``wts_bm`` (``u_bm.u_fi_ram``). Its 8,192 words of 226 bits take 256
+macros, so a single gate in ``u_bm.u_read`` drives 1,027 macro pins. As for
+the units, this figure only shows the unbuffered nets.
+
+Buffering inserts 399,113 buffers in 28 minutes at 12.5 GB, for 3,284,417
+cells. The worst slack is then -95 ps and the total negative slack -1,066
+ps, on 18 endpoints, all of them fed by the admission stage of ``wts_bm``.
+Every other endpoint of the design, including the paths that cross units
+through combinational logic, has at least 128 ps of slack. The table lists
+the worst buffered paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
+     - End
+     - Slack (ps)
+   * - ``u_bm.u_admit.s2_dest``
+     - ``u_bm.bm_used_count``
+     - -95
+   * - ``u_bm.u_admit.s2_dest``
+     - ``u_bm.bm_inflight_count``
+     - -87
+   * - ``u_bm.u_admit.s2_dest``
+     - ``u_bm.u_admit.queue_cells``
+     - -2
+   * - ``u_bm.u_admit.s2_dest``
+     - ``u_bm.u_admit.port_cells``
+     - 19
+   * - ``u_bm.u_admit.s2_dest``
+     - ``u_bm.u_repl.pending_count``
+     - 47
+
+The failing paths run from the destination mask of the second admission
+stage through the count of candidate copies, the bulk and scheduled
+descriptor checks and the commit into the cell counters of ``wts_bm``. With
+12 ports the count of candidates is three times as wide as at layout size,
+where the same path keeps 415 ps. The scheduled descriptor check now runs
+with and without the bulk copies in parallel and selects the result, and the
+admitted counts are selected from the candidate counts instead of being
+counted again. This takes one 14-bit addition and compare and one count off
+the path. Yosys proves the new stage equivalent to the old one
+(``equiv_simple`` and ``equiv_induct``), but the full design has not been
+synthesized again since, so the figures above are those of the old stage.

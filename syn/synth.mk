@@ -42,11 +42,19 @@ SYN_HEADER := printf '%-10s %8s %7s %6s %9s %11s %9s %11s\n' \
 
 .PHONY: synth synth-units $(addprefix synth-,$(SYN_UNITS))
 
+# The full design is mapped module by module. Hierarchical synthesis keeps
+# every module above SYN_KEEP_SIZE gate equivalents, and syn/share.tcl maps
+# the copies of a repeated module once, so Yosys holds one stream front end
+# instead of 24.
+SYN_KEEP_SIZE ?= 1000
+SYN_HIERARCHY = SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=$(SYN_KEEP_SIZE) \
+  SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/share.tcl
+
 # Synthesize the full design at full size
 synth:
 	@mkdir -p $(SYN_DIR)/full
 	@echo "synth: wts_top at $(call syn_params,rtl/wts_full.f), log $(SYN_DIR)/full/flow.log"
-	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_DIR)/full) synth \
+	@$(SYN_FLOW) WORK_HOME=$(abspath $(SYN_DIR)/full) $(SYN_HIERARCHY) synth \
 	  > $(SYN_DIR)/full/flow.log 2>&1 || { tail -n 30 $(SYN_DIR)/full/flow.log; exit 1; }
 	@echo "synth: timing wts_top at the slow corner"
 	@$(call syn_timing,wts_top,$(SYN_DIR)/full)

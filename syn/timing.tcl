@@ -40,7 +40,10 @@ if {$buffered} {
 set cells 0
 set flops 0
 set macros 0
-foreach inst [get_cells *] {
+foreach inst [get_cells -hierarchical *] {
+  if {[get_property $inst is_hierarchical]} {
+    continue
+  }
   set ref [get_property $inst ref_name]
   incr cells
   if {[string match DFF* $ref]} {

@@ -410,10 +410,14 @@ module wts_bm_admit (
       {1'b0, pool_sched_descs} + {1'b0, pool_bulk_descs} + {1'b0, s2_bulk_count} <= {1'b0, ALL_DESCS};
   wire s2_bulk_desc_ok = (pool_bulk_descs + s2_bulk_count <= s2_bulk_desc_room) &&
       s2_bulk_desc_total_ok;
-  wire [CW-1:0] s2_bulk_taken = s2_bulk_desc_ok ? s2_bulk_count : {CW{1'b0}};
-  wire s2_sched_desc_ok =
-      {1'b0, pool_sched_descs} + {1'b0, pool_bulk_descs} + {1'b0, s2_bulk_taken} + {1'b0, s2_sched_count}
+  // Check the scheduled copies with and without the bulk ones in parallel,
+  // to keep the bulk check off the path into the commit.
+  wire s2_sched_desc_with_bulk_ok =
+      {1'b0, pool_sched_descs} + {1'b0, pool_bulk_descs} + {1'b0, s2_bulk_count} + {1'b0, s2_sched_count}
       <= {1'b0, ALL_DESCS};
+  wire s2_sched_desc_alone_ok =
+      {1'b0, pool_sched_descs} + {1'b0, pool_bulk_descs} + {1'b0, s2_sched_count} <= {1'b0, ALL_DESCS};
+  wire s2_sched_desc_ok = s2_bulk_desc_ok ? s2_sched_desc_with_bulk_ok : s2_sched_desc_alone_ok;
   wire [NUM_PORTS-1:0] s2_desc_admit = (s2_bulk_desc_ok ? s2_bulk_candidate : {NUM_PORTS{1'b0}}) |
       (s2_sched_desc_ok ? s2_sched_candidate : {NUM_PORTS{1'b0}});
   wire s2_pool = |(s2_desc_admit & s2_sched);
@@ -424,8 +428,10 @@ module wts_bm_admit (
   wire s2_cell_ok = s2_pool ? s2_sched_cell_ok : s2_bulk_cell_ok;
   wire [NUM_PORTS-1:0] s2_admit = s2_cell_ok ? s2_desc_admit : {NUM_PORTS{1'b0}};
   wire s2_keep = |s2_admit;
-  wire [CW-1:0] s2_admit_sched = {{(CW - WTS_BM_COPIES_W) {1'b0}}, count_ones(s2_admit & s2_sched)};
-  wire [CW-1:0] s2_admit_bulk = {{(CW - WTS_BM_COPIES_W) {1'b0}}, count_ones(s2_admit & ~s2_sched)};
+
+  // Take the admitted counts from the candidate counts, not a second count
+  wire [CW-1:0] s2_admit_sched = (s2_cell_ok && s2_sched_desc_ok) ? s2_sched_count : {CW{1'b0}};
+  wire [CW-1:0] s2_admit_bulk = (s2_cell_ok && s2_bulk_desc_ok) ? s2_bulk_count : {CW{1'b0}};
 
   // Final outcome per copy
   reg [NUM_PORTS*OW-1:0] s2_final;
@@ -454,7 +460,8 @@ module wts_bm_admit (
   assign commit_need = s2_need;
   assign commit_pool = s2_pool;
   // Count the retirement of a cut-through frame as one more copy
-  assign commit_copies = count_ones(s2_admit) + {{(WTS_BM_COPIES_W - 1) {1'b0}}, commit_ct};
+  assign commit_copies = s2_admit_sched[WTS_BM_COPIES_W-1:0] + s2_admit_bulk[WTS_BM_COPIES_W-1:0] +
+      {{(WTS_BM_COPIES_W - 1) {1'b0}}, commit_ct};
 
   // Drop events of the decision
   assign frame_drop_valid = s2_valid && (s2_drop || s2_cut);

@@ -353,7 +353,7 @@ module wts_tx_edit (
   reg [NUM_STREAMS-1:0] st_event;
   reg [NUM_STREAMS-1:0] st_field;
   reg [WTS_TX_POS_W*NUM_STREAMS-1:0] st_pos;
-  reg [WTS_BEAT_DATA_W-1:0] st_carry[0:NUM_STREAMS-1];
+  reg [WTS_BEAT_DATA_W*NUM_STREAMS-1:0] st_carry;
 
   wire [NUM_STREAMS-1:0] stream_reset;
   genvar g;
@@ -370,7 +370,6 @@ module wts_tx_edit (
   wire cur_lagged_s1 = st_lagged[index_s1];
   wire [WTS_TX_SHIFT_W-1:0] cur_shift_s1 = st_shift[index_s1*WTS_TX_SHIFT_W+:WTS_TX_SHIFT_W];
   wire [WTS_TX_INDEX_W-1:0] cur_index_s1 = st_index[index_s1*WTS_TX_INDEX_W+:WTS_TX_INDEX_W];
-  wire [WTS_BEAT_DATA_W-1:0] cur_carry_s1 = st_carry[index_s1];
   wire cur_event_s1 = st_event[index_s1];
   wire cur_field_s1 = st_field[index_s1];
   wire [WTS_TX_POS_W-1:0] cur_pos_s1 = st_pos[index_s1*WTS_TX_POS_W+:WTS_TX_POS_W];
@@ -382,6 +381,31 @@ module wts_tx_edit (
   wire owed_s1 = cur_in_frame_s1;
   wire [CREDIT_W-1:0] beat_credit_s1 =
       drop_s1 ? {1'b0, 1'b1} + {1'b0, owed_s1} : {1'b0, valid_s1 && first_s1 && owed_s1};
+
+  // Read the carry a stage early
+  // The carries are a flop bank with a registered read rather than an
+  // array, to keep Yosys from inferring a memory. A beat of the same stream
+  // in stage 1 writes the entry in the cycle it is read, so forward that write.
+  wire [STREAM_INDEX_W-1:0] index_s0 = rd_stream_s0[STREAM_INDEX_W-1:0];
+  reg [WTS_BEAT_DATA_W-1:0] carry_stored_s0;
+  reg [WTS_BEAT_DATA_W-1:0] carry_read_s1;
+
+  always @(*) begin
+    carry_stored_s0 = {WTS_BEAT_DATA_W{1'b0}};
+    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+      carry_stored_s0 = carry_stored_s0 |
+          ({WTS_BEAT_DATA_W{index_s0 == s[STREAM_INDEX_W-1:0]}} &
+           st_carry[WTS_BEAT_DATA_W*s+:WTS_BEAT_DATA_W]);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (keep_s1 && (index_s1 == index_s0)) begin
+      carry_read_s1 <= current_s1;
+    end else begin
+      carry_read_s1 <= carry_stored_s0;
+    end
+  end
 
   // Return the owed credit of a frame that a reset or a new frame cancels
   reg [CREDIT_W*NUM_STREAMS-1:0] credit_s1;
@@ -433,11 +457,16 @@ module wts_tx_edit (
     end
   endgenerate
 
-  always @(posedge clk) begin
-    if (keep_s1) begin
-      st_carry[index_s1] <= current_s1;
+  // Write the carry of the kept beat
+  generate
+    for (g = 0; g < NUM_STREAMS; g = g + 1) begin : g_carry
+      always @(posedge clk) begin
+        if (keep_s1 && (index_s1 == g[STREAM_INDEX_W-1:0])) begin
+          st_carry[WTS_BEAT_DATA_W*g+:WTS_BEAT_DATA_W] <= current_s1;
+        end
+      end
     end
-  end
+  endgenerate
 
   // Stage 2 registers
   reg valid_s2;
@@ -478,7 +507,7 @@ module wts_tx_edit (
   always @(posedge clk) begin
     stream_s2 <= stream_s1;
     current_s2 <= current_s1;
-    carry_s2 <= first_s1 ? first_carry_s1 : cur_carry_s1;
+    carry_s2 <= first_s1 ? first_carry_s1 : carry_read_s1;
     shift_s2 <= first_s1 ? shift_s1 : cur_shift_s1;
     lagged_s2 <= first_s1 ? lagged_s1 : cur_lagged_s1;
     first_s2 <= first_s1;

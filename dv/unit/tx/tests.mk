@@ -5,7 +5,7 @@ TX_SRCS := rtl/common/wts_fifo.v rtl/common/wts_rr_arb.v \
   rtl/tx/wts_tx_edit.v rtl/tx/wts_tx_stream.v rtl/tx/wts_tx_ts.v rtl/tx/wts_tx.v \
   dv/checkers/wts_fifo_chk.sv dv/checkers/wts_rr_arb_chk.sv \
   dv/checkers/wts_fifo_ram_chk.sv dv/checkers/wts_ram_1r1w_chk.sv \
-  dv/checkers/wts_tx_chk.sv dv/checkers/wts_tx_stream_chk.sv \
+  dv/checkers/wts_tx_chk.sv dv/checkers/wts_tx_stream_chk.sv dv/checkers/wts_tx_edit_chk.sv \
   dv/unit/tx/tb_wts_tx.sv
 
 # Interleaved streams, every edit, random MAC readiness
@@ -78,3 +78,11 @@ tx_ptp_full_SRCS := $(TX_SRCS)
 tx_ptp_full_BUILD := tx_edit_full
 tx_ptp_full_FLAGS := dv/unit/tx/waivers.vlt -GNUM_PORTS=12 -GFRAMES_PER_STREAM=30
 tx_ptp_full_ARGS := +seed=8 +ptp_test +frames=60
+
+# Held express frames released or discarded, as the prefetch uses them
+WTS_TESTS += tx_held
+tx_held_TOP := tb_wts_tx
+tx_held_SRCS := $(TX_SRCS)
+tx_held_BUILD := tx_unit
+tx_held_FLAGS := dv/unit/tx/waivers.vlt
+tx_held_ARGS := +seed=9 +hold_test +frames=40
