@@ -23,12 +23,21 @@ or run that covers it. A test named here as not written yet is listed in
        them in one cycle. One read port and one dequeue per cycle put port
        k's first express word at cycle 4 + k.
      - high
-     - The first beat of each port's next express frame is prefetched ahead
-       of the gate event, chosen with the lead time and the coming entry's
-       gates, and fetched again when the queue head or the choice changes.
-       Eligibility only raises valid.
-     - Not written yet: ``top_express_all_ports`` (gate sequencer and
-       prefetch are not built).
+     - The first beats of each port's next express frame, up to its head
+       cell, are prefetched ahead of the gate event, chosen with the lead
+       time and the coming entry's gates, and fetched again when the queue
+       head or the choice changes. Eligibility only releases the held frame.
+       Only the held frame in ``wts_tx`` is built. The choice, the descriptor
+       read and the prefetch reads are not.
+     - ``egress_express_all`` fails: class 7 opens on all twelve ports in
+       one cycle during preemptable frames, and the express frames start 12
+       to 23 cycles later (grant plus the 11 cycles of the read path), one
+       port per cycle, against 4. ``tx_held`` passes (held express frames
+       start in the cycle after their release, or are discarded with their
+       credits returned). ``top_express_all_ports`` fails: class 7 opens on all
+       twelve ports in one cycle while each port sends a 1,500-byte
+       preemptable frame, and the express frames of 64, 300 and 600 bytes
+       start 22 to 129 cycles after the opening, against 4.
    * - 2
      - Twelve aligned express frames reach byte 64 together. One header per
        two-cycle slot makes the last one wait 22 cycles, 74 cycles in all.
@@ -37,17 +46,19 @@ or run that covers it. A test named here as not written yet is listed in
        14 cycles, commit and enqueue 6, and the slot wait has its own budget
        line.
      - ``rx_unit`` (twelve express frames at byte 64 in one cycle, every
-       header token within 11 slots) passes. ``top_ct_aligned`` fails: the
-       last of the twelve, a 10 Gb/s frame, starts 65 to 66 cycles after its
-       64th byte.
+       header token within 11 slots) and ``top_ct_aligned`` (every first
+       word within 62 cycles of its 64th byte) pass.
    * - 3
      - A 10 Gb/s frame has about 266 bytes, three cells, in the buffer before
        its decision, more than the planned headroom.
      - high
      - Headroom of three cells per stream.
      - ``system_headroom`` (scheduled traffic while bulk fills the shared
-       pool on every stream, 194 of 194 scheduled frames delivered) and
-       ``bm_admission``.
+       pool on every stream, 194 of 194 scheduled frames delivered),
+       ``top_sched_pools`` (1,996-byte bulk on both streams of every port
+       fills the bulk cell pool while scheduled frames arrive on every stream
+       and split frames are held on two ports, 288 of 288 scheduled frames
+       delivered, no ``BUFFER_FULL``) and ``bm_admission``.
    * - 4
      - 64-byte bulk broadcasts behind closed gates take 12% of the cells but
        every descriptor, so scheduled frames find no descriptor or a full
@@ -58,8 +69,10 @@ or run that covers it. A test named here as not written yet is listed in
        FIFOs, and the enqueue port serves cut-through and scheduled copies
        first.
      - ``system_sched_bulk`` (64-byte broadcasts to held ports use up the
-       descriptors while 160 of 160 scheduled frames are delivered) and
-       ``bm_admission``.
+       descriptors while 160 of 160 scheduled frames are delivered),
+       ``top_sched_pools`` (64-byte broadcasts behind closed class 0 gates use
+       up the bulk descriptors, 891 copies refused, 20 of 20 scheduled frames
+       delivered) and ``bm_admission``.
    * - 5
      - Class 0 has a maximum SDU of 256 on a cut-through port. A 1,500-byte
        frame starts 0.2 us before its gate closes and runs 1 us into the next
@@ -158,5 +171,9 @@ or run that covers it. A test named here as not written yet is listed in
        pipeline takes 14 cycles, so the eleventh copy is within 60 cycles.
      - ``bm_ct_r4`` (the eleventh copy is enqueued 10 cycles after the
        first and 14 after the decision, with no stored copy between them)
-       passes. ``top_ct_multicast`` fails: the copies start 84 to 115
-       cycles after the 64th byte.
+       passes. ``top_ct_multicast`` fails: the copies start 80 to 82
+       cycles (10 Gb/s ports) and 102 to 110 cycles (2.5 Gb/s ports) after
+       the 64th byte. Each copy needs two beats in its output FIFO before it
+       starts, because an idle MAC may take eight words at once, so eleven
+       copies need 22 reads of the one read port, which the plan's budget
+       does not hold. The target is missed and listed as a known issue.

@@ -267,12 +267,12 @@ must change.
      - 1,115
      - 921
    * - ``wts_bm``
-     - ``make synth-units``
-     - 101,145
-     - 10,829
+     - ``make synth-bm``
+     - 98,272
+     - 10,095
      - 216
-     - -2,946
-     - 415
+     - -2,919
+     - 469
    * - ``wts_top``
      - ``make synth``
      - 2,885,304
@@ -301,7 +301,7 @@ without wires, so placement will take part of the margin.
    * - ``wts_bm``
      - ``u_admit.s2_dest``
      - ``bm_inflight_count``, ``u_admit.port_cells``
-     - 415
+     - 469
    * - ``wts_psfp``
      - ``u_meter.u_meters`` read row
      - ``u_meter.word_p2``
@@ -366,10 +366,12 @@ The failing paths run from the destination mask of the second admission
 stage through the count of candidate copies, the bulk and scheduled
 descriptor checks and the commit into the cell counters of ``wts_bm``. With
 12 ports the count of candidates is three times as wide as at layout size,
-where the same path keeps 415 ps. The scheduled descriptor check now runs
+where the same path kept 415 ps before the change and keeps 469 ps after
+it (``make synth-bm``). The scheduled descriptor check now runs
 with and without the bulk copies in parallel and selects the result, and the
 admitted counts are selected from the candidate counts instead of being
 counted again. This takes one 14-bit addition and compare and one count off
 the path. Yosys proves the new stage equivalent to the old one
 (``equiv_simple`` and ``equiv_induct``), but the full design has not been
-synthesized again since, so the figures above are those of the old stage.
+synthesized again since, so the full-size figures above are those of the old
+stage.

@@ -10,44 +10,54 @@ without failing.
 Not built
 ---------
 
-- The express prefetch of design review finding 1 is not built, because
-  ``wts_tx`` starts a frame as soon as its start rule is met and has no
-  input that holds a prefetched frame until it is eligible.
-- The stream gate closing on invalid receive and on octets exceeded of IEEE
-  802.1Qci is not built, because it needs a per-entry octet limit in the
-  gate lists and a charge path from the end token to the gate.
-- Layout (placement and routing) has not been run. Every unit is synthesized
-  alone at the layout size (``make synth-units``), and the whole switch at
-  full size does not yet finish synthesis (see the implementation section).
-- Coverage measurement (``make coverage``) is not set up.
+- The express prefetch of design review finding 1 is built only in
+  ``wts_tx``, which can hold an express frame and release or discard it
+  (``tx_held``). The choice of the frame in ``wts_tas``, the descriptor read
+  without a pop in ``wts_qm`` and the prefetch reads of ``wts_bm`` are not
+  built, so the express target is missed (see below).
+- Layout has not been run. ``make pnr`` does not exist yet, and the
+  synthesized netlist has not been simulated in Icarus.
+- ``make coverage`` runs and reports line and branch coverage, but the
+  testbench has no cover points yet, so the target fails on its cover point
+  check and is not part of CI.
 
-Failing or missing checks
--------------------------
+Failing tests and missed targets
+--------------------------------
 
-- ``top_ct_aligned`` fails: when twelve express frames reach byte 64 in one
-  cycle, the last one served, a 10 Gb/s frame of 600 to 1,000 bytes, starts
-  65 to 66 cycles after its 64th byte. The 2.5 Gb/s frames of 60 bytes start
-  within 36 to 50 cycles. A copy longer than 128 bytes waits for four beats
-  in its output FIFO, which the budget's 4 cycles from eligible to the first
-  word do not cover.
+- ``top_express_all_ports`` fails: when class 7 opens on all twelve ports in
+  one cycle while each port sends a 1,500-byte preemptable frame, the
+  waiting express frames start 22 to 33 cycles (64 bytes), 64 to 125 cycles
+  (300 bytes) and 40 to 129 cycles (600 bytes) after the opening, against 4.
+  ``egress_express_all`` shows the same at unit level, 12 to 23 cycles,
+  one port per cycle. The express prefetch is not complete.
 - ``top_ct_multicast`` fails: a 1,000-byte cut-through broadcast that is the
-  last of twelve aligned headers reaches its eleven idle ports 84 to 87
-  cycles (10 Gb/s ports) and 103 to 115 cycles (2.5 Gb/s ports) after its
-  64th byte, against 64. By the start rule of ``wts_tx`` each copy needs
-  four beats from the one read port before it starts, 44 reads for eleven
-  copies, which the budget's 10 cycles for the eleventh copy do not cover.
-- ``top_buffer_full`` fails because it cannot provoke ``BUFFER_FULL``. With
-  the shared pool full, 72 cells stay free, which is the headroom, and long
-  frames that the decision drops on eight ports at once take no more cells.
-  No traffic at the ports has been found that exhausts the free cells.
-
-- The free-list proof ``dv/formal/bm/wts_bm_free.sby`` is bounded to 16
-  steps. Its unbounded task does not converge within 30 minutes, so
-  ``make formal`` fails and is not part of CI.
+  last of twelve aligned headers reaches its eleven idle ports 80 to 82
+  cycles (10 Gb/s ports) and 102 to 110 cycles (2.5 Gb/s ports) after its
+  64th byte, against 64. An idle MAC may take eight words at once, so each
+  copy needs two beats in its output FIFO before it starts, and eleven
+  copies need at least 22 reads of the one read port. The plan's budget of
+  10 cycles for the eleventh copy cannot hold that, so the target is missed
+  after two attempts (enqueue order, then the read path and start rule).
+- ``make synth`` at full size fails timing by 95 ps after buffering (total
+  -1,066 ps on 18 endpoints), on paths from the admission stage of
+  ``wts_bm`` to the used and in-flight counts. The stage was then reworked
+  and proved equivalent to the old one, but the full design has not been
+  synthesized again, so the present figure is not measured.
+- The read of a 64-bit counter across a carry into its high word is not
+  checked, because no counter reaches 2^32 in a simulation of practical
+  length. ``system_counter_read`` checks the low-word snapshot while the
+  high word is zero.
+- The switchover proof's copy-back property (``a_copy_keeps_writes`` in
+  ``dv/formal/tas``) has no assertion of the same form in
+  ``wts_tas_gcl_chk.sv``, which checks instead that table writes wait while a
+  change or copy-back is active.
 
 Weaknesses
 ----------
 
+- The free-list proof covers ``wts_bm_free`` alone, at 16 cells. The split of
+  held cells into used and in flight and the reference counts of ``wts_bm``
+  are checked in simulation only (``wts_bm_chk.sv``).
 - The MAC learning queue holds 16 requests. A burst of more than 16 new
   stations in consecutive header slots, or sustained traffic in which most
   headers need a learn, loses learn requests, which ``LEARN_FAIL`` counts.
@@ -87,6 +97,27 @@ Weaknesses
 - Latent error detection of the recovery functions is simplified: the test
   and reset periods are one period, and only a positive difference is
   tested.
-- The full-size Verilator build of the whole design takes about 10 minutes
-  of C++ compilation with two jobs, so CI runs longer than its ten-minute
-  aim.
+- The whole-switch Verilator build takes about 10 minutes of C++
+  compilation with two jobs, and CI builds the whole switch twice (the
+  ``top_full`` and ``system_full`` builds), so CI runs about half an hour
+  rather than its ten-minute aim.
+- ``top_sched_pools`` runs for about 80 seconds and ``top_aging`` for about
+  two and a half minutes, longer than the other top-level tests.
+- A stream gate's octet limit is charged when a frame ends, so a frame that
+  passes at the end of one gate interval is charged to the next, and a
+  frame that passed the gate at its header can still be dropped at its end.
+- A cut-through frame's cells are freed only after the frame has retired and
+  the release walker has passed it. At 64-byte cut-through line rate the
+  walker is estimated to be busy in about 80 % of its cycles, which has not
+  been measured.
+- With static registers ``BUFFER_FULL`` is not expected at the ports,
+  because admission keeps a headroom of three cells per stream. The bound in
+  the buffer manager section is a reasoned one, not a proof.
+- The start rule of ``wts_tx`` counts beats in flight from the read port,
+  which leaves about 12 cycles of margin against an underrun after the
+  fourth beat at 10 Gb/s, by reasoning and the unit tests, not by proof.
+- ``syn/share.tcl`` names by hand the modules whose instances share one
+  netlist in hierarchical synthesis. A module that gains a parameter must
+  leave that list.
+- ``sw/include/wts_regs.h`` holds the global register map, the windows, table
+  ids and drop reasons, but not the registers inside the unit windows.

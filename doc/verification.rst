@@ -36,10 +36,11 @@ Verilator with ``--timing`` and with the bound checkers of every unit.
    * - ``dv/top/tests/wts_top_tests_pkg.sv``
      - The tests
    * - ``dv/top/tests/wts_top_models.svh``
-     - Gate control list model
+     - Models of the gate control lists, the stream gate lists and the flow
+       meters
    * - ``dv/top/tests/wts_top_*_tests.svh``
-     - Timestamp, schedule, cut-through, counter and table race, and drop tests,
-       included in the test class
+     - Timestamp, schedule, cut-through, counter and table race, drop, review
+       case and stream filter tests, included in the test class
    * - ``dv/top/tb_wts_top.sv``
      - Testbench top, egress monitor and watchdog
    * - ``dv/scripts/gen_pcaps.py``
@@ -68,12 +69,20 @@ model appends the FCS and can break it, set ``tuser`` on the last word, and
 send runts and oversize frames. It reports a failure when ``tready`` is low
 while its port is expected in operation.
 
+A test can enable receive preemption on a port. An express frame of that port
+may then start inside a preemptable frame once the preemptable frame has sent
+64 bytes. The words of the preemptable frame that follow the interruption are
+delayed by the wire time of the express frame plus 12 bytes for the mCRC of
+the fragment and the preamble of its continuation, so the two receive
+streams of the port present interleaved words.
+
 Merge sublayer model
 ~~~~~~~~~~~~~~~~~~~~
 
 Each port has a token bucket that adds ``R / 24.576 Gb/s`` words per cycle up
-to 8 and charges one word per accepted word and 3 more per frame for the
-FCS, preamble and gap. ``tready`` is only raised while a token is left, so
+to 8. It charges the bytes of every accepted word, one token for 8 bytes, and
+3 more tokens per frame for the FCS, preamble and gap, so a short last word
+costs only its bytes. ``tready`` is only raised while a token is left, so
 the model never accepts more than ``ceil(n * R / 24.576 Gb/s) + 8`` words in
 any ``n`` cycles. On top of that you can set a random stall rate or block a
 port. While preemption is active, express words go first and the
@@ -121,13 +130,15 @@ filter with its latched blocking, sequence generation, splitting and the
 drop reason order. For each destination it picks the traffic class from
 ``PORT_PCP_MAP``, drops copies above ``CLASS_MAX_SDU``, chooses the express
 or preemptable stream from ``PORT_PREEMPT`` and edits the frame (tag push,
-pop and rewrite, R-TAG insert and strip, padding to 60 bytes). It applies
+pop and rewrite, R-TAG insert and strip, padding to 60 bytes). The untagged
+set of the VLAN applies to the final destinations, so a port that only a
+split mask adds is untagged as well. It applies
 the cut-through rule, and every copy of a cut-through frame that fails at
 its end is expected with the error marker. Vector and match recovery run on
-good frames in the order they are offered. Stream gates are modelled in
-their admin state only, and meters with zero rates, so their buckets only
-drain. The model counts every per-port, per-filter, generation and recovery
-counter.
+good frames in the order they are offered. Stream gates are held in their
+admin state and meters in their bucket levels, which the stream filter tests
+set before each frame from their own models (see below). The model counts
+every per-port, per-filter, generation and recovery counter.
 
 A dynamic entry is taken as present up to one aging period after the last
 frame of its station and as removed after two periods. A lookup between the
@@ -158,6 +169,29 @@ recorded cycle.
 The receive model can place the word with byte 64 of a stream's next frame in
 a given cycle, which the aligned cut-through tests use on all twelve express
 streams at once.
+
+Stream gate and meter models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stream gate model holds the lists of one gate with their change times,
+computed from the request time as for the gate control lists. An event of a
+running list that starts less than 2,048 ns before the cycle end or the next
+change time is not taken. A frame is placed with its byte 64 in a chosen
+cycle, and its header reaches the gate 4 to 30 cycles later. The test sends a
+frame only where the gate state is the same over that span, and it predicts
+the time of each coming cycle from the increment of the time base.
+
+The meter model keeps a lower and an upper bound of both buckets, because
+the testbench knows neither the refresh phase nor the coloring cycle
+exactly. Meter ``m`` is refreshed in the cycles ``2 * m + 2`` to
+``2 * m + 6`` after the core reset ends, and every 1,024 cycles after that.
+A frame is colored 6 to 42 cycles after its last word. Between two frames
+the lower bound takes every refresh that surely falls between them and the
+upper bound every refresh that may. Both operations are monotone in the
+bucket levels, so the bounds hold. A frame whose color differs between the
+two bounds is moved 37 cycles later until its color is certain. The model
+counts green, yellow and red frames, and the bucket read-back must lie
+within the bounds.
 
 Scoreboard
 ~~~~~~~~~~
@@ -207,15 +241,17 @@ The tests share one Verilator build and are registered in
    make test TESTS=top_pcap_edits,top_rtag BUILD_DIR=build/verif
 
 ``+test`` picks the test, ``+seed`` its random seed, ``+max_cycles`` the
-watchdog limit and ``+frames`` the frames per port of ``top_random_mixed``
-and ``top_preemption``. ``+trace_port=N`` logs the reset handshake, read
+watchdog limit, ``+frames`` the frames per port of ``top_random_mixed``
+and ``top_preemption``, and ``+rounds`` the rounds of
+``top_rx_preemption``. ``+trace_port=N`` logs the reset handshake, read
 context and dequeues of port ``N`` from the nets of ``wts_top``, which is
 meant for debugging only. Every test writes all egress frames to
 ``egress.pcap`` in its output folder.
 
 The full switch simulates at about 5,000 cycles per second, so most tests
 take 5 to 25 seconds. ``top_buffer_full`` fills the whole buffer and takes
-about 45 seconds. ``top_aging`` needs two aging periods of 1 ms
+about 45 seconds, and ``top_sched_pools`` fills the bulk pools twice and
+drains them through the slow ports in about 80 seconds. ``top_aging`` needs two aging periods of 1 ms
 (768,000 cycles) and takes about two and a half minutes.
 The pcap tests need tshark and scapy on the path, which ``.ci/run``
 installs. To rewrite the input pcaps, you run
@@ -383,8 +419,10 @@ Test plan
      - The buffer filled towards held ports, then long frames without a
        destination on the slow ports and short frames on the fast ports.
        Every lost frame is a ``BUFFER_FULL`` frame drop or an admission
-       refusal, and at least one is ``BUFFER_FULL``
-     - ``BUFFER_FULL``
+       refusal. Then ``PORT_MAX_LEN`` of a 1 Gb/s port is raised from 256 to
+       2000 about 500 cycles into a 1,000-byte frame, which must leave no
+       copy, count one ``BUFFER_FULL`` drop and return all its cells
+     - ``BUFFER_FULL``, reservation overrun
    * - ``top_repl_full``
      - Six minimum broadcasts from every port, the first ones aligned, every
        frame delivered to all ports or dropped with ``REPL_FULL``
@@ -394,12 +432,53 @@ Test plan
        ``tready`` stays high, a frame in flight when ``RX_EN`` clears still
        forwarded
      - ``PORT_DOWN``
+   * - ``top_express_all_ports``
+     - Classes 0 to 6 preemptable on every port, one list with one base time
+       on all twelve ports that opens class 7 in the same cycle, in three
+       rounds with express frames of 64, 300 and 600 bytes waiting behind the
+       closed gate while a 1,500-byte preemptable frame is half sent. The
+       opening cycle from the list and the time base equals the one on
+       ``gate_state``, and every express frame's first word is valid within
+       4 cycles of it
+     - Review case 1, express target
+   * - ``top_sched_pools``
+     - Class 7 scheduled on every port, class 0 behind closed gates. 64-byte
+       broadcasts from ten ports use up the bulk descriptors while a
+       scheduled stream runs, then 1,996-byte bulk frames on both streams of
+       every port fill the bulk cell pool while scheduled frames arrive on
+       every stream. Eight split frames held on two ports through the fill,
+       released one port at a time. Every scheduled and split frame
+       delivered, every lost bulk copy matched by a ``QUEUE_DROP`` or a
+       ``REPL_FULL`` drop, no ``BUFFER_FULL``, counters and cells at rest
+     - Review cases 3 and 4, buffer exhaustion with a split frame, cell
+       conservation
+   * - ``top_rx_preemption``
+     - On four ports of both speeds, preemptable frames of 400 to 1,500 bytes
+       interrupted on the receive wire by one to three express frames each,
+       both delivered intact and in order per stream, every express frame
+       between the first and last word of its preemptable frame
+     - Receive staging, MAC receive contract
+   * - ``top_psfp_gates``
+     - A stream gate closed by its admin state, a list with an IPV, a closed
+       entry and an entry too close to the cycle end, then a change with a
+       past base time that takes the next cycle end, then the list stopped.
+       ``CHANGE_TIME``, ``OPER_LIST_LEN``, ``OPER_CYCLE_TIME`` and ``STATUS``,
+       every frame dropped with ``PSFP_GATE`` or forwarded in the class of
+       its IPV, ``GATE_DROP``, ``PASSING`` and ``MATCHING``
+     - Stream gates, configuration change
+   * - ``top_psfp_meters``
+     - Three meters with non-zero rates on three ports at once: color blind,
+       color aware with coupling and no excess rate, and drop on yellow with
+       mark red, which a new configuration clears. Every frame forwarded or
+       dropped with ``PSFP_METER`` as the meter model colors it, buckets and
+       ``mark_red`` read back within the model's bounds, ``PASSING`` and
+       ``METER_DROP``
+     - Flow meters
 
 Tests not written yet
 ---------------------
 
-These tests are planned for the top level and do not exist yet. Several wait
-for units or features that the unit sections list as not built.
+This test is planned for the top level and does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -407,20 +486,6 @@ for units or features that the unit sections list as not built.
    * - Planned test
      - What it will check
      - Covers
-   * - Express latency during preemption
-     - Class 7 opening on all ports at once during preemptable frames
-     - Review case 1, express target
-   * - Scheduled traffic and pools
-     - Scheduled traffic against bulk broadcast behind closed gates, split
-       frames holding cells on two ports
-     - Review cases 3 and 4, cell conservation
-   * - Receive preemption
-     - Express frames arriving inside a preemptable frame on the same port
-     - Receive staging
-   * - Stream gate lists and meter rates
-     - Gate control lists of the stream gates with their change times, meter
-       refresh with non-zero rates, coupling and color awareness
-     - Stream gates and meters
    * - Layout build
      - The same tests with 4 ports and 1,024 cells
      - Both shipped builds
@@ -466,7 +531,11 @@ class is checked by frame id on every stream.
 
 The management probe takes over the read or the write channel of the
 AXI4-Lite bus for one access, so that a request can be raised in an exact
-cycle while the master is busy on the other channel.
+cycle while the master is busy on the other channel. The register tests
+drive both channels themselves instead, so that they can raise requests
+back to back, in either order, with gaps and during a core reset.
+``csr_top_regs`` and ``top_table_reset`` keep their names from the time
+they had testbenches of their own.
 
 Invariants
 ~~~~~~~~~~
@@ -541,6 +610,15 @@ Tests
      - Only ``ADMIT_CELLS`` or ``BUFFER_FULL`` drops, counted, held split
        copies delivered intact after the release, filter and generation
        counters, cell sum
+   * - ``system_split_hold``
+     - The same split stream with ports 9 and 10 both held and bulk to
+       every other held port until the cells run out. Then every port but
+       port 9 is released, fresh traffic runs to the open ports, and port 9
+       is released last
+     - No split copy leaves while both ports are held, the used count stays
+       at the cells of the copies left for port 9 through the fresh traffic,
+       those copies leave intact, both ports deliver the same split frames,
+       losses counted, every cell free at the end
    * - ``system_headroom``
      - Maximum-size bulk on both streams of every port to held ports, class 7
        of port 11 marked in ``PORT_SCHED_TC`` and fed with priority-tagged
@@ -557,11 +635,76 @@ Tests
        express streams and a blocked filter for every preemptable stream,
        250 further entries that no frame matches
      - ``MATCHING`` and ``PASSING`` of every filter against the model
+   * - ``csr_top_regs``
+     - An ``ID`` read and a ``SCRATCH`` write in the first cycle after
+       reset, then every global, per-port and per-class register written
+       with all ones, all zeros and a random word, byte strobes, unmapped
+       and unaligned addresses, writes with address and data in either
+       order, reads and writes in flight together
+     - Reset value and access type of every plain register, the clamps of
+       ``PORT_MAX_LEN`` and ``SPEED``, the ``csr_port_*`` and
+       ``csr_class_*`` nets, SLVERR, ``TABLE_DONE`` with its mask and
+       lane-wise clear, counters read after the counter sweep
+   * - ``top_table_reset``
+     - The first four, the last four and 24 random entries of every table
+       and list bank read after ``STATUS.INIT_DONE``, with the data
+       registers filled with noise first
+     - Reset contents of every table
+   * - ``system_axil``
+     - A core reset with a read, a write address and write data waiting.
+       Reads raised back to back while the response channel is held,
+       writes with address and data each at a random pace, address and data
+       40 cycles apart, a read while a write waits for its data. Unmapped
+       addresses of every window, and writes to a unit window without every
+       strobe. A per-port reset with a frame waiting on both receive streams
+     - No ready in core reset and every request taken at the second edge
+       after it, responses in request order with their data, SLVERR with
+       read data 0, no receive word taken while the port is in reset and
+       the waiting frames delivered after it, ``PORT_CTRL`` read in reset
+   * - ``system_reg_map``
+     - Reset value and all ones, all zeros and a random word on the status
+       and buffer registers, ``PORT_STATUS``, the table registers and the
+       time base, egress timestamp, gate control and stream gate windows
+       (first and last port and gate). ``ADMIN_GATE_STATES`` on
+       ``gate_state``, verify status and preemption on ``PORT_STATUS``, a
+       ``TBL_CMD`` write without strobe 0
+     - Reset values, read-only registers ignore writes, write-one-to-clear,
+       field widths, the stream gate clamp to 999,999,999, ``ADDEND_LO``
+       staged until the high word, ``TBL_CMD`` read-back
+   * - ``system_irq``
+     - Every interrupt source raised once by its own cause: a table
+       command, both capture inputs, the periodic output, a gate list
+       change and a refused change, an oversize frame on a blocking filter,
+       a latent error after a frame on three paths, a two-step Sync, a
+       learn into a set of four static entries, a per-port reset
+     - ``IRQ_STATUS`` holds only that bit, ``irq`` follows status AND
+       enable, a clear of other bits or without the bit's lane keeps it,
+       two bits set and one cleared. Capture times, the periodic edge at its
+       start time, ``CHANGE_ERRORS``, ``TS_STATUS``, ``LEARN_FAIL``
+   * - ``system_init``
+     - A core reset for each table id with a ``TBL_CMD`` write in the first
+       cycle and a write while it is busy, then a core reset with a counter
+       read and a ``SCRATCH`` write in the first cycle
+     - ``TBL_STATUS`` busy and overrun until the owner's ``STATUS`` bit,
+       the entry's reset contents, ``INIT_DONE`` only with every unit done,
+       the register write answered at once and the counter read only after
+       the counter sweep
+   * - ``system_counter_read``
+     - 64-byte frames at line rate from port 8 to port 9 while
+       ``RX_OCTETS`` of port 8 is read low word first, with a low-word read
+       of the filter window in between
+     - Every value at least the one before and at most the model's count,
+       the counters against the model at the end
+
+The high word of a counter cannot reach a carry in simulation, because the
+fastest counter needs about 2^32 bytes, so ``system_counter_read`` checks
+the snapshot only while the high word is zero.
 
 Running the tests
 ~~~~~~~~~~~~~~~~~
 
-The system tests share one build and run in ``make test``.
+The system tests, ``csr_top_regs`` and ``top_table_reset`` share one build
+and run in ``make test``.
 
 .. code-block:: sh
 
@@ -624,14 +767,19 @@ The 200,000-cycle runs of ``make test`` are summarized under Results.
 
 The ingress column is the offered load over the traffic phase. The egress
 column counts the frames that started within the traffic phase, after the
-first 5,000 cycles. The merge sublayer model charges the last word of a frame
-as a whole word, so it accepts about 1.6% less than the line rate for this
-mix. The MAC busy column shows the egress as that model charges it, and a
-value near 100% means the switch kept the MAC busy. For the same reason the
-queues grow slowly during the run, and they set most of the latency. With
-preemption the growth falls on the preemptable classes, which strict
-priority serves last. The latency runs from the last ingress word of a frame
+first 5,000 cycles. The latency runs from the last ingress word of a frame
 to its first egress word.
+
+The table was measured with a merge sublayer model that charged the last
+word of a frame as a whole word and so accepted about 1.6% less than the
+line rate for this mix. The queues then grew slowly during the run and set
+most of the latency, and with preemption the growth fell on the preemptable
+classes, which strict priority serves last. The model now charges the bytes
+on the wire. With it the 200,000-cycle run of ``system_linerate`` gives an
+egress of 99.2% to 100.1% of the line rate on every port and a worst express
+latency of 1,757 cycles (mean 776). The MAC busy column still charges whole
+last words, so it now reads 100.8% to 102.3%. The 1,000,000-cycle figures
+above have not been taken again with the new charge.
 
 Results
 ~~~~~~~
@@ -684,3 +832,361 @@ The system tests were run on the full build with the seeds in
      - Pass
      - 21 filters with ``MATCHING`` and ``PASSING`` equal to the model, 4,624
        frames delivered
+   * - ``system_split_hold``
+     - Pass
+     - Free count down to 66 with 38 split frames sent and 452
+       ``ADMIT_CELLS`` copy drops. After the other ports drained, 23 split
+       copies had left port 10 and 153 cells stayed used for port 9 through
+       the fresh traffic, and every copy left port 9 intact
+   * - ``csr_top_regs``
+     - Pass
+     - 541 registers at their reset value and access type, 409 checks
+   * - ``top_table_reset``
+     - Pass
+     - 32 entries of each of the 12 tables and banks at their reset contents
+   * - ``system_axil``
+     - Pass
+     - Every request taken at the second edge after the core reset, 9
+       pipelined reads answered in order with up to 2 addresses taken while
+       a response was held, 23 unmapped addresses answered SLVERR, no
+       receive word taken during the per-port reset
+   * - ``system_reg_map``
+     - Known issue
+     - Access types of every register as specified. After reset
+       ``CAP0_*``, ``CAP1_*`` and ``CHANGE_TIME_*`` of ports 0 and 11 read
+       non-zero words instead of 0
+   * - ``system_irq``
+     - Pass
+     - All 11 sources raised, each alone in ``IRQ_STATUS``, with ``irq``
+       following status and enable
+   * - ``system_init``
+     - Pass
+     - Table commands of the first cycle busy until 557 (SID), 568 (gate
+       lists), 1,074 (psfp and frer tables) and 4,143 cycles (fdb tables)
+       after reset, the counter read answered after the counter sweep
+   * - ``system_counter_read``
+     - Pass
+     - 2,327 frames at line rate, ``RX_OCTETS`` read 1,993 times while
+       counting
+
+Formal proofs
+-------------
+
+SymbiYosys runs three proofs at small sizes, on logic where random simulation
+is least likely to reach a fault. Each proof has a harness under
+``dv/formal/<unit>`` that drives the unit's own RTL from free inputs. The
+harness states its properties as clocked immediate assertions, because the
+Yosys front end takes no richer form. The bound checkers state them again as
+concurrent SVA for Verilator, with the one exception given in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Size
+     - Property
+     - Concurrent SVA in Verilator
+   * - ``dv/formal/bm/wts_bm_free.sby``
+     - 16 cells
+     - No cell is handed out while it is held, free and held cells add up to
+       16 in every cycle out of reset, and ``alloc_ready`` is high whenever a
+       cell is free
+     - ``wts_bm_free_chk.sv`` at full size, ``a_no_duplicate``,
+       ``a_conservation`` and ``a_ready_when_free``
+   * - ``dv/formal/frer/wts_frer_rcv.sby``
+     - One function, history 4, 4-bit sequence numbers
+     - Vector recovery never delivers a number twice within the history since
+       the last reset, and delivers a number outside the history only as the
+       new newest number, 1 to 3 ahead of the previous one
+     - ``wts_frer_rcv_chk.sv``, ``a_no_duplicate``
+   * - ``dv/formal/tas/wts_tas_gcl.sby``
+     - 4 list entries
+     - The operational bank changes only at a switchover, and the copy-back
+       never overwrites an admin entry that software wrote after the last
+       switchover
+     - ``wts_tas_gcl_chk.sv``, ``a_bank_only_at_switch``. The copy-back
+       property has no counterpart of the same form (see the known issues)
+
+Running the proofs
+~~~~~~~~~~~~~~~~~~
+
+.. code-block:: sh
+
+   make formal
+   make formal FORMAL_TIME_LIMIT=600 BUILD_DIR=build/mine
+
+``make formal`` runs the default tasks of every ``.sby`` file under
+``dv/formal`` one after the other, each with one solver, and prints every
+result with its bound and wall time. It ends with the line
+``N passed, N failed``. A task fails when it has no result within
+``FORMAL_TIME_LIMIT`` seconds (1,800 by default), and a bounded task fails
+when its file states no depth. The log and any trace of a task are written to
+``$(BUILD_DIR)/formal/<unit>/<file>_<task>``.
+
+A failed induction step shows a state that need not be reachable. To get a
+trace from reset instead, you run the free list's ``bmc`` task (12 steps,
+about 15 s), which ``make formal`` leaves out:
+
+.. code-block:: sh
+
+   cd dv/formal/bm && sby -f -d ../../../build/formal/bm/wts_bm_free_bmc wts_bm_free.sby bmc
+
+Results
+~~~~~~~
+
+These times were measured with ``make formal`` on the shared 8-core build
+machine under a load of about 20. The whole target took 92 s, so it fits in
+CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Bound
+     - Result
+     - Time
+   * - ``wts_bm_free`` ``prove``
+     - ``smtbmc bitwuzla``, k-induction
+     - Unbounded (induction depth 2)
+     - Pass
+     - 38 s
+   * - ``wts_bm_free`` ``cover``
+     - ``smtbmc bitwuzla``
+     - 24 steps
+     - All 4 cover points reached
+     - 11 s
+   * - ``wts_frer_rcv`` ``prove``
+     - ``abc pdr``
+     - Unbounded
+     - Pass
+     - 2 s
+   * - ``wts_frer_rcv`` ``bmc``
+     - ``smtbmc yices``
+     - 10 steps
+     - Pass
+     - 9 s
+   * - ``wts_tas_gcl`` ``prove``
+     - ``abc pdr``
+     - Unbounded
+     - Pass
+     - 7 s
+   * - ``wts_tas_gcl`` ``bmc``
+     - ``smtbmc yices``
+     - 30 steps
+     - Pass
+     - 23 s
+
+Free list proof
+~~~~~~~~~~~~~~~
+
+The harness ``wts_bm_free_fv`` instantiates ``wts_bm_free`` with 16 cells,
+and the free FIFO RAM is the flop model of ``wts_ram_1r1w``. Its caller takes a
+cell only while ``alloc_ready`` is high, returns any cell that it holds and
+no other, and can assert reset in any cycle. A bitmap of the held cells gives
+the held count. Reset starts asserted, and no assertion is checked while it is
+asserted.
+
+The properties alone are not inductive, so the harness also asserts the
+invariants below, which let induction close at depth 2. They are proved along
+with the properties and constrain nothing. A FIFO slot is one of the RAM words
+from the read pointer up to the write pointer, the RAM read in flight, or one
+of the two prefetch registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Invariant
+   * - ``a_one_owner``
+     - Every cell is exactly one of never used (at or above
+       ``free_next_new``), listed in a FIFO slot, or held
+   * - ``a_distinct``
+     - No cell is listed in two FIFO slots
+   * - ``a_count_split``
+     - The FIFO count is the number of RAM words plus the read in flight plus
+       the prefetch level
+   * - ``a_ram_pointers``
+     - The write pointer is the read pointer plus the number of RAM words
+   * - ``a_no_bubble``
+     - While the RAM holds a word or a read is in flight, the prefetch level
+       and the read in flight add up to 2
+   * - ``a_new_bound``, ``a_level_bound``, ``a_read_room``
+     - The never-used counter is at most 16, the prefetch level at most 2,
+       and at most 1 while a read is in flight
+
+The ``cover`` task shows that the harness leaves the interesting states
+reachable: every cell held (step 18), a take during a RAM read (step 8), four
+words in the RAM (step 13) and a reset with four cells held (step 6). As a
+check of the harness, four one-line faults were put into copies of
+``wts_bm_free.v`` and ``wts_fifo_ram.v``: the never-used counter advanced on
+a FIFO pop, read-ahead only into an empty buffer, the prefetch shift on the
+wrong level and the bypass taken while the RAM holds words. The ``bmc`` task
+failed on each of them.
+
+In simulation, ``dv/checkers/wts_bm_free_chk.sv`` is bound to
+``wts_bm_free`` and checks the same properties at the size of the build. It
+tracks the held cells itself and asserts the caller's rules
+(``a_take_ready``, ``a_return_held``) instead of assuming them. The
+top-level and system tests bind it with every other checker. The unit-level
+sum of free, used and in-flight cells is ``a_conservation`` in
+``wts_bm_chk.sv``, which the bm unit tests run.
+
+Coverage
+--------
+
+Code coverage of the RTL is measured with Verilator's own coverage. With
+``--coverage-line`` Verilator places a line point on every block of
+statements and a branch point on each arm of every ``if``, ``case`` and
+``?:``, and ``verilator_coverage`` reports the two as line and branch
+coverage. A statement inside an arm is therefore counted by the arm's branch
+point. With ``--coverage-user`` the cover properties and covergroups of the
+testbench and checkers are collected as well.
+
+Running coverage
+~~~~~~~~~~~~~~~~
+
+.. code-block:: sh
+
+   make coverage JOBS=2 SIM_BUILD_JOBS=2
+   make coverage TESTS=bm_random,bm_flush BUILD_DIR=build/cov
+   make ci COVERAGE=1
+   make coverage-report
+
+``make coverage`` runs the selected tests with ``COVERAGE=1`` and then
+merges and reports their data. You can give ``COVERAGE=1`` to any test run.
+It adds ``COVERAGE_FLAGS`` (``--coverage-line --coverage-user`` by default)
+and ``dv/coverage/scope.vlt`` to every simulation build, so each build is
+compiled once more, and every test writes ``coverage.dat`` into its output
+folder through ``+verilator+coverage+file``. ``make coverage-report`` only
+merges and reports the data that such a run left in ``BUILD_DIR/test``, so
+``make ci COVERAGE=1`` followed by ``make coverage-report`` compiles nothing
+twice. Note that a run without ``COVERAGE=1`` in the same build folder
+compiles every build again.
+
+The report is written to ``BUILD_DIR/coverage``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``rtl.dat``
+     - Merged points of the RTL and the cover points, after the exclusions
+   * - ``rtl.info``
+     - The same in lcov format, for ``genhtml`` or an editor
+   * - ``annotated/``
+     - Every RTL source with the hit count of each point, where ``%`` marks a
+       point that was never hit
+   * - ``uncovered.txt``
+     - Every point that was never hit, with its file, line, kind and the
+       lines it spans
+
+What counts
+~~~~~~~~~~~
+
+Only the points in ``rtl/`` count. ``dv/coverage/scope.vlt`` leaves the
+testbench and the checkers uninstrumented, which also keeps their run time
+down, but their cover points are still collected. A point is identified by
+its place in the source, so a statement compiled in several builds, with
+other parameters or in many instances is one point, and it is covered when
+any test of any build hits it. Each folder of ``rtl/`` is reported as one
+unit, and ``rtl/wts_top.v`` as ``top``.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one rule per line,
+as a path pattern with an optional line or line range, followed by ``#`` and
+the reason. A rule without a reason stops the report. A rule that matches no
+point is reported, because its lines have probably moved and the rule must
+then be updated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded
+     - Reason
+   * - ``rtl/asap7/*.v``
+     - Simulation models of the ASAP7 macros, which are replaced by the
+       platform views and are not taped out
+   * - The constant functions of ``wts_ram_1rw``
+     - They choose the macro tiling during elaboration and never run in
+       simulation
+
+``make coverage`` and ``make coverage-report`` fail when the line or the
+branch figure of the whole RTL is below 90%, when a cover point was never
+hit or none exists, when a test that passed left no data, or when a step
+fails. Neither is part of ``make ci``.
+
+Cost
+~~~~
+
+Coverage adds about 30% to the generated C++ of the whole switch (62 MB
+instead of 47 MB for ``top_full``). On a shared machine at a load of 20 to
+30, the ``top_full`` build with coverage took 74 minutes of wall time and
+52 minutes of CPU time with two compile jobs. Compared with a build without
+coverage of nearly the same tree, a top-level test took 33.4 s instead of
+31.3 s of CPU time (``top_psfp_gates``) and 7.9 to 8.6 s instead of 5.1 to
+5.2 s (``top_smoke``). A unit test (``egress_queues_full``) took 40 s
+instead of 31 s.
+
+Results
+~~~~~~~
+
+The figures below come from ``make coverage-report`` over 123 of the 140
+tests, which were run with ``COVERAGE=1``. The system tests,
+``csr_top_regs`` and ``top_table_reset`` were not run, because their three
+whole-switch builds were not compiled with coverage. The unit builds were
+compiled about an hour after ``top_full`` while the RTL was being changed,
+so a statement that moved in between is counted at both places.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Line
+     - Branch
+   * - ``bm``
+     - 100.0% (106 of 106)
+     - 98.2% (322 of 328)
+   * - ``common``
+     - 100.0% (25 of 25)
+     - 100.0% (50 of 50)
+   * - ``csr``
+     - 94.6% (158 of 167)
+     - 100.0% (170 of 170)
+   * - ``fdb``
+     - 99.0% (95 of 96)
+     - 100.0% (146 of 146)
+   * - ``frer``
+     - 100.0% (96 of 96)
+     - 98.0% (145 of 148)
+   * - ``pre``
+     - 100.0% (4 of 4)
+     - 100.0% (2 of 2)
+   * - ``prs``
+     - 98.2% (54 of 55)
+     - 98.2% (55 of 56)
+   * - ``psfp``
+     - 96.5% (251 of 260)
+     - 93.6% (494 of 528)
+   * - ``ptp``
+     - 85.3% (99 of 116)
+     - 95.4% (103 of 108)
+   * - ``qm``
+     - 100.0% (19 of 19)
+     - 100.0% (32 of 32)
+   * - ``rx``
+     - 96.1% (49 of 51)
+     - 99.1% (113 of 114)
+   * - ``tas``
+     - 90.8% (246 of 271)
+     - 95.5% (276 of 289)
+   * - ``tx``
+     - 99.5% (198 of 199)
+     - 98.8% (241 of 244)
+   * - All
+     - 95.6% (1,400 of 1,465)
+     - 97.0% (2,149 of 2,215)
+
+The 35 top-level tests alone, all from one build, reach 90.3% of the lines
+and 93.4% of the branches. ``make coverage`` still fails, because the
+testbench has no cover point yet.
