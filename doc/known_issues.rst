@@ -43,6 +43,9 @@ Failing tests and missed targets
   ``wts_bm`` to the used and in-flight counts. The stage was then reworked
   and proved equivalent to the old one, but the full design has not been
   synthesized again, so the present figure is not measured.
+- The unit figures of ``make synth-units`` in the implementation section
+  were each measured once, most of them before the latest changes to their
+  unit, and have not been taken again on the present RTL.
 - The read of a 64-bit counter across a carry into its high word is not
   checked, because no counter reaches 2^32 in a simulation of practical
   length. ``system_counter_read`` checks the low-word snapshot while the
@@ -101,6 +104,8 @@ Weaknesses
   compilation with two jobs, and CI builds the whole switch twice (the
   ``top_full`` and ``system_full`` builds), so CI runs about half an hour
   rather than its ten-minute aim.
+- The ``MAC busy`` column of ``make linerate`` charges whole words rather
+  than bytes, so it reads up to about 2 % above 100.
 - ``top_sched_pools`` runs for about 80 seconds and ``top_aging`` for about
   two and a half minutes, longer than the other top-level tests.
 - A stream gate's octet limit is charged when a frame ends, so a frame that

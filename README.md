@@ -61,13 +61,16 @@ is `make lint test elab formal mutants`. The targets can also be run one by one.
 | `make mutants` | The mutant rows of the landed units, each against its test |
 | `make formal` | Every SymbiYosys proof under `dv/formal`: the free list, vector recovery and the gate-list copy-back |
 | `make linerate` | The line-rate run, with its figures |
+| `make coverage` | Tests with Verilator line, branch and cover point coverage, merged and reported (not yet part of `make ci`) |
+| `make synth`, `make synth-units` | Synthesis for ASAP7 with the OpenROAD flow scripts and timing at the slow corner, see `doc/implementation.rst` |
 
 ## Features
 
 Every unit is built to the final microarchitecture of `doc/design.rst`, and
 each feature below has passing self-checking tests. `doc/known_issues.rst`
-lists what is missing and what still fails, notably the per-port reset in
-mid-traffic and the scheduled-traffic reserve under a full bulk load.
+lists what is missing and what still fails, notably the express prefetch,
+which is built only in `wts_tx`, so an express frame that becomes eligible
+during a preemptable frame misses its 4-cycle target.
 
 | Unit | Built and tested |
 |---|---|
@@ -75,25 +78,35 @@ mid-traffic and the scheduled-traffic reserve under a full bulk load.
 | `wts_ptp` | Time base with addend, lead and distributed time, a residence counter that is never stepped, step, slew, event capture, periodic output |
 | `wts_prs` | C-tags and S-tags, priority tags, R-TAG with its EtherType from a register, gPTP fields, null and source-MAC stream identification in a two-half table that holds 1,024 arbitrary streams |
 | `wts_fdb` | VLAN table with ingress and egress filtering, 8,192-entry 4-way MAC table with learning, station moves, aging, static entries, and management through a shadow way |
-| `wts_psfp` | 1,024 stream filters with maximum SDU and latched blocking, 64 stream gates with internal priority values, 512 two-rate three-color meters |
+| `wts_psfp` | 1,024 stream filters with maximum SDU and latched blocking, 64 stream gates with their own lists, internal priority values, closing on invalid receive and on octets exceeded, re-anchored after a time step, 512 two-rate three-color meters |
 | `wts_frer` | Sequence generation, splitting, vector and match recovery with reset timers and latent error detection |
-| `wts_bm` | Cell buffer with free list, links and reference counts, admission with reserved pools and headroom, replication FIFOs, store-and-forward and cut-through |
+| `wts_bm` | Cell buffer with free list, links and reference counts, admission with reserved pools and headroom, replication FIFOs, store-and-forward and cut-through, per-port flush |
 | `wts_qm` | 96 queues with one enqueue and one dequeue per cycle and a head cache |
-| `wts_tas` | Gate control lists with double-buffered banks and copy-back, configuration change at a set time, strict priority, credit-based shapers |
+| `wts_tas` | Gate control lists with double-buffered banks and copy-back, configuration change at a set time, re-anchoring after a time step, queueMaxSDU guard bands, hold and release timed from the list, strict priority, credit-based shapers |
 | `wts_pre` | Preemptable classes on the preemptable stream while preemption is active, changed at frame boundaries |
-| `wts_tx` | Tag push, pop and rewrite, R-TAG insert and strip, one-step correction, two-step timestamp FIFO, error marker, MAC transmit contract |
+| `wts_tx` | Tag push, pop and rewrite, R-TAG insert and strip, one-step correction, two-step timestamp FIFO, error marker, MAC transmit contract, a held express frame for the prefetch |
 | `wts_csr` | AXI4-Lite slave, register map, table engine, 64-bit statistics counters, interrupts |
 
 ## Results
 
-These figures were measured on the full build (12 ports, 8,192 cells).
+These figures were measured on the full build (12 ports, 8,192 cells)
+unless the row says otherwise.
 
 | Figure | Result | Target | Make target |
 |---|---|---|---|
-| Line rate, ports 0 to 7 at 2.5 Gb/s and 8 to 11 at 10 Gb/s, mixed 64- to 1,518-byte frames, 200,000 cycles | 15,693 frames offered and delivered, none lost or reordered | none lost or reordered | `make linerate` |
-| Worst express latency in that run, last ingress word to first egress word | 5,505 cycles (14.3 us) | none | `make linerate` |
+| Line rate, ports 0 to 7 at 2.5 Gb/s and 8 to 11 at 10 Gb/s, mixed 64- to 1,518-byte express frames, 200,000 cycles | 15,693 frames offered and delivered, none lost or reordered | none lost or reordered | `make linerate` |
+| The same with express and preemptable streams | 15,664 frames offered and delivered, none lost or reordered | none lost or reordered | `make linerate` |
+| Worst express latency in the express run, last ingress word to first egress word | 1,757 cycles (4.6 us) | none | `make linerate` |
+| Twelve aligned cut-through express frames, first egress word after the 64th ingress byte | 62 cycles at most | 64 cycles | `make test TESTS=top_ct_aligned` |
+| Cut-through broadcast to eleven idle ports as the last of twelve aligned headers | 80 to 110 cycles (missed) | 64 cycles | `make test TESTS=top_ct_multicast` |
+| Express frames when class 7 opens on all twelve ports during preemptable frames | 22 to 129 cycles (missed) | 4 cycles | `make test TESTS=top_express_all_ports` |
 | Cut-through enqueue of the eleventh copy of a multicast frame after its decision (unit level) | 14 cycles, 10 after the first copy | 10 after the first copy, from the cut-through budget | `make test TESTS=bm_ct_r4` |
 | Twelve aligned express frames, last header token after the first | 11 slots | 11 slots | `make test TESTS=rx_unit` |
+| Every unit alone at the layout size (4 ports, 1,024 cells), worst slack at 2,604 ps after buffering, slow corner, before placement | 469 ps or more, each unit measured once, most of them before their latest RTL changes | 0 ps or more | `make synth-units` |
+| Whole switch at full size, worst slack after buffering, slow corner, before placement | -95 ps in the admission stage of `wts_bm`, measured before that stage was reworked | 0 ps or more | `make synth` |
+| Formal proofs: free list (unbounded), vector recovery, gate-list copy-back | 6 of 6 tasks pass | all pass | `make formal` |
+| Mutants: 30 one-line faults | 28 killed, 1 proved equivalent, 1 waived | each killed, proved or waived | `make mutants` |
 | Lint and elaboration of both builds | clean | clean | `make lint elab` |
 
-Timing at 384 MHz has not been measured yet (see `doc/known_issues.rst`).
+Layout has not been run, and the coverage flow does not pass yet because the
+testbench has no cover points (see `doc/known_issues.rst`).
