@@ -17,9 +17,9 @@ Not built
   built, so the express target is missed (see below).
 - Layout has not been run. ``make pnr`` does not exist yet, and the
   synthesized netlist has not been simulated in Icarus.
-- ``make coverage`` runs and reports line and branch coverage, but the
-  testbench has no cover points yet, so the target fails on its cover point
-  check and is not part of CI.
+- ``make coverage`` is not part of CI yet. Its cover points were hit in a
+  run of unit tests only, and the whole-switch builds have not been run
+  with coverage since the cover points were added.
 
 Failing tests and missed targets
 --------------------------------
@@ -50,10 +50,6 @@ Failing tests and missed targets
   checked, because no counter reaches 2^32 in a simulation of practical
   length. ``system_counter_read`` checks the low-word snapshot while the
   high word is zero.
-- The switchover proof's copy-back property (``a_copy_keeps_writes`` in
-  ``dv/formal/tas``) has no assertion of the same form in
-  ``wts_tas_gcl_chk.sv``, which checks instead that table writes wait while a
-  change or copy-back is active.
 
 Weaknesses
 ----------

@@ -876,8 +876,9 @@ SymbiYosys runs three proofs at small sizes, on logic where random simulation
 is least likely to reach a fault. Each proof has a harness under
 ``dv/formal/<unit>`` that drives the unit's own RTL from free inputs. The
 harness states its properties as clocked immediate assertions, because the
-Yosys front end takes no richer form. The bound checkers state them again as
-concurrent SVA for Verilator, with the one exception given in the table.
+Yosys front end takes no richer form. The bound checkers state every one of
+them again as concurrent SVA, which Verilator runs in the unit, top-level and
+system tests at the size of the build.
 
 .. list-table::
    :header-rows: 1
@@ -904,8 +905,8 @@ concurrent SVA for Verilator, with the one exception given in the table.
      - The operational bank changes only at a switchover, and the copy-back
        never overwrites an admin entry that software wrote after the last
        switchover
-     - ``wts_tas_gcl_chk.sv``, ``a_bank_only_at_switch``. The copy-back
-       property has no counterpart of the same form (see the known issues)
+     - ``wts_tas_gcl_chk.sv`` at 256 entries, ``a_bank_only_at_switch`` and
+       ``a_copy_keeps_writes``
 
 Running the proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1032,6 +1033,22 @@ top-level and system tests bind it with every other checker. The unit-level
 sum of free, used and in-flight cells is ``a_conservation`` in
 ``wts_bm_chk.sv``, which the bm unit tests run.
 
+Switchover proof
+~~~~~~~~~~~~~~~~
+
+The harness ``wts_tas_gcl_fv`` instantiates ``wts_tas_gcl`` with 4 list
+entries. The admin registers, the time, the steps, the table port and the
+divider answers are free inputs, limited to one divider job and one table
+request at a time. A record of the admin entries that the table port wrote is
+cleared at every switchover that swaps the banks (``switch_now`` with
+``pend_swap_q``). ``a_copy_keeps_writes`` requires that no copy-back write
+(``copy_write``) lands on an entry in that record.
+
+In simulation, ``wts_tas_gcl_chk.sv`` keeps the same record from the same
+signals (``switch_now``, ``pend_swap_q``, ``tbl_serve``, ``tbl_write_q``,
+``tbl_oper_q``, ``tbl_entry_q``, ``copy_write`` and ``copy_index_q``) and
+asserts ``a_copy_keeps_writes`` in the same form at the full list depth.
+
 Coverage
 --------
 
@@ -1116,6 +1133,155 @@ branch figure of the whole RTL is below 90%, when a cover point was never
 hit or none exists, when a test that passed left no data, or when a step
 fails. Neither is part of ``make ci``.
 
+Cover points
+~~~~~~~~~~~~
+
+Every cover point is a ``cover property`` in the bound checker of the module
+that it watches, so it is collected in every build that binds that checker.
+A point in a generate loop (one per port or stream) counts once, and it is
+hit when any instance hits it. For that reason an arbiter's grants are
+covered by a record of the requesters granted since reset and not by one
+point per requester. The last column names the unit tests that hit each
+point in the run under Results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Cover point
+     - Event
+     - Hit by
+   * - ``wts_fifo_chk``
+     - ``c_full``
+     - A push fills the FIFO
+     - ``bm_buffer_full``, ``common_fifo_depth1``, ``common_fifo_depth5``
+   * - ``wts_fifo_chk``
+     - ``c_drained``
+     - A pop empties the FIFO
+     - The bm and tx tests, ``common_fifo_depth1``, ``common_fifo_depth5``
+   * - ``wts_fifo_ram_chk``
+     - ``c_full``
+     - A push fills the RAM FIFO
+     - ``bm_buffer_full``, ``common_fifo_ram_depth2``,
+       ``common_fifo_ram_depth7``
+   * - ``wts_fifo_ram_chk``
+     - ``c_drained``
+     - A pop empties the RAM FIFO
+     - Every bm test but ``bm_buffer_full``, the egress tests,
+       ``tx_ptp_back_to_back``, ``tx_ptp_random``, the common RAM FIFO tests
+   * - ``wts_rr_arb_chk``
+     - ``c_every_requester_granted``
+     - Every requester has been granted since reset
+     - The gcl, egress and tx tests, 11 of the 14 bm tests,
+       ``common_rr_arb_n5``, ``common_rr_arb_n12``
+   * - ``wts_rr_arb_chk``
+     - ``c_all_requesting``
+     - Every requester requests in one cycle
+     - ``bm_buffer_full``, ``bm_flush``, ``bm_multicast``, the gcl tests,
+       ``common_rr_arb_n5``, ``common_rr_arb_n12``
+   * - ``wts_bm_free_chk``
+     - ``c_free_list_empty``
+     - No free cell is left
+     - ``bm_buffer_full``
+   * - ``wts_bm_free_chk``
+     - ``c_refill_after_empty``
+     - A cell returns to the empty free list
+     - ``bm_buffer_full``
+   * - ``wts_bm_chk``
+     - ``c_ct_enqueue``
+     - A cut-through descriptor is enqueued
+     - The seven ``bm_ct_*`` tests
+   * - ``wts_bm_chk``
+     - ``c_ct_start_before_end``
+     - The first beat of a cut-through copy is read while its writer has not
+       finished the frame
+     - The seven ``bm_ct_*`` tests
+   * - ``wts_bm_chk``
+     - ``c_error_marker``
+     - A beat is read with the error marker
+     - ``bm_ct_bad``, ``bm_ct_charges``, ``bm_ct_mixed``
+   * - ``wts_tas_gcl_chk``
+     - ``c_switchover``
+     - A gate list switchover swaps the banks
+     - ``tas_gcl``, ``tas_gcl_full``, ``tas_gcl_seed4``
+   * - ``wts_tas_gcl_chk``
+     - ``c_rebase_without_swap``
+     - A time step re-anchors the running list without a new list
+     - ``tas_gcl``, ``tas_gcl_full``, ``tas_gcl_seed4``
+   * - ``wts_tas_gcl_chk``
+     - ``c_copy_back_done``
+     - A copy-back ends
+     - ``tas_gcl``, ``tas_gcl_full``, ``tas_gcl_seed4``
+   * - ``wts_tas_gcl_chk``
+     - ``c_table_waits_for_copy``
+     - An admin table request waits for the copy-back
+     - ``tas_gcl``, ``tas_gcl_full``, ``tas_gcl_seed4``
+   * - ``wts_tas_gcl_chk``
+     - ``c_step_during_list``
+     - A time step comes while a list runs
+     - ``tas_gcl``, ``tas_gcl_full``, ``tas_gcl_seed4``
+   * - ``wts_tas_gcl_chk``
+     - ``c_hold_after_step``
+     - The gates are held after a step
+     - ``tas_gcl``, ``tas_gcl_full``, ``tas_gcl_seed4``
+   * - ``wts_pre_chk``
+     - ``c_hold_request``
+     - ``mac_hold_req`` is asserted on a port
+     - The gcl and egress tests
+   * - ``wts_tx_chk``
+     - ``c_error_marker``
+     - The MAC accepts a last word with the error marker
+     - Every test of the ``tx_unit`` build
+   * - ``wts_tx_chk``
+     - ``c_preempted_resumed``
+     - An express word is accepted while a preemptable frame of the port is
+       open, and that frame continues later
+     - Every test of the ``tx_unit`` build
+   * - ``wts_tx_chk``
+     - ``c_held_express_discarded``
+     - A held express frame is discarded (``bm_pf_discard``)
+     - ``tx_held``
+   * - ``wts_tx_edit_chk``
+     - ``c_one_step_correction``
+     - A one-step correction field is placed in an output beat
+     - ``tx_ptp_back_to_back``, ``tx_ptp_random``
+   * - ``wts_frer_rcv_chk``
+     - ``c_recovery_discard``
+     - A recovery function discards a frame
+     - ``hdr_frer_rcv``, ``hdr_frer_wrap``
+   * - ``wts_frer_rcv_chk``
+     - ``c_recovery_reset``
+     - The reset timer of a recovery function expires
+     - ``hdr_frer_rcv``, ``hdr_frer_wrap``
+   * - ``wts_fdb_chk``
+     - ``c_learn_fail``
+     - A learn request is lost (``LEARN_FAIL``)
+     - ``fdb_learn``, ``fdb_reset``
+   * - ``wts_fdb_chk``
+     - ``c_table_waits_for_sweep``
+     - A table request waits for the fdb sweep
+     - ``fdb_basic``, ``fdb_reset``
+   * - ``wts_frer_chk``
+     - ``c_table_waits_for_sweep``
+     - A table request waits for the frer sweep
+     - ``hdr_reset``
+   * - ``wts_psfp_gate_chk``
+     - ``c_gates_held_at_step``
+     - A stream gate is held at a time step
+     - ``hdr_sgate``, ``hdr_meter``
+   * - ``wts_csr_chk``
+     - ``c_table_waits_for_sweep``
+     - A table command waits for its owner's sweep
+     - ``csr_unit``
+
+No cover point needs a whole-switch test. The sweep points of
+``wts_fdb_chk`` and ``wts_frer_chk`` are hit only by their unit testbenches,
+because in the whole switch ``wts_csr`` holds a table command until the
+owner's sweep has ended (``a_tbl_owner_ready``). ``wts_psfp_chk``,
+``wts_psfp_gate_chk`` and ``wts_tas_gcl_chk`` have no sweep point, because
+their unit testbenches also wait for the sweep and the point could never be
+hit.
+
 Cost
 ~~~~
 
@@ -1188,5 +1354,18 @@ so a statement that moved in between is counted at both places.
      - 97.0% (2,149 of 2,215)
 
 The 35 top-level tests alone, all from one build, reach 90.3% of the lines
-and 93.4% of the branches. ``make coverage`` still fails, because the
-testbench has no cover point yet.
+and 93.4% of the branches. That run predates the cover points.
+
+The cover points were then checked with ``make coverage`` over 50 unit tests
+and no whole-switch build. These were the 14 bm tests, ``tas_gcl``,
+``tas_gcl_full``, ``tas_gcl_seed4``, ``egress_queues``,
+``egress_queues_seed2``, the tests of the ``fdb`` build except
+``fdb_random_long``, the nine hdr tests, the eight tests of the ``tx_unit``
+build, ``common_fifo_depth1``, ``common_fifo_depth5``,
+``common_fifo_ram_depth2``, ``common_fifo_ram_depth7``,
+``common_rr_arb_n5``, ``common_rr_arb_n12`` and ``csr_unit``. Every test
+passed, all 29 cover points were hit and ``make coverage`` passed, with
+93.5% of the lines (1,043 of 1,115) and 98.4% of the branches (1,550 of
+1,576). These figures count only the RTL that the unit builds compile,
+which leaves out ``wts_rx`` and most of ``wts_ptp``, and they do not
+replace the table above.

@@ -42,6 +42,7 @@ module wts_bm_chk #(
     input logic [10:0] bm_enq_len,
     input logic bm_rd_err,
     input logic bm_rd_last,
+    input logic ct_early_start,
     input logic [ENTRIES-1:0] frame_live,
     input logic [CELL_W-1:0] frame_head[ENTRIES],
     input logic [4:0] frame_cells[ENTRIES]
@@ -216,6 +217,14 @@ module wts_bm_chk #(
   assert property (bm_rd_valid && bm_rd_err |-> bm_rd_last)
   else $error("wts_bm: error marker on a beat that is not the last");
 
+  // Cut-through and error events
+  c_ct_start_before_end :
+  cover property (ct_early_start);
+  c_ct_enqueue :
+  cover property (bm_enq_valid && bm_enq_ct);
+  c_error_marker :
+  cover property (bm_rd_valid && bm_rd_err);
+
 endmodule
 
 bind wts_bm wts_bm_chk #(
@@ -256,6 +265,7 @@ bind wts_bm wts_bm_chk #(
     .bm_enq_len(bm_enq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W]),
     .bm_rd_err(bm_rd[WTS_RD_ERR_LSB]),
     .bm_rd_last(bm_rd[WTS_RD_LAST_LSB]),
+    .ct_early_start(u_read.rd_fire && u_read.rd_first && u_read.ctx_tracking[u_read.rd_stream]),
     .frame_live(u_write.ent_live),
     .frame_head(u_write.ent_head),
     .frame_cells(u_write.ent_cells)

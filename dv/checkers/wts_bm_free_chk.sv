@@ -57,6 +57,12 @@ module wts_bm_free_chk #(
   assert property (free_count != 14'd0 |-> alloc_ready)
   else $error("wts_bm_free: %0d cells free and none ready", free_count);
 
+  // Exhaustion and refill
+  c_free_list_empty :
+  cover property (free_count == 14'd0);
+  c_refill_after_empty :
+  cover property (free_count == 14'd0 ##1 free_count != 14'd0);
+
 endmodule
 
 bind wts_bm_free wts_bm_free_chk #(

@@ -30,6 +30,7 @@ module wts_csr_chk #(
     input logic [UNITS-1:0] csr_reg_sel,
     input logic [UNITS-1:0] unit_ack,
     input logic csr_tbl_valid,
+    input logic tbl_issue_pending,
     input logic [OWNERS-1:0] owner_sel,
     input logic [OWNERS-1:0] owner_ack,
     input logic [6:0] unit_init_done,
@@ -200,6 +201,12 @@ module wts_csr_chk #(
     else $error("wts_csr: port %0d left reset before release and flush", p);
   end
 
+  // Table command held by its owner's sweep
+  wire sweep_wait = tbl_issue_pending && !(|(owner_sel & unit_init_done[4:0]));
+
+  c_table_waits_for_sweep :
+  cover property (sweep_wait);
+
 endmodule
 
 bind wts_csr wts_csr_chk #(
@@ -227,6 +234,7 @@ bind wts_csr wts_csr_chk #(
     .csr_reg_sel(csr_reg_sel),
     .unit_ack({frer_reg_ack, psfp_reg_ack, tas_reg_ack, tx_reg_ack, ptp_reg_ack}),
     .csr_tbl_valid(csr_tbl_valid),
+    .tbl_issue_pending(u_tbl.issue_pending),
     .owner_sel(u_tbl.owner_sel),
     .owner_ack({tas_tbl_ack, frer_tbl_ack, psfp_tbl_ack, prs_tbl_ack, fdb_tbl_ack}),
     .unit_init_done({

@@ -13,7 +13,8 @@ module wts_fdb_chk #(
     input logic fdb_fr_valid,
     input logic [30:0] fdb_fr,
     input logic fdb_tbl_ack,
-    input logic fdb_init_done
+    input logic fdb_init_done,
+    input logic fdb_learn_fail
 );
 
   `include "wts_defs.vh"
@@ -77,6 +78,14 @@ module wts_fdb_chk #(
   a_init_done_stays :
   assert property (@(posedge clk) disable iff (!rst_n) fdb_init_done |=> fdb_init_done);
 
+  // Learning and sweep events
+  c_learn_fail :
+  cover property (@(posedge clk) disable iff (!rst_n) fdb_learn_fail);
+  wire sweep_wait = request_open && !fdb_init_done;
+
+  c_table_waits_for_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_wait);
+
 endmodule
 
 bind wts_fdb wts_fdb_chk #(
@@ -92,5 +101,6 @@ bind wts_fdb wts_fdb_chk #(
     .fdb_fr_valid(fdb_fr_valid),
     .fdb_fr(fdb_fr),
     .fdb_tbl_ack(fdb_tbl_ack),
-    .fdb_init_done(fdb_init_done)
+    .fdb_init_done(fdb_init_done),
+    .fdb_learn_fail(fdb_learn_fail)
 );

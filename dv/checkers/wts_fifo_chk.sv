@@ -44,6 +44,12 @@ module wts_fifo_chk #(
   assert property (1'b1 |=> count == $past(count) + $past(push) - $past(pop))
   else $error("wts_fifo: count %0d does not follow push and pop", count);
 
+  // Fill and drain
+  c_full :
+  cover property (push ##1 full);
+  c_drained :
+  cover property (pop ##1 empty);
+
 endmodule
 
 bind wts_fifo wts_fifo_chk #(

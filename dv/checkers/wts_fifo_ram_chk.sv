@@ -50,6 +50,12 @@ module wts_fifo_ram_chk #(
   assert property (prefetch_level <= 2)
   else $error("wts_fifo_ram: prefetch level %0d", prefetch_level);
 
+  // Fill and drain
+  c_full :
+  cover property (push ##1 full);
+  c_drained :
+  cover property (pop ##1 empty);
+
 endmodule
 
 bind wts_fifo_ram wts_fifo_ram_chk #(

@@ -144,6 +144,12 @@ module wts_frer_chk #(
   a_tbl_ack :
   assert property (@(posedge clk) disable iff (!rst_n) frer_tbl_ack |-> tbl_pending && frer_init_done);
 
+  // Table request held by the init sweep
+  wire sweep_wait = tbl_pending && !frer_init_done;
+
+  c_table_waits_for_sweep :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_wait);
+
 endmodule
 
 bind wts_frer wts_frer_chk #(

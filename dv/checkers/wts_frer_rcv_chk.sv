@@ -94,6 +94,15 @@ module wts_frer_rcv_chk (
   a_no_duplicate :
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate);
 
+  // Recovery events
+  wire discard = frame_o3 && cfg_en_o3 && rtag_o3 && !pass_o3;
+  wire timed_reset = (frame_o3 || scrub_o3) && event_reset_o3;
+
+  c_recovery_discard :
+  cover property (@(posedge clk) disable iff (!rst_n) discard);
+  c_recovery_reset :
+  cover property (@(posedge clk) disable iff (!rst_n) timed_reset);
+
 endmodule
 
 bind wts_frer_rcv wts_frer_rcv_chk u_frer_rcv_chk (

@@ -46,6 +46,9 @@ module wts_pre_chk #(
   assert property (##1 mac_hold_req == $past(active & tas_gate_hold & ~csr_port_rst))
   else $error("wts_pre: hold request %b", mac_hold_req);
 
+  c_hold_request :
+  cover property (|mac_hold_req);
+
 endmodule
 
 bind wts_pre wts_pre_chk #(

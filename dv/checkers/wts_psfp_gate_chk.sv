@@ -97,6 +97,12 @@ module wts_psfp_gate_chk (
   a_tbl_ack :
   assert property (@(posedge clk) disable iff (!rst_n) gate_tbl_ack |-> tbl_open && gate_init_done);
 
+  // Gates held at a time step
+  wire step_hold = hold_q != '0;
+
+  c_gates_held_at_step :
+  cover property (@(posedge clk) disable iff (!rst_n) step_hold);
+
 endmodule
 
 bind wts_psfp_gate wts_psfp_gate_chk u_psfp_gate_chk (

@@ -57,6 +57,22 @@ module wts_rr_arb_chk #(
     else $error("wts_rr_arb: requester %0d passed over %0d times", i, passed_over[i]);
   end
 
+  // Record the requesters granted since reset
+  logic [N-1:0] granted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted <= '0;
+    end else begin
+      granted <= granted | grant;
+    end
+  end
+
+  c_every_requester_granted :
+  cover property (&granted);
+  c_all_requesting :
+  cover property (&req);
+
 endmodule
 
 bind wts_rr_arb wts_rr_arb_chk #(

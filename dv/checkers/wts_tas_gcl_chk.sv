@@ -12,9 +12,11 @@ module wts_tas_gcl_chk #(
     input logic switch_now,
     input logic copy_active_q,
     input logic copy_write,
+    input logic [$clog2(LIST_DEPTH)-1:0] copy_index_q,
     input logic tbl_serve,
     input logic tbl_write_q,
     input logic tbl_oper_q,
+    input logic [$clog2(LIST_DEPTH)-1:0] tbl_entry_q,
     input logic tbl_pending_q,
     input logic tbl_valid,
     input logic tbl_done,
@@ -25,6 +27,8 @@ module wts_tas_gcl_chk #(
     input logic job_req,
     input logic job_taken,
     input logic job_busy_q,
+    input logic step_q,
+    input logic oper_valid_q,
     input logic hold_now,
     input logic [7:0] gate_state,
     input logic [7:0] out_held_q
@@ -53,6 +57,23 @@ module wts_tas_gcl_chk #(
   a_admin_write_bank :
   assert property (tbl_serve && tbl_write_q |-> ram_we && ram_addr[ADDR_W-1] == !oper_bank_q)
   else $error("wts_tas_gcl: table write reached the operational bank");
+
+  // Track admin entries written since the last switchover
+  logic [LIST_DEPTH-1:0] written_since_switch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_since_switch <= '0;
+    end else if (switch_now && pend_swap_q) begin
+      written_since_switch <= '0;
+    end else if (tbl_serve && tbl_write_q && !tbl_oper_q) begin
+      written_since_switch[tbl_entry_q] <= 1'b1;
+    end
+  end
+
+  a_copy_keeps_writes :
+  assert property (copy_write |-> !written_since_switch[copy_index_q])
+  else $error("wts_tas_gcl: copy-back overwrote written admin entry %0d", copy_index_q);
 
   a_no_change_during_copy :
   assert property ($rose(pend_active_q) && pend_swap_q |-> !$past(copy_active_q))
@@ -86,6 +107,20 @@ module wts_tas_gcl_chk #(
   assert property (hold_now |-> gate_state == out_held_q)
   else $error("wts_tas_gcl: gates moved during a hold");
 
+  // Switchover, copy-back and step events
+  c_switchover :
+  cover property (switch_now && pend_swap_q);
+  c_rebase_without_swap :
+  cover property (switch_now && !pend_swap_q);
+  c_copy_back_done :
+  cover property (copy_active_q ##1 !copy_active_q);
+  c_table_waits_for_copy :
+  cover property (tbl_pending_q && copy_active_q && !tbl_oper_q);
+  c_step_during_list :
+  cover property (step_q && oper_valid_q);
+  c_hold_after_step :
+  cover property (hold_now && !$past(hold_now));
+
 endmodule
 
 bind wts_tas_gcl wts_tas_gcl_chk #(
@@ -100,9 +135,11 @@ bind wts_tas_gcl wts_tas_gcl_chk #(
     .switch_now(switch_now),
     .copy_active_q(copy_active_q),
     .copy_write(copy_write),
+    .copy_index_q(copy_index_q),
     .tbl_serve(tbl_serve),
     .tbl_write_q(tbl_write_q),
     .tbl_oper_q(tbl_oper_q),
+    .tbl_entry_q(tbl_entry_q),
     .tbl_pending_q(tbl_pending_q),
     .tbl_valid(tbl_valid),
     .tbl_done(tbl_done),
@@ -113,6 +150,8 @@ bind wts_tas_gcl wts_tas_gcl_chk #(
     .job_req(job_req),
     .job_taken(job_taken),
     .job_busy_q(job_busy_q),
+    .step_q(step_q),
+    .oper_valid_q(oper_valid_q),
     .hold_now(hold_now),
     .gate_state(gate_state),
     .out_held_q(out_held_q)

@@ -122,6 +122,9 @@ module wts_tx_chk #(
     a_credit_used :
     assert property (credits >= 0)
     else $error("wts_tx: stream %0d got a beat without a credit", s);
+
+    c_error_marker :
+    cover property (tvalid[s] && tready[s] && tuser[s]);
   end
 
   // Prefetch hold of the express streams
@@ -137,6 +140,17 @@ module wts_tx_chk #(
     a_discard_held :
     assert property (bm_pf_discard[p] |-> bm_pf_hold[p])
     else $error("wts_tx: port %0d discard without hold", p);
+
+    // Express word inside an open preemptable frame, then its next word
+    wire express_word = tvalid[2*p] && tready[2*p];
+    wire preemptable_word = tvalid[2*p+1] && tready[2*p+1];
+    wire preempted = g_stream[2*p+1].open_frame && express_word;
+
+    c_preempted_resumed :
+    cover property (preempted ##[1:$] preemptable_word);
+
+    c_held_express_discarded :
+    cover property (bm_pf_discard[p]);
   end
 
 endmodule

@@ -9,7 +9,8 @@ module wts_tx_edit_chk #(
     input logic first_s1,
     input logic [4:0] stream_s1,
     input logic [255:0] current_s1,
-    input logic [255:0] carry_read_s1
+    input logic [255:0] carry_read_s1,
+    input logic field_placed
 );
 
   localparam int NUM_STREAMS = 2 * NUM_PORTS;
@@ -42,6 +43,9 @@ module wts_tx_edit_chk #(
                    |-> carry_read_s1 == carry_model[stream_s1])
   else $error("wts_tx_edit: carry of stream %0d read stale", stream_s1);
 
+  c_one_step_correction :
+  cover property (field_placed);
+
 endmodule
 
 bind wts_tx_edit wts_tx_edit_chk #(
@@ -53,5 +57,6 @@ bind wts_tx_edit wts_tx_edit_chk #(
     .first_s1(first_s1),
     .stream_s1(stream_s1),
     .current_s1(current_s1),
-    .carry_read_s1(carry_read_s1)
+    .carry_read_s1(carry_read_s1),
+    .field_placed(|edit_field_mask)
 );

@@ -108,5 +108,5 @@ unless the row says otherwise.
 | Mutants: 30 one-line faults | 28 killed, 1 proved equivalent, 1 waived | each killed, proved or waived | `make mutants` |
 | Lint and elaboration of both builds | clean | clean | `make lint elab` |
 
-Layout has not been run, and the coverage flow does not pass yet because the
-testbench has no cover points (see `doc/known_issues.rst`).
+Layout has not been run, and coverage has not yet been measured on the
+whole switch with the cover points in place (see `doc/known_issues.rst`).
