@@ -134,6 +134,14 @@ endif
 
 test_build = $(or $($(1)_BUILD),$(1))
 
+# C++ optimization of each build. Verilator inlines a bench's tasks into a few
+# coroutines of up to 120,000 lines, which GCC takes a quarter of an hour to
+# compile at -O1 or -Os and about a minute at -O0. Unit benches run for
+# seconds, so they build at -O0. A build whose tests simulate long sets
+# NAME_OPT on the test that declares it.
+SIM_OPT ?= -O0
+sim_opt = $(or $($(1)_OPT),$(SIM_OPT))
+
 # Files a build depends on: its sources, with options dropped and the files
 # named in -f command files added, two levels deep
 file_list = $(filter-out -% +%,$(if $(1),$(shell cat $(1))))
@@ -142,6 +150,7 @@ sim_depends = $(filter-out -% +%,$(1)) \
   $(call file_list,$(call list_files,$(1))) \
   $(call file_list,$(call list_files,$(call file_list,$(call list_files,$(1)))))
 sim_options = $(SIM_FLAGS) $($(1)_FLAGS) --top-module $($(1)_TOP) \
+  -MAKEFLAGS OPT_FAST=$(call sim_opt,$(1)) -MAKEFLAGS OPT_GLOBAL=$(call sim_opt,$(1)) \
   --Mdir $(SIM_DIR)/$(call test_build,$(1)) -o sim $($(1)_SRCS)
 
 # Build rule for one simulation build, from its first test.
@@ -157,7 +166,9 @@ $(SIM_DIR)/$(1)/command: FORCE
 $(SIM_DIR)/$(1)/sim: $(SIM_DIR)/$(1)/command $(call sim_depends,$($(2)_SRCS)) $(RTL_HEADERS) $(RTL_WAIVERS) $(DV_WAIVERS)
 	@echo "build: $(1) ($($(2)_TOP))"
 	@rm -f $$@
-	@$(VERILATOR) --build-jobs $(SIM_BUILD_JOBS) $(call sim_options,$(2)) > $(SIM_DIR)/$(1)/build.log 2>&1 \
+	@start=$$$$(date +%s); \
+	  $(VERILATOR) --build-jobs $(SIM_BUILD_JOBS) $(call sim_options,$(2)) > $(SIM_DIR)/$(1)/build.log 2>&1 \
+	  && echo "build: $(1) done ($$$$(($$$$(date +%s) - start)) s)" \
 	  || { grep -E '%(Error|Warning)' $(SIM_DIR)/$(1)/build.log | head -n 20; \
 	       echo "build: $(1) failed, log $(SIM_DIR)/$(1)/build.log"; rm -f $$@; }
 endef

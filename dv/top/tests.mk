@@ -63,6 +63,7 @@ top_$(1)_TOP := tb_wts_top
 top_$(1)_SRCS := $(TOP_TB_SRCS)
 top_$(1)_FLAGS := -Wno-fatal +incdir+dv/top/tests
 top_$(1)_BUILD := top_full
+top_$(1)_OPT := -Os
 top_$(1)_ARGS := +test=$(1) +seed=$(2) +max_cycles=$(3)
 endef
 

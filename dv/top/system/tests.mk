@@ -23,6 +23,7 @@ system_$(1)_TOP := tb_wts_system
 system_$(1)_SRCS := $(SYSTEM_SRCS)
 system_$(1)_FLAGS := $(SYSTEM_FLAGS)
 system_$(1)_BUILD := system_full
+system_$(1)_OPT := -Os
 system_$(1)_ARGS := +test=$(1) $(2) +verilator+error+limit+100
 endef
 
