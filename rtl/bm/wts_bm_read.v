@@ -788,7 +788,9 @@ module wts_bm_read (
       r1_len <= ctx_len[rd_stream];
       r1_edit <= ctx_edit[rd_stream];
       r1_err <= ctx_cut[rd_stream] || ctx_bad[rd_stream];
-      r1_last_bytes <= ctx_last_bytes[rd_stream];
+      // A cut frame ends on a full beat. Its entry never recorded a last
+      // beat, so the recorded count belongs to an older frame.
+      r1_last_bytes <= ctx_cut[rd_stream] ? FULL_BEAT : ctx_last_bytes[rd_stream];
     end
   end
 

@@ -43,6 +43,7 @@ module tb_wts_bm;
     bit end_hold;
     bit sched;
     bit model_cut;
+    int cut_beats;
     int sent_cycle[$];
     int dec_cycle;
     int end_cycle;
@@ -684,20 +685,22 @@ module tb_wts_bm;
       if (rx_frame[s] != null) begin
         automatic Frame f = rx_frame[s];
         automatic int   b = rx_beat_index[s];
-        automatic int   beats = (f.len + 31) / 32;
-        automatic int   want = (b == beats - 1) ? f.len - 32 * b : 32;
+        automatic int   beats = (f.cut_beats > 0) ? f.cut_beats : (f.len + 31) / 32;
+        automatic int   want = (b == beats - 1 && f.cut_beats == 0) ? f.len - 32 * b : 32;
         automatic bit   same = (bytes == want) && (last == (b == beats - 1));
-        automatic bit   err_due = last && f.ct_expect && !f.good;
+        automatic bit   err_due = last && f.ct_expect && (!f.good || f.cut_beats > 0);
         for (int i = 0; i < want && i < 32; i++) if (bm_rd[8*i+:8] != f.data[32*b+i]) same = 0;
         if (b < beats)
           check(same && bm_rd[WTS_RD_ERR_LSB] == err_due, $sformatf(
-                "frame %0d beat %0d on stream %0d", f.id, b, s));
+                "frame %0d beat %0d on stream %0d: %0d bytes, last %0b, error %0b, expected %0d, %0b, %0b",
+                f.id, b, s, bytes, last, bm_rd[WTS_RD_ERR_LSB], want, b == beats - 1, err_due));
         else check(0, $sformatf("frame %0d: beat past its end", f.id));
 
         // The reader never passes the writer's newest beat or the end record
         if (last) begin
-          check(f.ended && f.end_cycle < cycle, $sformatf(
-                "frame %0d: last beat read before its end record", f.id));
+          if (f.cut_beats == 0)
+            check(f.ended && f.end_cycle < cycle, $sformatf(
+                  "frame %0d: last beat read before its end record", f.id));
         end else begin
           check(f.sent_cycle.size() > b + 1 && f.sent_cycle[b+1] < cycle, $sformatf(
                 "frame %0d: beat %0d read before beat %0d was written", f.id, b, b + 1));
@@ -1413,6 +1416,68 @@ module tb_wts_bm;
     check_ledger();
   endtask
 
+  // A cut-through frame that grows past its reservation is cut after its
+  // second cell. Every copy ends with the error marker on a full last beat,
+  // whatever the last beat of the frame stored before in the same entry.
+  task automatic test_ct_cut();
+    Frame f;
+    int   err_before;
+    ct_setup(3);
+    ct_percent = 100;
+    uniform_edits = 1'b1;
+    multicast_percent = 0;
+    fixed_stream = 0;
+    fixed_prio = 5;
+    decide_min = 1;
+    decide_max = 1;
+    beat_percent = 100;
+    start_percent = 100;
+
+    $display("[%0d] ct cut: four frames with a 5-byte last beat fill the frame entries", cycle);
+    for (int i = 0; i < 4; i++) begin
+      fixed_dest = 4'b0010;
+      min_len = 101;
+      max_len = 101;
+      target_frames = frames.size() + 1;
+      traffic_on = 1'b1;
+      while (frames.size() < target_frames) @(posedge clk);
+      traffic_on = 1'b0;
+      drain(20000);
+    end
+
+    for (int i = 0; i < 4; i++) begin
+      fixed_dest = (i % 2 == 0) ? 4'b0010 : 4'b1010;
+      min_len = 1000;
+      max_len = 1000;
+      csr_port_max_len[0*WTS_LEN_W+:WTS_LEN_W] = 256;
+      err_before = err_copies;
+      target_frames = frames.size() + 1;
+      traffic_on = 1'b1;
+      while (frames.size() < target_frames) @(posedge clk);
+      traffic_on = 1'b0;
+      f = frames[frames.size()-1];
+      f.cut_beats = 8;
+      while (!f.decided) @(posedge clk);
+      wait_cycles(1);
+      csr_port_max_len[0*WTS_LEN_W+:WTS_LEN_W] = MAX_LEN;
+      drain(20000);
+      $display("[%0d] ct cut: frame %0d to ports %b, %0d copies error-marked", cycle, f.id, f.dest,
+               err_copies - err_before);
+      check(f.ct_expect, $sformatf("frame %0d cut through", f.id));
+      check(f.delivered == f.dest, $sformatf("frame %0d: every copy ends", f.id));
+      check(err_copies - err_before == $countones(f.dest), $sformatf(
+            "frame %0d: %0d error-marked copies, %0d expected", f.id, err_copies - err_before,
+            $countones(f.dest)));
+    end
+    check(frame_drops[WTS_DROP_BUFFER_FULL] == 4, $sformatf(
+          "%0d frames cut at their reservation, 4 expected", frame_drops[WTS_DROP_BUFFER_FULL]));
+    fixed_dest = -1;
+    fixed_stream = -1;
+    fixed_prio = -1;
+    check_idle();
+    check_charges();
+  endtask
+
   // A stored copy was enqueued after the given cycle
   function automatic bit stored_after(int since);
     foreach (enq_cycle[i]) if (!enq_ct[i] && enq_cycle[i] > since) return 1'b1;
@@ -1479,6 +1544,35 @@ module tb_wts_bm;
         drain(20000);
         traffic_on = 1'b0;
         check_ledger();
+      end
+      "ct_flush": begin
+        ct_setup(3);
+        ct_percent = 100;
+        multicast_percent = 100;
+        bad_percent = 20;
+        deq_drop_percent = 5;
+        beat_percent = 15;
+        start_percent = 20;
+        min_len = 64;
+        max_len = 1518;
+        credit_delay_max = 6;
+        stall_percent = 20;
+        target_frames = 300;
+        traffic_on = 1'b1;
+        for (int r = 0; r < 6; r++) begin
+          wait_cycles(1000 + 97 * r);
+          $display("[%0d] port %0d enters reset", cycle, 1 + r % 3);
+          csr_port_rst[1+r%3] = 1'b1;
+          wait_cycles(300);
+          while (!bm_port_flushed[1+r%3]) @(posedge clk);
+          $display("[%0d] port %0d flushed, leaves reset", cycle, 1 + r % 3);
+          csr_port_rst[1+r%3] = 1'b0;
+        end
+        while (frames.size() < target_frames) wait_cycles(100);
+        drain(20000);
+        traffic_on = 1'b0;
+        check_ledger();
+        report_ct();
       end
       "ct_unicast": begin
         ct_setup(3);
@@ -1597,6 +1691,10 @@ module tb_wts_bm;
       end
       "ct_r4": begin
         test_r4();
+      end
+      "ct_cut": begin
+        test_ct_cut();
+        report_ct();
       end
       "ct_mixed": begin
         ct_setup(3);

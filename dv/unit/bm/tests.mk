@@ -128,3 +128,17 @@ bm_ct_solo_SRCS := $(BM_SRCS)
 bm_ct_solo_FLAGS := $(BM_LAYOUT_FLAGS)
 bm_ct_solo_BUILD := bm_layout
 bm_ct_solo_ARGS := +seed=16 +test=ct_solo
+
+WTS_TESTS += bm_ct_flush
+bm_ct_flush_TOP := tb_wts_bm
+bm_ct_flush_SRCS := $(BM_SRCS)
+bm_ct_flush_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_ct_flush_BUILD := bm_layout
+bm_ct_flush_ARGS := +seed=21 +test=ct_flush
+
+WTS_TESTS += bm_ct_cut
+bm_ct_cut_TOP := tb_wts_bm
+bm_ct_cut_SRCS := $(BM_SRCS)
+bm_ct_cut_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_ct_cut_BUILD := bm_layout
+bm_ct_cut_ARGS := +seed=22 +test=ct_cut
