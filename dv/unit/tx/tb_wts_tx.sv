@@ -983,12 +983,13 @@ module tb_wts_tx #(
     check(waited < 20000, $sformatf("stream %0d idle before a held frame", s));
   endtask
 
-  // Send up to four beats of a new frame while the hold is up
+  // Send up to five beats of a new frame while the hold is up, as a prefetch
+  // reads them
   task automatic send_held(int p, output tx_frame f, output int beats);
     int s = 2 * p;
     f = make_frame(s);
     beats = (f.stored.size() + 31) / 32;
-    if (beats > 4) beats = 4;
+    if (beats > 5) beats = 5;
     limit[s] = beats;
     send_q[s].push_back(f);
     while (limit[s] != 0 || send_q[s].size() != 0) @(posedge clk);
