@@ -1560,13 +1560,17 @@ module tb_wts_bm;
         target_frames = 300;
         traffic_on = 1'b1;
         for (int r = 0; r < 6; r++) begin
-          wait_cycles(1000 + 97 * r);
+          wait_cycles(700 + 97 * r);
+          // Hold the port's dequeues so that its opened copies stay held
+          deq_held[1+r%3] = 1'b1;
+          wait_cycles(300);
           $display("[%0d] port %0d enters reset", cycle, 1 + r % 3);
           csr_port_rst[1+r%3] = 1'b1;
           wait_cycles(300);
           while (!bm_port_flushed[1+r%3]) @(posedge clk);
           $display("[%0d] port %0d flushed, leaves reset", cycle, 1 + r % 3);
           csr_port_rst[1+r%3] = 1'b0;
+          deq_held[1+r%3] = 1'b0;
         end
         while (frames.size() < target_frames) wait_cycles(100);
         drain(20000);
