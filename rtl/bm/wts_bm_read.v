@@ -754,9 +754,21 @@ module wts_bm_read (
   // ---------------------------------------------------------------------
   // Beat in flight
 
+  // An aborted held copy can read a beat in the cycle its stream is loaded
+  // with the next copy. Its beat still goes out to be discarded, but the
+  // link it fetched must not replace the head cell of the new copy.
+  reg [NUM_STREAMS-1:0] load_here;
+
+  always @(*) begin
+    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+      load_here[s] = deq_load && (load_sidx == s[SIDX_W-1:0]);
+    end
+  end
+
   reg r1_valid;
   reg [SIDX_W-1:0] r1_stream;
   reg [NUM_STREAMS-1:0] r1_take;
+  reg [NUM_STREAMS-1:0] r1_follow;
   reg r1_first;
   reg r1_last;
   reg r1_cross;
@@ -772,11 +784,13 @@ module wts_bm_read (
       r1_cross <= 1'b0;
       r1_silent <= 1'b0;
       r1_take <= {NUM_STREAMS{1'b0}};
+      r1_follow <= {NUM_STREAMS{1'b0}};
     end else begin
       r1_valid <= rd_fire;
       r1_cross <= rd_fire && rd_cross;
       r1_silent <= rd_fire && rd_silent;
       r1_take <= rd_take;
+      r1_follow <= rd_take & ~load_here;
     end
   end
 
@@ -907,7 +921,7 @@ module wts_bm_read (
             ctx_link_wait[s] <= 1'b1;
           end
         end
-        if (r1_cross && r1_take[s]) begin
+        if (r1_cross && r1_follow[s]) begin
           ctx_link_wait[s] <= 1'b0;
         end
         if (hs_abort_now[s]) begin
@@ -992,7 +1006,7 @@ module wts_bm_read (
       if (beat_hit[s] && track_beat_last && !track_beat_cut) begin
         ctx_last_bytes[s] <= track_beat_bytes;
       end
-      if (r1_cross && r1_take[s]) begin
+      if (r1_cross && r1_follow[s]) begin
         ctx_cell[s] <= link_rd_data;
       end
       if (op_open[s]) begin

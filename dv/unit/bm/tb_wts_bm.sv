@@ -1478,6 +1478,42 @@ module tb_wts_bm;
     check_charges();
   endtask
 
+  // A stored copy of a higher class is dequeued on the stream of a held
+  // cut-through copy while the held copy reads, at every offset across its
+  // reads. The held copy is aborted, and the dequeued copy must read its own
+  // cells even when the held read of that cycle crosses into a linked cell.
+  task automatic test_ct_abort();
+    Frame stored;
+    Frame held;
+    int   aborted = 0;
+    ct_setup(3);
+    uniform_edits = 1'b1;
+    beat_percent = 100;
+    decide_min = 1;
+    decide_max = 1;
+    for (int offset = 0; offset < 28; offset++) begin
+      deq_held[1] = 1'b1;
+      send_one(4, 200, 4'b0010, 6, 1'b0, 1'b0, "stored copy of class 6", stored);
+      while (!stored.ended) @(posedge clk);
+      wait_cycles(20);
+      send_one(0, 600, 4'b0010, 5, 1'b1, 1'b1, "cut-through copy of class 5", held);
+      while (cycle < held.sent_cycle[0] + offset) @(posedge clk);
+      deq_held[1] = 1'b0;
+      drain(20000);
+      check(stored.delivered[1] && held.delivered[1], $sformatf(
+            "offset %0d: both copies delivered", offset));
+      check(bm_free_count == NUM_CELLS, $sformatf("offset %0d: free count %0d after drain", offset,
+                                                 bm_free_count));
+    end
+    aborted = held_discards;
+    $display("[%0d] ct abort: %0d held copies discarded", cycle, aborted);
+    check(aborted > 0, "held copies aborted by the stored dequeue");
+    fixed_dest = -1;
+    fixed_stream = -1;
+    fixed_prio = -1;
+    check_ledger();
+  endtask
+
   // A stored copy was enqueued after the given cycle
   function automatic bit stored_after(int since);
     foreach (enq_cycle[i]) if (!enq_ct[i] && enq_cycle[i] > since) return 1'b1;
@@ -1695,6 +1731,10 @@ module tb_wts_bm;
       end
       "ct_r4": begin
         test_r4();
+      end
+      "ct_abort": begin
+        test_ct_abort();
+        report_ct();
       end
       "ct_cut": begin
         test_ct_cut();

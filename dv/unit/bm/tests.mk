@@ -142,3 +142,10 @@ bm_ct_cut_SRCS := $(BM_SRCS)
 bm_ct_cut_FLAGS := $(BM_LAYOUT_FLAGS)
 bm_ct_cut_BUILD := bm_layout
 bm_ct_cut_ARGS := +seed=22 +test=ct_cut
+
+WTS_TESTS += bm_ct_abort
+bm_ct_abort_TOP := tb_wts_bm
+bm_ct_abort_SRCS := $(BM_SRCS)
+bm_ct_abort_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_ct_abort_BUILD := bm_layout
+bm_ct_abort_ARGS := +seed=23 +test=ct_abort
