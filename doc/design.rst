@@ -422,7 +422,9 @@ cycles, so a prefetch whose beats were all read before the abort is idle 2
 cycles after it, and a choice that changes back and forth is fetched again
 about 5 cycles after each change. A copy dequeued on the stream in the cycle
 of the abort is read from the next cycle on, and its first beat reaches the
-output FIFO after the discard, so the discard never drops it. Because
+output FIFO after the discard, so the discard never drops it. When the
+aborted copy reads the last beat of a cell in that cycle, the link it fetches
+is not followed, so the new copy keeps its own head cell. Because
 ``wts_pre`` does not see a held frame as busy, a class map change can take
 place while a frame is held, and the choice falls with it.
 

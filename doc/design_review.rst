@@ -7,10 +7,12 @@ concrete cases through it step by step and reported only faults they could
 show. A second review of the plan later added the cases R1 to R4. The cases
 S1 to S5 were found later, without a review, by working the gate target, the
 guard-band invariant and the special cases of scheduled transmission in the
-requirements through the design. The table keeps every finding with its
-failing case, its severity, the fix and the test or run that covers it. A
-test named here as not written yet is listed in ``doc/known_issues.rst`` as
-well.
+requirements through the design. The cases V1 and V2 were found by reading
+the RTL of the shared reads, the opened cut-through copies and the head
+cache line by line against the specification. The table keeps every
+finding with its failing case, its severity, the fix and the test or run
+that covers it. A test named here as not written yet is listed in
+``doc/known_issues.rst`` as well.
 
 .. list-table::
    :header-rows: 1
@@ -247,3 +249,26 @@ well.
        close resume intact, once and in order, no preemptable frame starts
        on a closed gate, and the hold follows the model), as does
        ``egress_pmac_gate``.
+   * - V1
+     - A cut-through frame grows past its reservation after its decision
+       and is cut at its third cell. Its readers, opened or dequeued while
+       the writer runs, present the last stored beat with the byte count
+       that an older frame left in the same frame entry (5 bytes instead of
+       32), so the copies lose stored bytes. A copy dequeued after the frame
+       retired takes a full beat from the end record.
+     - low
+     - A reader of a cut frame presents its last beat as a full beat.
+     - ``bm_ct_cut`` failed on every copy before the fix and passes.
+   * - V2
+     - A held copy (express prefetch or opened cut-through copy) reads the
+       last beat of a cell in the cycle in which another copy is dequeued
+       on its stream. The abort and the load of the new copy take that
+       cycle, and the link that the held read fetched lands in the next one
+       and replaces the head cell of the new copy, which then reads the held
+       frame's next cell as its own and finishes cells it does not own.
+     - high
+     - The link of a read is followed only by a context that was not loaded
+       in the cycle of the read.
+     - ``bm_ct_abort`` (a stored copy dequeued at every offset across the
+       reads of a held copy) failed with an unknown frame and a decrement of
+       a free cell before the fix and passes.

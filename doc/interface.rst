@@ -363,7 +363,9 @@ the frame is stored and forwarded.
 The last rule exists because a cut-through copy has no length when it is
 selected, so its guard band can only rely on the class's maximum SDU. A
 cut-through frame that fails after it has started leaves with the error
-marker on its last word, and the MAC ends it with a bad FCS.
+marker on its last word, and the MAC ends it with a bad FCS. A frame cut for
+lack of a cell (``BUFFER_FULL``) fails the same way, and every copy carries
+all the bytes stored before the cut.
 
 With the egress idle and its gate open, a cut-through express frame's first
 egress word is valid within 64 cycles of the ingress cycle that carried its

@@ -343,7 +343,7 @@ CI run time
 
 ``.ci/run`` installs what it needs and runs ``make ci``, which builds the
 whole switch twice (``top_full`` and ``system_full``) and about 45 unit
-builds, and then runs 165 tests, elaboration, the formal proofs, the mutants
+builds, and then runs 168 tests, elaboration, the formal proofs, the mutants
 and the checker faults. The budget is 60 minutes on a machine with two cores.
 
 A cold run on two cores was measured with ``taskset -c 0,1``, an empty
@@ -1545,11 +1545,12 @@ point in the run under Results.
    * - ``wts_bm_chk``
      - ``c_error_marker``
      - A beat is read with the error marker
-     - ``bm_ct_bad``, ``bm_ct_charges``, ``bm_ct_mixed``
+     - ``bm_ct_bad``, ``bm_ct_charges``, ``bm_ct_cut``, ``bm_ct_flush``,
+       ``bm_ct_mixed``
    * - ``wts_bm_chk``
      - ``c_shared_read``
      - One read of the cell RAM is taken by several read contexts
-     - ``bm_ct_group``, ``bm_ct_multicast``
+     - ``bm_ct_flush``, ``bm_ct_group``, ``bm_ct_multicast``
    * - ``wts_tas_gcl_chk``
      - ``c_switchover``
      - A gate list switchover swaps the banks
