@@ -470,6 +470,9 @@ module tb_wts_egress;
             if (!found && model_queue[q].size() != 0 && model_queue[q][0].desc == qm_deq_desc) begin
               void'(model_queue[q].pop_front());
               last_grant[q] = cycle - GRANT_TO_DEQ;
+              // The flush grant took the head a cycle ago, which the
+              // visibility of this cycle did not know yet
+              visible_now[q] = visible(q, cycle);
               found = 1;
             end
           end
