@@ -1600,12 +1600,22 @@ module tb_wts_bm;
           // Hold the port's dequeues so that its opened copies stay held
           deq_held[1+r%3] = 1'b1;
           wait_cycles(300);
+          // Change the reset with no decision under way, as the model takes
+          // the flushed ports when it sends a decision
+          decide_hold = 1'b1;
+          wait_cycles(8);
           $display("[%0d] port %0d enters reset", cycle, 1 + r % 3);
           csr_port_rst[1+r%3] = 1'b1;
+          wait_cycles(2);
+          decide_hold = 1'b0;
           wait_cycles(300);
           while (!bm_port_flushed[1+r%3]) @(posedge clk);
+          decide_hold = 1'b1;
+          wait_cycles(8);
           $display("[%0d] port %0d flushed, leaves reset", cycle, 1 + r % 3);
           csr_port_rst[1+r%3] = 1'b0;
+          wait_cycles(2);
+          decide_hold = 1'b0;
           deq_held[1+r%3] = 1'b0;
         end
         while (frames.size() < target_frames) wait_cycles(100);
