@@ -477,7 +477,10 @@ its receive streams discard frames in progress and are not ready from the
 first cycle of the reset, its queued copies are released, its shapers are
 cleared and its transmit streams are not valid. Copies that had already left
 their queue but had not started on the MAC are discarded and counted in
-``TX_DISCARDS``. The rest of the switch keeps running. Copies to the port are dropped
+``TX_DISCARDS``, each once, wherever the reset finds them. A frame held ahead
+of its dequeue (an express prefetch or an opened cut-through copy) has not
+left its queue, so it is not counted there, and its copy is released from
+the queue with ``PORT_FLUSH``. The rest of the switch keeps running. Copies to the port are dropped
 with ``PORT_FLUSH`` while it is in reset. The port leaves reset when software
 clears its bit and every queued copy has been released.
 ``PORT_RESET_STATUS`` shows the ports in reset. The port's registers keep

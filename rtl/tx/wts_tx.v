@@ -131,6 +131,7 @@ module wts_tx (
   wire [CREDIT_W*NUM_STREAMS-1:0] edit_credit;
   wire [NUM_STREAMS-1:0] edit_busy;
   wire [NUM_STREAMS-1:0] edit_discard;
+  wire [NUM_STREAMS-1:0] edit_cancel;
   wire [NUM_STREAMS-1:0] edit_ts_push;
   wire [WTS_TX_POS_W-1:0] edit_ts_pos;
   wire [WTS_TXR_REPORT_W-1:0] edit_ts_report;
@@ -160,6 +161,7 @@ module wts_tx (
       .edit_credit(edit_credit),
       .edit_busy(edit_busy),
       .edit_discard(edit_discard),
+      .edit_cancel(edit_cancel),
       .edit_ts_push(edit_ts_push),
       .edit_ts_pos(edit_ts_pos),
       .edit_ts_report(edit_ts_report),
@@ -197,6 +199,10 @@ module wts_tx (
   // first beat of the stream cancels it, which must not keep the stream busy.
   reg [NUM_STREAMS-1:0] edit_orphan;
   wire [NUM_STREAMS-1:0] read_first;
+
+  // Count a copy that a port reset ends in the edit state, unless it is a
+  // held frame or what a discard left of one
+  reg [NUM_STREAMS-1:0] edit_cancel_q;
 
   // Per-stream FIFOs and gearboxes
   wire [NUM_STREAMS-1:0] stream_tvalid;
@@ -260,7 +266,7 @@ module wts_tx (
           .push_entry0(entry0),
           .push_entry1(edit_entry1),
           .credit_direct(edit_credit[CREDIT_W*g+:CREDIT_W]),
-          .discard_first(edit_discard[g]),
+          .discard_first(edit_discard[g] || edit_cancel_q[g]),
           .ts_push(edit_ts_push[g]),
           .ts_record(ts_record),
           .field_data(edit_field_data),
@@ -299,6 +305,14 @@ module wts_tx (
           edit_orphan[g] <= 1'b0;
         end else if (stream_discard[g] && stream_held[g]) begin
           edit_orphan[g] <= 1'b1;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          edit_cancel_q[g] <= 1'b0;
+        end else begin
+          edit_cancel_q[g] <= edit_cancel[g] && !edit_orphan[g] && !stream_hold[g];
         end
       end
     end

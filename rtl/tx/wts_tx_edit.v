@@ -19,6 +19,7 @@ module wts_tx_edit (
     edit_credit,
     edit_busy,
     edit_discard,
+    edit_cancel,
     edit_ts_push,
     edit_ts_pos,
     edit_ts_report,
@@ -59,6 +60,7 @@ module wts_tx_edit (
   output wire [CREDIT_W*NUM_STREAMS-1:0] edit_credit;
   output wire [NUM_STREAMS-1:0] edit_busy;
   output wire [NUM_STREAMS-1:0] edit_discard;
+  output wire [NUM_STREAMS-1:0] edit_cancel;
   output wire [NUM_STREAMS-1:0] edit_ts_push;
   output wire [WTS_TX_POS_W-1:0] edit_ts_pos;
   output wire [WTS_TXR_REPORT_W-1:0] edit_ts_report;
@@ -466,6 +468,19 @@ module wts_tx_edit (
     end
   end
 
+  // Flag an open frame that a port reset ends before it has written an
+  // entry. Only a frame whose edits remove bytes holds its first beat in the
+  // carry with nothing written, and it is counted here because the output
+  // FIFO never sees it.
+  reg [NUM_STREAMS-1:0] cancel_s1;
+
+  always @(*) begin
+    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+      cancel_s1[s] = stream_reset[s] && st_in_frame[s] && st_lagged[s] &&
+          (st_index[WTS_TX_INDEX_W*s+:WTS_TX_INDEX_W] == 2'd1) && !(valid_s1 && first_s1 && mask_s1[s]);
+    end
+  end
+
   // Update the frame state of every stream that takes the beat
   generate
     for (g = 0; g < NUM_STREAMS; g = g + 1) begin : g_state
@@ -670,6 +685,7 @@ module wts_tx_edit (
   assign edit_tag0 = tag_out_s2 && entry0_s2[WTS_TXQ_FIRST_LSB];
   assign edit_credit = credit_s2;
   assign edit_discard = discard_s2;
+  assign edit_cancel = cancel_s1;
 
   // Report streams with a beat or a frame inside the pipeline
   generate

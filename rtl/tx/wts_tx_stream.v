@@ -394,9 +394,11 @@ module wts_tx_stream (
 
   // Count copies that a port reset discards before they start, in the edit
   // pipeline or at the head of the FIFO. A frame cut by the reset leaves its
-  // first entry at the head, and it is already counted as sent.
+  // first entry at the head, and it is already counted as sent. A held frame
+  // is not counted, because the buffer manager aborts it and flushes its copy
+  // from the queue.
   wire discard_head = (gear_state == WTS_TXG_IDLE) && port_reset && head_valid && head_first &&
-      !head_started;
+      !head_started && !hold;
   reg [WTS_TX_DISCARD_COUNT_W-1:0] discard_count;
   wire discard_pending = (discard_count != {WTS_TX_DISCARD_COUNT_W{1'b0}});
   wire discard_pop = stat_pop && stat_empty;

@@ -162,6 +162,7 @@ module tb_wts_tx #(
   bit ptp_test = 1'b0;
   bit back_to_back = 1'b0;
   bit hold_test = 1'b0;
+  bit held_reset_test = 1'b0;
   bit group_test = 1'b0;
   int shared_beats;
   int shared_copies;
@@ -1063,6 +1064,46 @@ module tb_wts_tx #(
     end
   endtask
 
+  // A held frame whose port enters reset is aborted and discarded by the
+  // buffer manager, and its copy is flushed from its queue there, so the
+  // egress gives it no discard event
+  int held_reset_frames = 0;
+
+  task automatic held_reset_phase();
+    tx_frame f;
+    int beats;
+    int events_before;
+    int waited;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int s = 2 * p;
+      wait_idle(s);
+      @(posedge clk);
+      pf_hold[s] <= 1'b1;
+      send_held(p, f, beats);
+      events_before = discard_events;
+      csr_port_rst_req[p] <= 1'b1;
+      waited = 0;
+      while (!tx_port_quiesced[p] && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      csr_port_rst[p] <= 1'b1;
+      repeat (4) @(posedge clk);
+      discard_held(p, f);
+      pf_hold[s] <= 1'b0;
+      repeat (20) @(posedge clk);
+      check(discard_events == events_before, $sformatf(
+            "port %0d: %0d discard events for a held frame in a port reset", p,
+            discard_events - events_before));
+      csr_port_rst_req[p] <= 1'b0;
+      repeat (4) @(posedge clk);
+      csr_port_rst[p] <= 1'b0;
+      repeat (10) @(posedge clk);
+      held_reset_frames++;
+      $display("held frames: port %0d reset with a held frame of %0d beats", p, beats);
+    end
+  endtask
+
   function automatic int records_left();
     int n = 0;
     for (int s = 0; s < NUM_STREAMS; s++) n += ts_expected[s].size();
@@ -1080,6 +1121,7 @@ module tb_wts_tx #(
     ptp_test = $test$plusargs("ptp_test");
     back_to_back = $test$plusargs("back_to_back");
     hold_test = $test$plusargs("hold_test");
+    held_reset_test = $test$plusargs("held_reset_test");
     group_test = $test$plusargs("group_test");
     void'($value$plusargs("frames=%d", frames_per_stream));
     void'($urandom(seed));
@@ -1195,6 +1237,12 @@ module tb_wts_tx #(
       $display(
           "held frames: %0d released, worst first word %0d cycles after the release, %0d discarded",
           held_released, release_worst, held_discarded);
+    end
+
+    if (held_reset_test) begin
+      held_reset_phase();
+      for (int i = 0; i < 20000 && !traffic_done(); i++) @(posedge clk);
+      check(traffic_done(), "traffic after the held frames in port resets drained");
     end
 
     // Read the remaining two-step records

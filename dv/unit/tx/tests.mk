@@ -111,3 +111,20 @@ tx_group_full_SRCS := $(TX_SRCS)
 tx_group_full_BUILD := tx_edit_full
 tx_group_full_FLAGS := dv/unit/tx/waivers.vlt -GNUM_PORTS=12 -GFRAMES_PER_STREAM=30
 tx_group_full_ARGS := +seed=12 +group_test
+
+# A held frame in a port reset gives no discard event
+WTS_TESTS += tx_held_reset
+tx_held_reset_TOP := tb_wts_tx
+tx_held_reset_SRCS := $(TX_SRCS)
+tx_held_reset_BUILD := tx_unit
+tx_held_reset_FLAGS := dv/unit/tx/waivers.vlt
+tx_held_reset_ARGS := +seed=13 +held_reset_test +frames=40
+
+# Copies whose first beat edits leave in the edit state when their port
+# enters reset
+WTS_TESTS += tx_port_reset_lagged
+tx_port_reset_lagged_TOP := tb_wts_tx
+tx_port_reset_lagged_SRCS := $(TX_SRCS)
+tx_port_reset_lagged_BUILD := tx_unit
+tx_port_reset_lagged_FLAGS := dv/unit/tx/waivers.vlt
+tx_port_reset_lagged_ARGS := +seed=202 +reset_test +discard_test
