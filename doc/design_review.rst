@@ -7,7 +7,7 @@ concrete cases through it step by step and reported only faults they could
 show. A second review of the plan later added the cases R1 to R4. The cases
 S1 to S5 were found later, without a review, by working the gate target, the
 guard-band invariant and the special cases of scheduled transmission in the
-requirements through the design. The cases V1 and V2 were found by reading
+requirements through the design. The cases V1 to V4 were found by reading
 the RTL of the shared reads, the opened cut-through copies and the head
 cache line by line against the specification. The table keeps every
 finding with its failing case, its severity, the fix and the test or run
@@ -272,3 +272,26 @@ that covers it. A test named here as not written yet is listed in
      - ``bm_ct_abort`` (a stored copy dequeued at every offset across the
        reads of a held copy) failed with an unknown frame and a decrement of
        a free cell before the fix and passes.
+   * - V3
+     - A copy whose edits remove bytes (a popped tag or a stripped R-TAG)
+       has read its first beat, which waits in the carry of the edit
+       pipeline with no FIFO entry written, when its port enters reset. The
+       reset ends the frame there, and neither the first-beat drop nor the
+       FIFO head counts it, so ``TX_DISCARDS`` misses the copy.
+     - medium
+     - The edit pipeline flags a frame that a port reset ends before its
+       first entry, and the stream counts it unless it is a held frame or
+       what a discard left of one.
+     - ``tx_port_reset_lagged`` (one discard event short before the fix)
+       and ``tx_port_reset_discards`` pass. Seeds 202, 204 and 205 of the
+       same test missed one copy each before the fix.
+   * - V4
+     - A frame held ahead of its dequeue is in the output FIFO when its port
+       enters reset. The stream counts it in ``TX_DISCARDS`` as it drains
+       the FIFO, and the buffer manager then aborts the held copy and
+       flushes it from its queue with ``PORT_FLUSH``, so the copy counts
+       twice.
+     - medium
+     - The stream does not count a held frame at the FIFO head.
+     - ``tx_held_reset`` (a held frame in a port reset on every port) failed
+       with one discard event per held frame before the fix and passes.

@@ -343,7 +343,7 @@ CI run time
 
 ``.ci/run`` installs what it needs and runs ``make ci``, which builds the
 whole switch twice (``top_full`` and ``system_full``) and about 45 unit
-builds, and then runs 168 tests, elaboration, the formal proofs, the mutants
+builds, and then runs 170 tests, elaboration, the formal proofs, the mutants
 and the checker faults. The budget is 60 minutes on a machine with two cores.
 
 A cold run on two cores was measured with ``taskset -c 0,1``, an empty
