@@ -1599,7 +1599,7 @@ point in the run under Results.
    * - ``wts_tx_chk``
      - ``c_held_discarded``
      - A held frame is discarded (``bm_pf_discard``)
-     - ``tx_held``
+     - ``tx_held``, ``tx_held_reset``
    * - ``wts_tx_chk``
      - ``c_shared_read``
      - A beat goes to several streams (``bm_rd_mask``)
