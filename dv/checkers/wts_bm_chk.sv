@@ -28,6 +28,11 @@ module wts_bm_chk #(
     input logic [NUM_STREAMS-1:0] ctx_first,
     input logic [CELL_W-1:0] ctx_cell[NUM_STREAMS],
     input logic [1:0] ctx_slot[NUM_STREAMS],
+    input logic load_valid,
+    input logic [4:0] load_stream,
+    input logic [CELL_W-1:0] load_head,
+    input logic [NUM_STREAMS-1:0] open_mask,
+    input logic [CELL_W-1:0] open_head,
     input logic link_wr_en,
     input logic [CELL_W-1:0] link_wr_addr,
     input logic [CELL_W-1:0] link_wr_data,
@@ -204,6 +209,34 @@ module wts_bm_chk #(
         last_slot[take_stream]
     );
 
+  // The first beat a context takes is at the head cell it was loaded with
+  logic [CELL_W-1:0] head_loaded[NUM_STREAMS];
+  bit first_ok;
+  int first_stream;
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (open_mask[s]) head_loaded[s] <= open_head;
+    end
+    if (load_valid) head_loaded[load_stream] <= load_head;
+  end
+
+  always_comb begin
+    first_ok = 1'b1;
+    first_stream = 0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (rd_take[s] && ctx_first[s] && ctx_cell[s] != head_loaded[s]) begin
+        first_ok = 1'b0;
+        first_stream = s;
+      end
+    end
+  end
+
+  a_first_take_at_head :
+  assert property (first_ok)
+  else $error("wts_bm: stream %0d takes its first beat in cell %0d, loaded with head %0d",
+              first_stream, ctx_cell[first_stream], head_loaded[first_stream]);
+
   a_take_on_read :
   assert property (rd_take != '0 |-> rd_fire)
   else $error("wts_bm: beat taken without a read");
@@ -365,6 +398,11 @@ bind wts_bm wts_bm_chk #(
     .ctx_first(u_read.ctx_first),
     .ctx_cell(u_read.ctx_cell),
     .ctx_slot(u_read.ctx_slot),
+    .load_valid(u_read.deq_load),
+    .load_stream(5'(u_read.load_sidx)),
+    .load_head(u_read.load_head),
+    .open_mask(u_read.op_open),
+    .open_head(u_read.op_head),
     .link_wr_en(link_wr_en),
     .link_wr_addr(link_wr_addr),
     .link_wr_data(link_wr_data),
