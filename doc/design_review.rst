@@ -7,10 +7,12 @@ concrete cases through it step by step and reported only faults they could
 show. A second review of the plan later added the cases R1 to R4. The cases
 S1 to S5 were found later, without a review, by working the gate target, the
 guard-band invariant and the special cases of scheduled transmission in the
-requirements through the design. The table keeps every finding with its
-failing case, its severity, the fix and the test or run that covers it. A
-test named here as not written yet is listed in ``doc/known_issues.rst`` as
-well.
+requirements through the design. The cases V1 to V4 were found by reading
+the RTL of the shared reads, the opened cut-through copies and the head
+cache line by line against the specification. The table keeps every
+finding with its failing case, its severity, the fix and the test or run
+that covers it. A test named here as not written yet is listed in
+``doc/known_issues.rst`` as well.
 
 .. list-table::
    :header-rows: 1
@@ -247,3 +249,49 @@ well.
        close resume intact, once and in order, no preemptable frame starts
        on a closed gate, and the hold follows the model), as does
        ``egress_pmac_gate``.
+   * - V1
+     - A cut-through frame grows past its reservation after its decision
+       and is cut at its third cell. Its readers, opened or dequeued while
+       the writer runs, present the last stored beat with the byte count
+       that an older frame left in the same frame entry (5 bytes instead of
+       32), so the copies lose stored bytes. A copy dequeued after the frame
+       retired takes a full beat from the end record.
+     - low
+     - A reader of a cut frame presents its last beat as a full beat.
+     - ``bm_ct_cut`` failed on every copy before the fix and passes.
+   * - V2
+     - A held copy (express prefetch or opened cut-through copy) reads the
+       last beat of a cell in the cycle in which another copy is dequeued
+       on its stream. The abort and the load of the new copy take that
+       cycle, and the link that the held read fetched lands in the next one
+       and replaces the head cell of the new copy, which then reads the held
+       frame's next cell as its own and finishes cells it does not own.
+     - high
+     - The link of a read is followed only by a context that was not loaded
+       in the cycle of the read.
+     - ``bm_ct_abort`` (a stored copy dequeued at every offset across the
+       reads of a held copy) failed with an unknown frame and a decrement of
+       a free cell before the fix and passes.
+   * - V3
+     - A copy whose edits remove bytes (a popped tag or a stripped R-TAG)
+       has read its first beat, which waits in the carry of the edit
+       pipeline with no FIFO entry written, when its port enters reset. The
+       reset ends the frame there, and neither the first-beat drop nor the
+       FIFO head counts it, so ``TX_DISCARDS`` misses the copy.
+     - medium
+     - The edit pipeline flags a frame that a port reset ends before its
+       first entry, and the stream counts it unless it is a held frame or
+       what a discard left of one.
+     - ``tx_port_reset_lagged`` (one discard event short before the fix)
+       and ``tx_port_reset_discards`` pass. Seeds 202, 204 and 205 of the
+       same test missed one copy each before the fix.
+   * - V4
+     - A frame held ahead of its dequeue is in the output FIFO when its port
+       enters reset. The stream counts it in ``TX_DISCARDS`` as it drains
+       the FIFO, and the buffer manager then aborts the held copy and
+       flushes it from its queue with ``PORT_FLUSH``, so the copy counts
+       twice.
+     - medium
+     - The stream does not count a held frame at the FIFO head.
+     - ``tx_held_reset`` (a held frame in a port reset on every port) failed
+       with one discard event per held frame before the fix and passes.
