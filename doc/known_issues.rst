@@ -34,6 +34,21 @@ Failing tests and missed targets
   class 3, which is open in every entry, start and finish, the hold with an
   advance of 450 ns acts on time, and the gate states match the model in
   every cycle across the switchover.
+- ``top_sched_random`` fails its express liveness check in 14 cases on three
+  of its four gated ports, each with the exact close of the class beyond the
+  fourth event of the lookahead. On the 10 Gb/s list of 241 entries of about
+  100 ns, a 786-byte class 7 frame fits at 135,044 ns before its close
+  21,967 ns ahead, but the fourth event lies 502 ns ahead, and no express
+  frame starts for 722 cycles. On the 1 Gb/s list of 59 entries of 64 ns to
+  1 us, a 390-byte class 3 frame fits 8,852 ns before its close, and the
+  express stream of the port then starts nothing for 205,433 cycles, until
+  the list is switched off. By reasoning, four events of about 500 ns span
+  about 2 us at 1 Gb/s, which fits no express frame above about 200 bytes,
+  so a longer head blocks its class for the whole run. On the 10 Gb/s port whose lists have 4
+  entries of microseconds, every frame starts within 29 cycles of its fit.
+  The gate states match the model in every cycle, the guard band holds for
+  1,636 express and 563 preemptable frames, and all 2,496 copies are
+  delivered once and in order.
 - ``make synth`` at full size fails timing by 10.8 ps after buffering (total
   -23.7 ps on 3 endpoints, 2,928,323 cells, 432,248 flops, 2,560 macros),
   on the path from the admission stage of ``wts_bm`` through the write side
@@ -200,7 +215,8 @@ Weaknesses
   than bytes, so it reads up to about 2 % above 100.
 - ``top_sched_pools`` runs for about 80 seconds and ``top_aging`` for about
   two and a half minutes, longer than most top-level tests. ``top_aging``
-  runs in ``make test-long`` only.
+  runs in ``make test-long`` only. ``top_sched_random`` runs for about
+  370,000 cycles, which took 125 to 140 seconds on a loaded machine.
 - A stream gate's octet limit is charged when a frame ends, so a frame that
   passes at the end of one gate interval is charged to the next, and a
   frame that passed the gate at its header can still be dropped at its end.

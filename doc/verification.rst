@@ -206,6 +206,36 @@ The invariant exempts preemptable frames. For each of them the checker only
 asks that the gate of its class was open on ``gate_state`` two cycles before
 its first word was valid.
 
+Express liveness
+~~~~~~~~~~~~~~~~
+
+``top_sched_random`` adds a progress check to the guard band. It applies the
+fit rule of the ``wts_tas`` section with the exact next close of the class,
+taken from the gate model, in place of the four-event lookahead. An express
+copy is judged from the time it heads its class queue, which is the later of
+64 cycles after its last ingress word and the first valid word of the copy
+before it in that queue, up to its own first valid word. A cycle is judged
+when the express stream of the port is idle (no express frame between its
+first valid word and its last accepted word), a list runs, and the time lies
+neither before 1,000 ns after the first list starts nor between a change
+request and 1,000 ns after its change time. The copy fits with margin in
+that cycle when::
+
+   T + 100 + (max(L + 14, 64) + 20) * 8 / R + 334 + 64 * 8 / R  <=  t_close
+
+with ``T`` the time of the cycle in whole nanoseconds, ``L`` the stored
+length, ``R`` the port rate and ``t_close`` the next close of the class in
+the model. The 100 ns are the start latency of the fit rule, and the 14
+bytes are the FCS and the 10 bytes that the egress edits can add. The 334 ns
+are the bound of 128 cycles, so the copy still fits in every decision cycle
+up to the bound, and the 64 bytes are the 8 words that the MAC may take ahead
+of its line rate. From every cycle in which a copy fits with margin, an
+express frame of the port must have its first word valid within 128 cycles.
+A cycle that misses this is a starvation case. The test prints the first 24
+cases with port, class, frame, length, time, next close and the fourth event
+of the lookahead, and for each port the judged and starved copies and the
+worst delay.
+
 The receive model can place the word with byte 64 of a stream's next frame in
 a given cycle, which the aligned cut-through tests use on all twelve express
 streams at once.
@@ -343,7 +373,7 @@ CI run time
 
 ``.ci/run`` installs what it needs and runs ``make ci``, which builds the
 whole switch twice (``top_full`` and ``system_full``) and about 45 unit
-builds, and then runs 165 tests, elaboration, the formal proofs, the mutants
+builds, and then runs 166 tests, elaboration, the formal proofs, the mutants
 and the checker faults. The budget is 60 minutes on a machine with two cores.
 
 A cold run on two cores was measured with ``taskset -c 0,1``, an empty
@@ -601,6 +631,22 @@ Test plan
        ``mac_hold_req`` against the model in every cycle (low while the
        verify status is failed), ``gate_state`` against the model
      - Suspended preemptable frame at gate close, hold and release
+   * - ``top_sched_random``
+     - Random lists on four ports and none on a fifth: 100 to 256 entries of
+       mostly 100 ns on a 10 Gb/s port, 2 to 8 entries of 0.5 to 5 us on a 10
+       Gb/s port with classes 0 to 3 preemptable, 2 to 16 entries of 64 ns to 5
+       us on a 2.5 Gb/s port and 20 to 60 entries of 64 ns to 1 us on a 1 Gb/s
+       port with classes 0 to 2 preemptable. Each list has a class open in
+       every entry, one closed in every entry and one closed in a single run of
+       up to four entries, and a random cycle time that truncates or extends
+       the last entry. Three of the ports switch to a second random list with a
+       random extension while the traffic runs. Frames of 64 to 1,518 bytes in
+       random classes keep up to six copies per class queued, with a maximum
+       SDU on one class of each port. ``gate_state`` against the model in every
+       cycle, the guard band, every frame delivered once and in order or
+       dropped for its maximum SDU, and the express liveness check (listed in
+       the known issues)
+     - Guard band and gate target under random lists, express liveness
    * - ``top_rx_preemption``
      - On four ports of both speeds, preemptable frames of 400 to 1,500 bytes
        interrupted on the receive wire by one to three express frames each,

@@ -57,6 +57,9 @@ TOP_TESTS += ct_mcast_busy:36:400000 ct_mcast_stall:37:400000 ct_mcast_fcs:38:40
 # Time steps, long lists and preemption under a gate list
 TOP_TESTS += sched_steps:39:900000 sched_long_open:40:1500000 sched_pmac_close:41:900000
 
+# Random lists and traffic against the gate model, the guard band and the exact next close
+TOP_TESTS += sched_random:46:1200000
+
 define TOP_TEST_RULE
 WTS_TESTS += top_$(1)
 top_$(1)_TOP := tb_wts_top
@@ -84,3 +87,4 @@ top_split_recovery_TIME_LIMIT := 1500
 top_psfp_frer_random_TIME_LIMIT := 1500
 top_sched_long_open_TIME_LIMIT := 1500
 top_sched_pmac_close_TIME_LIMIT := 1500
+top_sched_random_TIME_LIMIT := 1500

@@ -13,7 +13,9 @@ module wts_guard_band_chk #(
   import wts_model_pkg::*;
   import wts_top_tests_pkg::*;
 
-  localparam int HISTORY = 1 << 16;
+  // A preemptable frame can stay suspended for many thousand cycles behind express traffic at
+  // 1 Gb/s, so the history reaches back about 1.3 ms
+  localparam int HISTORY = 1 << 19;
   localparam longint NS_PER_SECOND = 1000000000;
 
   // Time and gates of the recent cycles

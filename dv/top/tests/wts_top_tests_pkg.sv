@@ -1023,6 +1023,7 @@ package wts_top_tests_pkg;
     `include "wts_top_review_tests.svh"
     `include "wts_top_psfp_tests.svh"
     `include "wts_top_schedule_tests.svh"
+    `include "wts_top_sched_random_tests.svh"
     `include "wts_top_frer_tests.svh"
 
     task run_test(input string name);
@@ -1068,6 +1069,7 @@ package wts_top_tests_pkg;
         "sched_steps": test_sched_steps();
         "sched_long_open": test_sched_long_open();
         "sched_pmac_close": test_sched_pmac_close();
+        "sched_random": test_sched_random();
         "frer_random": test_frer_random();
         "frer_wrap": test_frer_wrap();
         "psfp_frer_random": test_psfp_frer_random();
