@@ -13,6 +13,7 @@ set shared_modules {
   wts_tas_sel
   wts_tas_guard
   wts_tas_gen
+  wts_tas_track
   wts_tas_cbs
   wts_tas_start
 }

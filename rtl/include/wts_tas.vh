@@ -111,10 +111,11 @@ localparam integer WTS_TAS_ADVANCE_W = 16;
 localparam [31:0] WTS_TAS_START_NS = 32'd100;
 // Stored length assumed for a cut-through head whose class has no maximum SDU
 localparam [10:0] WTS_TAS_CT_GUARD_LEN = 11'd1996;
-// Window of lookahead events, and the time left in it in ns, saturated
-localparam integer WTS_TAS_WINDOW = 4;
-localparam integer WTS_TAS_WIN_COUNT_W = 3;
+// Time left before a close in ns, saturated
 localparam integer WTS_TAS_BUDGET_W = 16;
+// The close tracker reads no event beyond the lead time plus this horizon in
+// ns, where every close gives a saturated room at every speed
+localparam [31:0] WTS_TAS_HORIZON_NS = 32'd65536;
 // Wire bytes that fit in the budget, saturated
 localparam integer WTS_TAS_ROOM_W = 12;
 // Wire bytes of a frame: max(L + 4, 64) + 20 = max(L + 24, 84)

@@ -136,9 +136,11 @@ module wts_tas (
   wire [NUM_PORTS-1:0] tas_guard_active;
   wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_guard_room_ok;
   wire [NUM_PORTS*WTS_NUM_TC*WTS_TAS_ROOM_W-1:0] tas_guard_limit;
-  wire [NUM_PORTS*WTS_TAS_WIN_COUNT_W-1:0] tas_win_count;
-  wire [NUM_PORTS*WTS_TAS_SLOTS*WTS_TAS_TIME_W-1:0] tas_win_time;
-  wire [NUM_PORTS*(WTS_TAS_SLOTS-1)*WTS_NUM_TC-1:0] tas_win_gates;
+  wire [NUM_PORTS-1:0] tas_close_valid;
+  wire [NUM_PORTS*WTS_NUM_TC*WTS_TAS_TIME_W-1:0] tas_close_time;
+  wire [NUM_PORTS-1:0] tas_next_valid;
+  wire [NUM_PORTS*WTS_TAS_NS_W-1:0] tas_next_ns;
+  wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_event_gates;
   wire [NUM_PORTS-1:0] tas_hold;
   wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_next_gates;
   wire [2*NUM_PORTS-1:0] tas_push_valid;
@@ -160,8 +162,8 @@ module wts_tas (
   // cycles to hold the prefetch choice steady across the gate change.
   generate
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_next
-      wire [WTS_TAS_NS_W-1:0] event_ns = tas_win_time[p*WTS_TAS_SLOTS*WTS_TAS_TIME_W+:WTS_TAS_NS_W];
-      wire [WTS_NUM_TC-1:0] event_gates = tas_win_gates[p*(WTS_TAS_SLOTS-1)*WTS_NUM_TC+:WTS_NUM_TC];
+      wire [WTS_TAS_NS_W-1:0] event_ns = tas_next_ns[p*WTS_TAS_NS_W+:WTS_TAS_NS_W];
+      wire [WTS_NUM_TC-1:0] event_gates = tas_event_gates[p*WTS_NUM_TC+:WTS_NUM_TC];
       reg [WTS_TAS_NS_W-1:0] event_ns_q;
       reg [WTS_NUM_TC-1:0] event_gates_q;
       reg [WTS_NUM_TC-1:0] popped_gates_q;
@@ -211,8 +213,7 @@ module wts_tas (
           .guard_room_ok(tas_guard_room_ok[CLASS_LSB+:WTS_NUM_TC]),
           .guard_limit(tas_guard_limit[CLASS_LSB*WTS_TAS_ROOM_W+:WTS_NUM_TC*WTS_TAS_ROOM_W]),
           .next_gates(tas_next_gates[CLASS_LSB+:WTS_NUM_TC]),
-          .pf_allowed(tas_guard_on[p] &&
-                      (tas_win_count[p*WTS_TAS_WIN_COUNT_W+:WTS_TAS_WIN_COUNT_W] != 0)),
+          .pf_allowed(tas_guard_on[p] && tas_next_valid[p]),
           .reserve(tas_reserve[p*WTS_TAS_PEND_W+:WTS_TAS_PEND_W]),
           .start_waiting(tas_start_waiting[p]),
           .start_full(tas_start_full[2*p+:2]),
@@ -412,6 +413,7 @@ module wts_tas (
             ptp_lead_time[WTS_TIME_NS_LSB+:WTS_TAS_NS_W]
           }),
           .lead_step(tas_lead_step_q),
+          .guard_time(guard_time_s3),
           .admin_enable(admin_enable[p]),
           .admin_gates(admin_gates[p*WTS_NUM_TC+:WTS_NUM_TC]),
           .admin_len(admin_len[p*WTS_TAS_LIST_LEN_W+:WTS_TAS_LIST_LEN_W]),
@@ -443,9 +445,11 @@ module wts_tas (
           .gate_hold(tas_hold[p]),
           .guard_on(tas_guard_on[p]),
           .never_close(tas_never_close[p*WTS_NUM_TC+:WTS_NUM_TC]),
-          .win_count(tas_win_count[p*WTS_TAS_WIN_COUNT_W+:WTS_TAS_WIN_COUNT_W]),
-          .win_time(tas_win_time[p*WTS_TAS_SLOTS*WTS_TAS_TIME_W+:WTS_TAS_SLOTS*WTS_TAS_TIME_W]),
-          .win_gates(tas_win_gates[p*(WTS_TAS_SLOTS-1)*WTS_NUM_TC+:(WTS_TAS_SLOTS-1)*WTS_NUM_TC]),
+          .close_valid(tas_close_valid[p]),
+          .close_time(tas_close_time[p*WTS_NUM_TC*WTS_TAS_TIME_W+:WTS_NUM_TC*WTS_TAS_TIME_W]),
+          .next_valid(tas_next_valid[p]),
+          .next_ns(tas_next_ns[p*WTS_TAS_NS_W+:WTS_TAS_NS_W]),
+          .next_gates(tas_event_gates[p*WTS_NUM_TC+:WTS_NUM_TC]),
           .irq_change(port_irq_change[p]),
           .irq_error(port_irq_error[p]),
           .status(port_status[p*WTS_TAS_STATUS_W+:WTS_TAS_STATUS_W]),
@@ -466,9 +470,8 @@ module wts_tas (
           .speed(csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W]),
           .guard_on(tas_guard_on[p]),
           .never_close(tas_never_close[p*WTS_NUM_TC+:WTS_NUM_TC]),
-          .win_count(tas_win_count[p*WTS_TAS_WIN_COUNT_W+:WTS_TAS_WIN_COUNT_W]),
-          .win_time(tas_win_time[p*WTS_TAS_SLOTS*WTS_TAS_TIME_W+:WTS_TAS_SLOTS*WTS_TAS_TIME_W]),
-          .win_gates(tas_win_gates[p*(WTS_TAS_SLOTS-1)*WTS_NUM_TC+:(WTS_TAS_SLOTS-1)*WTS_NUM_TC]),
+          .close_valid(tas_close_valid[p]),
+          .close_time(tas_close_time[p*WTS_NUM_TC*WTS_TAS_TIME_W+:WTS_NUM_TC*WTS_TAS_TIME_W]),
           .guard_active(tas_guard_active[p]),
           .room_ok(tas_guard_room_ok[p*WTS_NUM_TC+:WTS_NUM_TC]),
           .room_limit(tas_guard_limit[p*WTS_NUM_TC*WTS_TAS_ROOM_W+:WTS_NUM_TC*WTS_TAS_ROOM_W])

@@ -6,6 +6,7 @@ module wts_tas_gcl (
     lead_time,
     lead_early,
     lead_step,
+    guard_time,
     admin_enable,
     admin_gates,
     admin_len,
@@ -37,9 +38,11 @@ module wts_tas_gcl (
     gate_hold,
     guard_on,
     never_close,
-    win_count,
-    win_time,
-    win_gates,
+    close_valid,
+    close_time,
+    next_valid,
+    next_ns,
+    next_gates,
     irq_change,
     irq_error,
     status,
@@ -74,6 +77,7 @@ module wts_tas_gcl (
   input wire [WTS_TAS_TIME_W-1:0] lead_time;
   input wire [WTS_TAS_TIME_W-1:0] lead_early;
   input wire lead_step;
+  input wire [WTS_TAS_TIME_W-1:0] guard_time;
   input wire admin_enable;
   input wire [WTS_NUM_TC-1:0] admin_gates;
   input wire [WTS_TAS_LIST_LEN_W-1:0] admin_len;
@@ -105,9 +109,11 @@ module wts_tas_gcl (
   output wire gate_hold;
   output wire guard_on;
   output wire [WTS_NUM_TC-1:0] never_close;
-  output wire [WTS_TAS_WIN_COUNT_W-1:0] win_count;
-  output wire [WTS_TAS_SLOTS*WTS_TAS_TIME_W-1:0] win_time;
-  output wire [(WTS_TAS_SLOTS-1)*WTS_NUM_TC-1:0] win_gates;
+  output wire close_valid;
+  output wire [WTS_NUM_TC*WTS_TAS_TIME_W-1:0] close_time;
+  output wire next_valid;
+  output wire [WTS_TAS_NS_W-1:0] next_ns;
+  output wire [WTS_NUM_TC-1:0] next_gates;
   output wire irq_change;
   output wire irq_error;
   output wire [WTS_TAS_STATUS_W-1:0] status;
@@ -177,6 +183,9 @@ module wts_tas_gcl (
   reg read_table_q;
   reg read_copy_q;
 
+  // Tracker reads owed to a waiting table access or copy-back
+  reg track_owed_q;
+
   // Lead-domain gates and the delay to the distributed time
   reg lead_run_q;
   reg [WTS_NUM_TC-1:0] lead_gates_q;
@@ -198,7 +207,7 @@ module wts_tas_gcl (
   reg guard_block_q;
   reg [WTS_NUM_TC-1:0] oper_open_q;
   reg [WTS_NUM_TC-1:0] never_close_q;
-  wire [WTS_TAS_WIN_COUNT_W-1:0] gen_win_count;
+  wire gen_next_valid;
 
   wire gen_rd_req;
   wire [WTS_TAS_RAM_ADDR_W-1:0] gen_rd_addr;
@@ -222,6 +231,9 @@ module wts_tas_gcl (
   wire [WTS_TAS_RAM_ADDR_W-1:0] scan_rd_addr;
   wire scan_done;
   wire [WTS_NUM_TC-1:0] scan_open;
+  wire track_rd_req;
+  wire [WTS_TAS_RAM_ADDR_W-1:0] track_rd_addr;
+  wire track_valid;
 
   // Request checks
   wire enable_fall = enable_q && !admin_enable;
@@ -242,19 +254,29 @@ module wts_tas_gcl (
   // Table service, refused or waiting
   wire tbl_refuse = tbl_write_q && (tbl_oper_q || pend_active_q);
   wire tbl_blocked = !tbl_oper_q && copy_active_q;
-  // The gate events come first, then the hold and release events and the scan
+  // The gate events come first, then the hold and release events, the scan
+  // and the tracker
   wire hold_grant = !gen_rd_req;
   wire release_grant = !gen_rd_req && !hold_rd_req;
   wire gens_rd_req = gen_rd_req || hold_rd_req || release_rd_req;
   wire scan_grant = scan_rd_req && gcl_init_done_q && !gens_rd_req;
+  wire track_grant = track_rd_req && gcl_init_done_q && !gens_rd_req && !scan_rd_req &&
+      !track_owed_q;
   wire tbl_serve = tbl_pending_q && gcl_init_done_q && !tbl_refuse && !tbl_blocked &&
-      !gens_rd_req && !scan_rd_req;
+      !gens_rd_req && !scan_rd_req && !track_grant;
   wire tbl_bank = tbl_oper_q ? oper_bank_q : !oper_bank_q;
 
   // Copy-back takes the idle cycles
   wire copy_read = copy_active_q && !copy_have_q && !read_copy_q && !gens_rd_req &&
-      !scan_rd_req && !tbl_serve;
-  wire copy_write = copy_active_q && copy_have_q && !gens_rd_req && !scan_rd_req && !tbl_serve;
+      !scan_rd_req && !track_grant && !tbl_serve;
+  wire copy_write = copy_active_q && copy_have_q && !gens_rd_req && !scan_rd_req &&
+      !track_grant && !tbl_serve;
+
+  // Hold the tracker back after each of its reads while a table access or the
+  // copy-back waits, so that their wait stays bounded
+  wire lower_wait = (tbl_pending_q && gcl_init_done_q && !tbl_refuse && !tbl_blocked) ||
+      (copy_active_q && (copy_have_q || !read_copy_q));
+  wire lower_served = tbl_serve || copy_read || copy_write;
 
   // RAM port
   reg ram_en;
@@ -283,6 +305,9 @@ module wts_tas_gcl (
     end else if (scan_grant) begin
       ram_en   = 1'b1;
       ram_addr = {scan_rd_addr[WTS_TAS_RAM_ADDR_W-1], scan_rd_addr[INDEX_W-1:0]};
+    end else if (track_grant) begin
+      ram_en   = 1'b1;
+      ram_addr = {track_rd_addr[WTS_TAS_RAM_ADDR_W-1], track_rd_addr[INDEX_W-1:0]};
     end else if (tbl_serve) begin
       ram_en = 1'b1;
       ram_we = tbl_write_q;
@@ -335,9 +360,9 @@ module wts_tas_gcl (
       .hold_set_time(gate_hold_set_time),
       .hold_clear(gate_hold_clear),
       .hold_clear_time(gate_hold_clear_time),
-      .win_count(gen_win_count),
-      .win_time(win_time),
-      .win_gates(win_gates)
+      .next_valid(gen_next_valid),
+      .next_ns(next_ns),
+      .next_gates(next_gates)
   );
 
   wts_tas_hold u_hold (
@@ -377,6 +402,28 @@ module wts_tas_gcl (
       .ram_rd_addr(scan_rd_addr),
       .scan_done(scan_done),
       .scan_open(scan_open)
+  );
+
+  wts_tas_track u_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lead_time(lead_time),
+      .now_time(guard_time),
+      .flush(step_now || enable_fall),
+      .restart(change_start),
+      .change_arm(change_arm_q),
+      .change_time(pend_change_q),
+      .change_skip(pend_skip_q),
+      .change_bank(pend_bank_q),
+      .change_len(pend_len_q),
+      .change_cycle(pend_cycle_q),
+      .never_close(never_close_q),
+      .ram_grant(track_grant),
+      .ram_rd_data(ram_rdata),
+      .ram_rd_req(track_rd_req),
+      .ram_rd_addr(track_rd_addr),
+      .close_valid(track_valid),
+      .close_time(close_time)
   );
 
   // Clear both banks after reset
@@ -534,6 +581,16 @@ module wts_tas_gcl (
       pend_change_q <= {WTS_TAS_TIME_W{1'b0}};
     end else if (result_use) begin
       pend_change_q <= result_change;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_owed_q <= 1'b0;
+    end else if (!lower_wait || lower_served) begin
+      track_owed_q <= 1'b0;
+    end else if (track_grant) begin
+      track_owed_q <= 1'b1;
     end
   end
 
@@ -709,7 +766,8 @@ module wts_tas_gcl (
   assign gate_hold = out_hold_req_q;
   assign guard_on = guard_on_q;
   assign never_close = never_close_q;
-  assign win_count = guard_block_q ? {WTS_TAS_WIN_COUNT_W{1'b0}} : gen_win_count;
+  assign close_valid = track_valid && !guard_block_q;
+  assign next_valid = gen_next_valid && !guard_block_q;
   assign irq_change = switch_now && pend_swap_q;
   assign irq_error = irq_error_q;
   assign job_req = job_req_q;

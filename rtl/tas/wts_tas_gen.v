@@ -24,13 +24,14 @@ module wts_tas_gen (
     hold_set_time,
     hold_clear,
     hold_clear_time,
-    win_count,
-    win_time,
-    win_gates
+    next_valid,
+    next_ns,
+    next_gates
 );
 
   `include "wts_defs.vh"
   `include "wts_tas.vh"
+  `include "wts_tas_time.vh"
 
   localparam integer INDEX_W = WTS_TAS_ENTRY_INDEX_W;
   localparam integer STATE_W = 3;
@@ -40,9 +41,8 @@ module wts_tas_gen (
   localparam [2:0] G_ADD = 3'd3;
   localparam [2:0] G_NORM = 3'd4;
   localparam [2:0] G_TRIM = 3'd5;
-  localparam integer NS_SUM_W = 34;
+  localparam integer NS_SUM_W = WTS_TAS_NS_SUM_W;
   localparam integer SEC_LSB = WTS_TAS_NS_W;
-  localparam [NS_SUM_W-1:0] NS_PER_SEC = 34'd1000000000;
   localparam integer SLOTS = WTS_TAS_SLOTS;
   localparam integer SLOT_W = WTS_TAS_SLOT_W;
   localparam integer FIRE_DIFF_W = WTS_TAS_NS_W + 1;
@@ -70,9 +70,9 @@ module wts_tas_gen (
   output wire [WTS_TAS_TIME_W-1:0] hold_set_time;
   output wire hold_clear;
   output wire [WTS_TAS_TIME_W-1:0] hold_clear_time;
-  output wire [WTS_TAS_WIN_COUNT_W-1:0] win_count;
-  output wire [SLOTS*WTS_TAS_TIME_W-1:0] win_time;
-  output wire [(SLOTS-1)*WTS_NUM_TC-1:0] win_gates;
+  output wire next_valid;
+  output wire [WTS_TAS_NS_W-1:0] next_ns;
+  output wire [WTS_NUM_TC-1:0] next_gates;
 
   // Running schedule
   reg [STATE_W-1:0] gen_state_q;
@@ -133,10 +133,10 @@ module wts_tas_gen (
   reg [WTS_TAS_TIME_W-1:0] hold_set_time_q;
   reg [WTS_TAS_TIME_W-1:0] hold_clear_time_q;
 
-  // Upcoming events seen by the guard band
-  reg [WTS_TAS_WIN_COUNT_W-1:0] win_count_q;
-  reg [WTS_TAS_TIME_W-1:0] win_time_q[0:SLOTS-1];
-  reg [WTS_NUM_TC-1:0] win_gates_q[0:SLOTS-2];
+  // Coming event, seen by the prefetch choice
+  reg next_valid_q;
+  reg [WTS_TAS_NS_W-1:0] next_ns_q;
+  reg [WTS_NUM_TC-1:0] next_gates_q;
 
   reg [SLOTS-1:0] due;
   reg [SLOTS-1:0] fire;
@@ -144,48 +144,10 @@ module wts_tas_gen (
   reg fire_clear;
   reg [SLOT_W-1:0] fire_set_slot;
   reg [SLOT_W-1:0] fire_clear_slot;
-  reg [WTS_TAS_WIN_COUNT_W-1:0] slot_count;
   reg [SLOT_W:0] pop_count;
   reg [SLOT_W-1:0] pop_last;
   reg pop_any_change;
   integer k;
-
-  function [2:0] sec_carry;
-    input [NS_SUM_W-1:0] ns_sum;
-    begin
-      if (ns_sum >= 5 * NS_PER_SEC) sec_carry = 3'd5;
-      else if (ns_sum >= 4 * NS_PER_SEC) sec_carry = 3'd4;
-      else if (ns_sum >= 3 * NS_PER_SEC) sec_carry = 3'd3;
-      else if (ns_sum >= 2 * NS_PER_SEC) sec_carry = 3'd2;
-      else if (ns_sum >= NS_PER_SEC) sec_carry = 3'd1;
-      else sec_carry = 3'd0;
-    end
-  endfunction
-
-  // Normalized time from seconds and a nanosecond sum
-  function [WTS_TAS_TIME_W-1:0] time_norm;
-    input [WTS_TAS_SEC_W-1:0] sec;
-    input [NS_SUM_W-1:0] ns_sum;
-    reg [2:0] carry;
-    reg [NS_SUM_W-1:0] whole;
-    // The normalized rest is below 10^9, so its top bits are zero
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [NS_SUM_W-1:0] rest;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      carry = sec_carry(ns_sum);
-      case (carry)
-        3'd1: whole = NS_PER_SEC;
-        3'd2: whole = 2 * NS_PER_SEC;
-        3'd3: whole = 3 * NS_PER_SEC;
-        3'd4: whole = 4 * NS_PER_SEC;
-        3'd5: whole = 5 * NS_PER_SEC;
-        default: whole = {NS_SUM_W{1'b0}};
-      endcase
-      rest = ns_sum - whole;
-      time_norm = {sec + {45'd0, carry}, rest[WTS_TAS_NS_W-1:0]};
-    end
-  endfunction
 
   // Entry fields
   wire [WTS_NUM_TC-1:0] data_gates = ram_rd_data[WTS_TAS_WORD_GATES_LSB+:WTS_NUM_TC];
@@ -220,7 +182,8 @@ module wts_tas_gen (
   // Event the generator is about to write, known before its slot is
   wire next_known = !flush && (gen_state_q == G_DATA ||
       (gen_state_q == G_DECIDE && want_event && !trim_request));
-  wire [WTS_TAS_TIME_W-1:0] next_time = (gen_state_q == G_DATA) ? gen_event_time_q : decide_time;
+  wire [WTS_TAS_NS_W-1:0] next_time_ns = (gen_state_q == G_DATA) ?
+      gen_event_time_q[WTS_TAS_NS_W-1:0] : decide_time[WTS_TAS_NS_W-1:0];
 
   // Generator steps
   always @(posedge clk or negedge rst_n) begin
@@ -307,9 +270,9 @@ module wts_tas_gen (
         gen_fire_sec_q <= gen_event_time_q[SEC_LSB+:WTS_TAS_SEC_W];
       end
       G_ADD: begin
-        gen_time_q <= time_norm(gen_event_time_q[SEC_LSB+:WTS_TAS_SEC_W], gen_next_sum_q);
+        gen_time_q <= wts_tas_time_norm(gen_event_time_q[SEC_LSB+:WTS_TAS_SEC_W], gen_next_sum_q);
         if (gen_kind_q != WTS_TAS_EVENT_ENTRY) begin
-          gen_end_q <= time_norm(gen_event_time_q[SEC_LSB+:WTS_TAS_SEC_W], gen_end_sum_q);
+          gen_end_q <= wts_tas_time_norm(gen_event_time_q[SEC_LSB+:WTS_TAS_SEC_W], gen_end_sum_q);
         end
       end
       G_TRIM: begin
@@ -486,35 +449,22 @@ module wts_tas_gen (
     end
   end
 
-  // Ordered window: valid slots from the head, then the event being made
-  always @(*) begin
-    slot_count = {WTS_TAS_WIN_COUNT_W{1'b0}};
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      slot_count = slot_count + {{(WTS_TAS_WIN_COUNT_W - 1) {1'b0}}, slot_valid_q[k]};
-    end
-  end
+  // Coming event: the head slot, else the event being made
+  wire slot_any = |slot_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      win_count_q <= {WTS_TAS_WIN_COUNT_W{1'b0}};
-    end else if (flush || trim_request || gen_state_q == G_TRIM) begin
-      // Slots past the change time may still be dropped
-      win_count_q <= {WTS_TAS_WIN_COUNT_W{1'b0}};
-    end else if (next_known && (slot_count < SLOTS[WTS_TAS_WIN_COUNT_W-1:0])) begin
-      win_count_q <= slot_count + 1'b1;
+      next_valid_q <= 1'b0;
     end else begin
-      win_count_q <= slot_count;
+      // Slots past the change time may still be dropped
+      next_valid_q <= !flush && !trim_request && (gen_state_q != G_TRIM) &&
+          (slot_any || next_known);
     end
   end
 
   always @(posedge clk) begin
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      win_time_q[k] <= (k[WTS_TAS_WIN_COUNT_W-1:0] == slot_count) ? next_time :
-          slot_time_q[slot_head_q+k[SLOT_W-1:0]];
-    end
-    for (k = 0; k < SLOTS - 1; k = k + 1) begin
-      win_gates_q[k] <= slot_gates_q[slot_head_q+k[SLOT_W-1:0]];
-    end
+    next_ns_q <= slot_any ? slot_time_q[slot_head_q][WTS_TAS_NS_W-1:0] : next_time_ns;
+    next_gates_q <= slot_gates_q[slot_head_q];
   end
 
   assign ram_rd_req = issue_want;
@@ -526,16 +476,8 @@ module wts_tas_gen (
   assign hold_set_time = hold_set_time_q;
   assign hold_clear = hold_clear_q;
   assign hold_clear_time = hold_clear_time_q;
-  assign win_count = win_count_q;
-
-  genvar w;
-  generate
-    for (w = 0; w < SLOTS; w = w + 1) begin : g_win_time
-      assign win_time[w*WTS_TAS_TIME_W+:WTS_TAS_TIME_W] = win_time_q[w];
-    end
-    for (w = 0; w < SLOTS - 1; w = w + 1) begin : g_win_gates
-      assign win_gates[w*WTS_NUM_TC+:WTS_NUM_TC] = win_gates_q[w];
-    end
-  endgenerate
+  assign next_valid = next_valid_q;
+  assign next_ns = next_ns_q;
+  assign next_gates = next_gates_q;
 
 endmodule

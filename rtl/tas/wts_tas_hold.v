@@ -71,17 +71,17 @@ module wts_tas_hold (
   wire hold_pop_change;
   wire hold_clear;
   wire [WTS_TAS_TIME_W-1:0] hold_clear_time;
-  wire [WTS_TAS_WIN_COUNT_W-1:0] hold_win_count;
-  wire [WTS_TAS_SLOTS*WTS_TAS_TIME_W-1:0] hold_win_time;
-  wire [(WTS_TAS_SLOTS-1)*WTS_NUM_TC-1:0] hold_win_gates;
+  wire hold_next_valid;
+  wire [WTS_TAS_NS_W-1:0] hold_next_ns;
+  wire [WTS_NUM_TC-1:0] hold_next_gates;
   wire release_pop_valid;
   wire [WTS_NUM_TC-1:0] release_pop_gates;
   wire release_pop_change;
   wire release_set;
   wire [WTS_TAS_TIME_W-1:0] release_set_time;
-  wire [WTS_TAS_WIN_COUNT_W-1:0] release_win_count;
-  wire [WTS_TAS_SLOTS*WTS_TAS_TIME_W-1:0] release_win_time;
-  wire [(WTS_TAS_SLOTS-1)*WTS_NUM_TC-1:0] release_win_gates;
+  wire release_next_valid;
+  wire [WTS_TAS_NS_W-1:0] release_next_ns;
+  wire [WTS_NUM_TC-1:0] release_next_gates;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Add each advance with and without the wrap, both in one stage
@@ -133,9 +133,9 @@ module wts_tas_hold (
       .hold_set_time(hold_set_time),
       .hold_clear(hold_clear),
       .hold_clear_time(hold_clear_time),
-      .win_count(hold_win_count),
-      .win_time(hold_win_time),
-      .win_gates(hold_win_gates)
+      .next_valid(hold_next_valid),
+      .next_ns(hold_next_ns),
+      .next_gates(hold_next_gates)
   );
 
   wts_tas_gen u_release_gen (
@@ -162,9 +162,9 @@ module wts_tas_hold (
       .hold_set_time(release_set_time),
       .hold_clear(release_clear),
       .hold_clear_time(release_clear_time),
-      .win_count(release_win_count),
-      .win_time(release_win_time),
-      .win_gates(release_win_gates)
+      .next_valid(release_next_valid),
+      .next_ns(release_next_ns),
+      .next_gates(release_next_gates)
   );
 
   // Take the later entry when a hold and a release come in one cycle

@@ -8,6 +8,7 @@ module wts_tas_gcl_fv (
 
   (* anyseq *) logic [77:0] lead_time;
   (* anyseq *) logic lead_step;
+  (* anyseq *) logic [77:0] guard_time;
   (* anyseq *) logic admin_enable;
   (* anyseq *) logic [7:0] admin_gates;
   (* anyseq *) logic [8:0] admin_len;
@@ -43,9 +44,11 @@ module wts_tas_gcl_fv (
   logic gate_hold;
   logic guard_on;
   logic [7:0] never_close;
-  logic [2:0] win_count;
-  logic [4*78-1:0] win_time;
-  logic [3*8-1:0] win_gates;
+  logic close_valid;
+  logic [8*78-1:0] close_time;
+  logic next_valid;
+  logic [29:0] next_ns;
+  logic [7:0] next_gates;
   logic irq_change;
   logic irq_error;
   logic [4:0] status;
@@ -83,6 +86,7 @@ module wts_tas_gcl_fv (
       .rst_n(rst_n),
       .lead_time(lead_time),
       .lead_step(lead_step),
+      .guard_time(guard_time),
       .admin_enable(admin_enable),
       .admin_gates(admin_gates),
       .admin_len(admin_len),
@@ -114,9 +118,11 @@ module wts_tas_gcl_fv (
       .gate_hold(gate_hold),
       .guard_on(guard_on),
       .never_close(never_close),
-      .win_count(win_count),
-      .win_time(win_time),
-      .win_gates(win_gates),
+      .close_valid(close_valid),
+      .close_time(close_time),
+      .next_valid(next_valid),
+      .next_ns(next_ns),
+      .next_gates(next_gates),
       .irq_change(irq_change),
       .irq_error(irq_error),
       .status(status),
