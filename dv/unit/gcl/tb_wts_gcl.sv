@@ -406,48 +406,17 @@ module tb_wts_gcl;
     end
   endtask
 
-  // Next events of a running list with no change pending
-  task automatic upcoming(int p, output longint t[4], output bit [7:0] g[4], output bit [1:0] op[4]);
-    automatic int idx = next_index[p];
-    automatic longint nt = next_time[p];
-    automatic longint ce = cycle_end[p];
-    for (int k = 0; k < 4; k++) begin
-      if (idx < oper[p].len && nt < ce) begin
-        t[k] = nt;
-        g[k] = oper[p].list[idx].gates;
-        op[k] = oper[p].list[idx].op;
-        nt += step_of(oper[p].list[idx].interval);
-        idx++;
-      end else begin
-        t[k] = ce;
-        g[k] = oper[p].list[0].gates;
-        op[k] = oper[p].list[0].op;
-        idx = 1;
-        nt = ce + step_of(oper[p].list[0].interval);
-        ce += oper[p].cycle;
-      end
-    end
-  endtask
-
   function automatic int guard_len(int q);
     automatic int sdu = int'(class_max_sdu[q*WTS_LEN_W+:WTS_LEN_W]);
     if (!head_ct[q]) return int'(head_len[q*WTS_LEN_W+:WTS_LEN_W]);
     return (sdu != 0) ? sdu : 1996;
   endfunction
 
-  // Frame ends before the first closing event of the window, or its last event
-  function automatic bit fits_model(int p, int tc, longint now, int len, longint t[4],
-                                    bit [7:0] g[4]);
-    automatic longint close = t[3];
-    automatic bit closes = 0;
+  // Frame ends before the true next close of its class
+  function automatic bit fits_model(int p, int tc, longint now, int len);
+    automatic longint close = next_close(p, tc);
     automatic longint wire_len = ((len + 4 < 64) ? 64 : len + 4) + 20;
-    for (int k = 2; k >= 0; k--) begin
-      if (!g[k][tc]) begin
-        close  = t[k];
-        closes = 1;
-      end
-    end
-    if (!closes && oper_open[p][tc]) return 1;
+    if (close < 0 || oper_open[p][tc]) return 1;
     return now * 1000 + START_PS + wire_len * BYTE_PS[port_speed[p*2+:2]] <= close * 1000;
   endfunction
 
@@ -562,14 +531,11 @@ module tb_wts_gcl;
 
   // Guard band and hold request of one port against the model
   task automatic guard_and_hold(int p, longint now);
-    automatic longint t[4];
-    automatic bit [7:0] g[4];
-    automatic bit [1:0] op[4];
     automatic bit steady = admin_enable[p] && oper_valid[p] && !pend_active[p] && !hold[p];
     automatic int best = -1;
     if (long_checking && p == 0) begin
-      // Class 3 never closes, so it fits whenever the window is known
-      if (u_tas.g_gcl[0].u_gcl.win_count != 0) long_window_cycles++;
+      // Class 3 never closes, so it fits whenever the closes are known
+      if (u_tas.g_gcl[0].u_gcl.close_valid) long_window_cycles++;
       else long_window_cycles = 0;
       if (long_window_cycles > 8 && gate[0][3] && admin_enable[0] && !hold[0]) begin
         if (!probe_fits[3]) long_blocked_cycles++;
@@ -584,7 +550,6 @@ module tb_wts_gcl;
       best_prev[p] = -2;
       return;
     end
-    upcoming(p, t, g, op);
     if (long_checking && cycle >= settle_at[p]) begin
       if (p == 0) long_fit(0, 3, now);
       if (p == 1) long_fit(1, 5, now);
@@ -616,7 +581,7 @@ module tb_wts_gcl;
     for (int tc = 0; tc < WTS_NUM_TC; tc++) begin
       automatic int q = p * WTS_NUM_TC + tc;
       automatic int len = guard_len(q);
-      automatic bit fit = fits_model(p, tc, now, len, t, g);
+      automatic bit fit = fits_model(p, tc, now, len);
       automatic int sdu = int'(class_max_sdu[q*WTS_LEN_W+:WTS_LEN_W]);
       automatic bit oversize = !head_ct[q] && sdu != 0 && int'(head_len[q*WTS_LEN_W+:WTS_LEN_W]) > sdu;
       if (!gate[p][tc]) continue;
@@ -630,9 +595,7 @@ module tb_wts_gcl;
       end
       fits_prev[q] = fit;
       len_prev[q] = len;
-      if (head_valid[q] && (oversize || fits_model(
-              p, tc, now, len + EDIT_MAX + probe_pending[p], t, g
-          )))
+      if (head_valid[q] && (oversize || fits_model(p, tc, now, len + EDIT_MAX + probe_pending[p])))
         best = tc;
     end
 
