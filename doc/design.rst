@@ -432,6 +432,81 @@ the others. With the read port loaded by other streams at 60 Gb/s (0.61 beats
 per cycle) the 60 reads fit in 160 cycles, so the bound asks for the head to
 stand that long.
 
+Gate sequencer
+--------------
+
+Each port of ``wts_tas`` keeps the two banks of its gate control list in one
+single-port RAM (``wts_tas_gcl``). The event generator ``wts_tas_gen`` walks
+the operational list on the lead time and keeps the next four events in
+lookahead slots, from which the gates and the prefetch choice are taken. Two
+more generators (``wts_tas_hold``) walk the same list on the lead time plus
+the hold advance and plus the release advance, so each advance acts on time
+whatever its length. The scan ``wts_tas_scan`` reads a new list once after
+``CONFIG_CHANGE`` to find the classes open in every running entry. The close
+tracker ``wts_tas_track`` gives the guard band the next close of every
+class.
+
+The RAM port is granted in a fixed order: the event generator, the hold run,
+the release run, the scan, the close tracker, table requests and the
+copy-back. After a tracker read in a cycle in which a table request or the
+copy-back waits, the tracker stays off the port until the waiting access
+has been served, so their wait grows by at most one cycle per access.
+
+Close tracker
+~~~~~~~~~~~~~
+
+The tracker has nine walk contexts, one per traffic class and an anchor.
+Each context holds a position in the list as the generator does (bank,
+length, cycle time, entry index, start of the next entry and end of the
+cycle) and decides its next event with the generator's rules: the next entry
+while it starts before the cycle end, else the start of a new cycle, and the
+change event once a change time is armed, with the same truncation and
+extension. A context advances one event per read. The classes share one
+pipeline of issue, RAM data, add and normalize, and their compares with the
+change time, the skip point, the read limit and the distributed time are
+registered. A context can therefore read again 6 cycles after its last read.
+The anchor goes first, and the classes take the remaining reads in round
+robin. A class that the scan found open in every entry never closes and does
+not read.
+
+A class context remembers whether the class was open at the last event it
+read. When it reads an event that closes an open class, it holds that time
+as the class's close, and it stops once it has read an event that opens the
+class again. Once the distributed time has passed the held close, it goes
+on reading until it finds the next close. The close reported for a class is the held close, or,
+while the class is open and no close is held, the start of the next event
+the context has not read. That start is never later than the true close, so
+a context that has not caught up holds frames back but never lets one run
+into a close. The reports are registered, so the guard band sees the state
+of the cycle before.
+
+Contexts stop reading at a limit. It is normally the lead time plus 65,536
+ns (the horizon), which is more than the 32,860 ns at which the room of the
+slowest speed saturates at 4,095 bytes, so a close beyond it never changes a
+decision. The anchor reads an event only once the lead time has reached it,
+so it always stands at the running entry.
+
+A ``CONFIG_CHANGE`` write restarts every class context from the anchor, with
+the gates of the anchor's last event as the class state. Until the change
+time is known, the limit is the request time plus the setup time, 2,000 ns.
+No event before that time can be changed by the new list, because both the
+change time and the skip point of the extension lie at or after it. When
+the divider returns the change time, every context is armed and takes the
+change event the way the generator does. The compares settle for 5 cycles
+after a restart or an arm, during which the closes are reported as unknown
+and no express class fits. A time step clears all contexts together with the
+generators, and the change time of the re-anchored list arms them with the
+change event as their first event.
+
+A class context reads at most one entry in 6 cycles, and one in 8 while all
+eight classes read. With entries of the minimum interval of 64 ns (24.6
+cycles), the generators and the anchor take at most 4 reads per entry, so
+each reading class still gets at least two reads per entry and moves ahead
+of the lead time by at least one interval per interval. After a restart, a
+class that must see ``D`` ns ahead for a frame therefore needs at most about
+``D`` ns to get there, and frames of that class wait meanwhile. This rate is
+reasoned from the grant order and has not been measured.
+
 Registers, tables and counters
 ------------------------------
 

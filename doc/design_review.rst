@@ -203,12 +203,15 @@ well.
      - A scan of each new list finds the classes open in every entry, which
        the guard band never closes. Hold and release run the list again on
        the lead time plus each advance, so advances of any length act on
-       time. A close further ahead than four events is still not found for
-       other classes (listed as a known issue).
-     - ``top_sched_long_open`` fails only on the close 200 entries ahead
-       (26 class 2 frames never start). Its 1,518-byte frames under the
-       256-entry list, its hold advance of many entries and its switchover
-       pass. ``tas_gcl_long`` fails on the same close at unit level.
+       time. A close tracker keeps the next close of every class, reading
+       the list ahead of the lead time one entry at a time in its own walk
+       context per class, up to 65,536 ns ahead, and the guard band takes
+       its eight close times in place of the four lookahead events.
+     - ``top_sched_long_open`` passes: the class 2 frames ready 5 us before
+       a close 200 entries ahead start, the 1,518-byte frames under the
+       256-entry list, the hold advance of many entries and the switchover
+       pass. ``tas_gcl_long`` passes: class 5 fits as its true next close
+       gives in every checked cycle, across a switchover.
    * - S3
      - An express frame decided to fit with a start 100 ns after the
        decision gets its first word later (a contended read port, a

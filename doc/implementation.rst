@@ -54,8 +54,8 @@ modules at one copy, which is then mapped once:
 
 - ``wts_rx_stream``, ``wts_rx_stamp`` and ``wts_ptp_time_add``
 - ``wts_tx_stream``
-- ``wts_tas_sel``, ``wts_tas_guard``, ``wts_tas_gen``, ``wts_tas_cbs`` and
-  ``wts_tas_start``
+- ``wts_tas_sel``, ``wts_tas_guard``, ``wts_tas_gen``, ``wts_tas_track``,
+  ``wts_tas_cbs`` and ``wts_tas_start``
 
 These modules take no parameters, so all their copies are equal. A module
 that gains a parameter must leave the list. The script also compares the

@@ -437,9 +437,9 @@ list runs, the frame fits before the gate closes. The frame fits when::
 where ``t_start`` is the distributed time of the decision cycle in whole
 nanoseconds plus 100 ns, ``L`` is the stored length (``CLASS_MAX_SDU`` for a
 cut-through copy, or 1,996 when that is 0), ``R`` the port rate and
-``t_close`` the time at which the class's gate next closes. The sequencer
-looks ahead through the next 4 events of the list. A gate still open at the
-fourth event is taken to close there. A preemptable frame needs no guard band
+``t_close`` the time at which the class's gate next closes. While the
+sequencer has not yet read the list as far as that close, it takes an
+earlier time, which can only hold a frame back. A preemptable frame needs no guard band
 because it can be preempted. While a list runs, an express frame is only
 selected when the express stream is idle (``tx_stream_busy`` low). The
 section of ``wts_tas`` gives the exact rule.

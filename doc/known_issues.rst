@@ -15,25 +15,10 @@ Not built
 - ``make coverage`` is not part of CI yet. Its cover points were hit in a
   run of unit tests only, and the whole-switch builds have not been run
   with coverage since the cover points were added.
-- The gate sequencer keeps no tracker of the next close of each class. The
-  guard band finds an exact close only among the next four schedule events
-  or for a class open in every entry of its list.
 
 Failing tests and missed targets
 --------------------------------
 
-- ``tas_gcl_long`` fails: on a list of 256 entries of 100 ns, class 5,
-  whose next close lies up to 200 entries ahead, does not fit a 1,518-byte
-  frame at 10 Gb/s in 38,557 of 41,115 cycles in which it fits before its
-  true close. The class open in every entry passes in all 52,640 checks,
-  and the hold and release advances of 10 and 4.5 entries at all 13 edges.
-- ``top_sched_long_open`` fails: under a list of 256 entries of 100 ns, the
-  class 2 frames that are ready 5 us before a close that lies about 200
-  entries ahead never start (26 of them), because the guard band finds a
-  close only among the next four schedule events. The 1,518-byte frames of
-  class 3, which is open in every entry, start and finish, the hold with an
-  advance of 450 ns acts on time, and the gate states match the model in
-  every cycle across the switchover.
 - ``make synth`` at full size fails timing by 10.8 ps after buffering (total
   -23.7 ps on 3 endpoints, 2,928,323 cells, 432,248 flops, 2,560 macros),
   on the path from the admission stage of ``wts_bm`` through the write side
@@ -95,11 +80,20 @@ Weaknesses
   least 2 cycles after the abort, and the new choice then takes 3 cycles
   through ``wts_qm``, so a choice that changes back and forth within about 5
   cycles is fetched late.
-- The guard band finds the close of a class only among the next four
-  schedule events, unless the class is open in every entry of its list. A
-  frame longer than the span of four events therefore does not fit under a
-  class that closes anywhere in its list, even when that close lies many
-  entries ahead.
+- After a ``CONFIG_CHANGE`` write the close tracker starts every class again
+  from the running entry, and the scan of the new list takes the list RAM
+  first. Until a class has read as far as its next close, or as far ahead as
+  its frame needs, the guard band takes an earlier close and a frame that
+  would fit waits. With entries of 64 ns a class needs about as long as the
+  span it must cover, up to about 16 us for the longest frame at 1 Gb/s.
+  This is reasoned from the grant order and has not been measured.
+- The bound checkers assert that no close is reported after the time at
+  which the gate closes, but not that a held close is exact. Exactness is
+  checked only against the true next close of the model in ``tas_gcl``,
+  ``tas_gcl_full`` and ``tas_gcl_long``.
+- The close tracker adds nine walk contexts and a guard band of eight close
+  times per port, about 4,200 flops per port by count of the RTL. It has not
+  been synthesized, so its area and its timing at 384 MHz are not measured.
 - A hold or release request of an entry of a new list, or of a list
   re-anchored after a time step, whose request time lies before the change
   time is known acts late, when the run on the advanced time reaches its

@@ -246,7 +246,10 @@ left the table, and M32 was drawn in its place. M32 survived its first run
 against ``egress_queues``, which never loads a gate list, and is killed by
 ``tas_gcl``, which counts configuration change errors. The line of M15 moved
 when stream gates joined the filter; the row follows it with the same fault
-and is killed by ``hdr_psfp`` (``make mutants MUTANTS=M15,M32``).
+and is killed by ``hdr_psfp`` (``make mutants MUTANTS=M15,M32``). The line of
+M32 moved again when the close tracker joined the gate list, and the row
+follows it and is still killed by ``tas_gcl`` (``make mutants
+MUTANTS=M32``).
 
 .. list-table:: Faults
    :header-rows: 1
@@ -494,7 +497,7 @@ and is killed by ``hdr_psfp`` (``make mutants MUTANTS=M15,M32``).
      - killed
    * - M32
      - tas
-     - ``rtl/tas/wts_tas_gcl.v:384``
+     - ``rtl/tas/wts_tas_gcl.v:480``
      - ``error_count_q <= error_count_q + 1'b1;``
      - ``error_count_q <= error_count_q - 1'b1;``
      - control
@@ -568,31 +571,49 @@ test fails for another reason, or passes, fails the run.
 
 .. list-table:: Checker faults (deliberate test bugs)
    :header-rows: 1
-   :widths: 6 30 30 12 12 10
+   :widths: 5 13 25 25 10 14 8
 
    * - Id
-     - Old text in ``rtl/frer/wts_frer_rcv_alg.v``
+     - File
+     - Old text
      - New text
      - Test
      - Assertion
      - Result
    * - C01
+     - ``rtl/frer/wts_frer_rcv_alg.v``
      - ``next_history = state_history | back_bit;``
      - ``next_history = state_history;``
      - ``hdr_frer_rcv``
      - ``a_no_duplicate``
      - fired
    * - C02
+     - ``rtl/frer/wts_frer_rcv_alg.v``
      - ``pass = !delta_zero;``
      - ``pass = 1'b1;``
      - ``hdr_frer_rcv``
      - ``a_no_duplicate``
      - fired
    * - C03
+     - ``rtl/frer/wts_frer_rcv_alg.v``
      - ``wire over_limit = (diff_magnitude > ...``
      - ``wire over_limit = (diff_magnitude >= ...``
      - ``hdr_frer_latent``
      - ``a_latent_test``
+     - fired
+   * - C04
+     - ``rtl/tas/wts_tas_track.v``
+     - ``passed_q[c] <= now_time >= ctx_close_q[c];``
+     - ``passed_q[c] <= lead_time >= ctx_close_q[c];``
+     - ``tas_gcl``
+     - ``a_close_held_until_passed``
+     - fired
+   * - C05
+     - ``rtl/tas/wts_tas_track.v``
+     - ``report_q[c] <= (ctx_pending_q[c] || ...``
+     - ``report_q[c] <= !ctx_open_q[c] ? ...``
+     - ``tas_gcl``
+     - ``a_close_announced``
      - fired
 
 C01 leaves a late number unmarked in the vector history, so its next copy
@@ -600,5 +621,8 @@ passes as well. C02 makes match recovery pass every repeat. Both break the
 third invariant of the requirements, that no recovery function delivers a
 sequence number twice within its history, which ``a_no_duplicate`` of
 ``wts_frer_rcv_chk`` asserts. C03 reports a latent error when the difference
-equals the limit. The results are those of one run of ``make
-checker-faults``.
+equals the limit. C04 lets the close tracker release a held close on the
+lead time, which runs ahead of the distributed time, and C05 reports the next
+unread event of a class in place of its held close once the class has opened
+again. Both let the guard band see a close later than the true one. The
+results are those of one run of ``make checker-faults``.

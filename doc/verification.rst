@@ -1317,12 +1317,16 @@ CI.
      - ``abc pdr``
      - Unbounded
      - Pass
-     - 7 s
+     - 12 s
    * - ``wts_tas_gcl`` ``bmc``
      - ``smtbmc yices``
      - 30 steps
      - Pass
-     - 23 s
+     - 73 s
+
+The two tasks of ``wts_tas_gcl`` were measured again on their own with
+``sby`` after the close tracker joined the gate list, under a lighter load,
+and the whole target has not been timed since.
 
 Free list proof
 ~~~~~~~~~~~~~~~
@@ -1385,7 +1389,9 @@ Switchover proof
 The harness ``wts_tas_gcl_fv`` instantiates ``wts_tas_gcl`` with 4 list
 entries. The admin registers, the time, the steps, the table port and the
 divider answers are free inputs, limited to one divider job and one table
-request at a time. A record of the admin entries that the table port wrote is
+request at a time. The close tracker is cut from the harness, so its read
+requests, read addresses and closes are free inputs as well, and the proof
+holds whatever the tracker reads. A record of the admin entries that the table port wrote is
 cleared at every switchover that swaps the banks (``switch_now`` with
 ``pend_swap_q``). ``a_copy_keeps_writes`` requires that no copy-back write
 (``copy_write``) lands on an entry in that record.

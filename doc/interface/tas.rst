@@ -72,22 +72,23 @@ length that any port accepts. ``R`` is 1, 2.5, 5 or 10 Gb/s after
 ``PORT_CTRL.SPEED`` of the port. The comparison is exact, so ``W * 8 / R`` is
 not rounded.
 
-``t_close`` comes from the next four events of the schedule after ``T``. An
-event is the start of a list entry, the start of a cycle or the start of a
-new list at a change time, and it takes effect on the gates as described
-under Gate sequencer. ``t_close`` is the time of the first of the next three
-events whose gate state closes the class.
+``t_close`` is the time of the next event after ``T`` that closes the class,
+taken from the operational list and, once ``STATUS.CHANGE_KNOWN`` is set, from
+the change time and the new list. An event is the start of a list entry, the
+start of a cycle or the start of a new list at a change time, and it takes
+effect on the gates as described under Gate sequencer. A class never closes
+if it is open in every running entry of the operational list and, while a
+change is pending, also in every running entry of the new list. A running
+entry is an entry ``i`` below the list length whose start ``t_i - S`` lies
+before the cycle time. Such a class fits whatever the length of its head.
 
-When none of the three closes it, the class never closes if it is open in
-every running entry of the operational list and, while a change is pending,
-also in every running entry of the new list. A running entry is an entry
-``i`` below the list length whose start ``t_i - S`` lies before the cycle
-time. Such a class fits whatever the length of its head. Otherwise
-``t_close`` is the time of the fourth event, so a gate that is still open
-there is taken to close there. Note that a frame longer than the span of the
-next four events does not fit under a class that closes anywhere in its
-list, even when that close lies many entries ahead. At 1 Gb/s a stored frame
-of 1,518 bytes needs the fourth event to lie at least 12,436 ns ahead.
+The sequencer finds ``t_close`` with a tracker that reads the list ahead of
+the lead time, one entry at a time. While it has not yet read as far as the
+class's next close, it takes the start of the first event it has not read
+as ``t_close``. That time is never later than the true close, so the answer
+can only hold a frame back. The tracker reads no event that starts more than
+65,536 ns after the lead time, because a close that far ahead gives every
+speed more room than the longest frame needs, so its answer is then exact.
 
 The classes open in every running entry are found by a scan of the admin
 list, which starts at the ``CONFIG_CHANGE`` write. The scan reads each
@@ -104,16 +105,18 @@ taken, as kept by the start control. The selector thus plans the next frame
 behind the ones before it and runs ahead of the MAC while they fit, so
 back-to-back express frames keep the gap they have without a list.
 
-In these cases the window is shorter or empty, which can only hold a frame
-back:
+In these cases ``t_close`` is earlier than the true close or no class fits,
+which can only hold a frame back:
 
-- The sequencer computes one event at a time, about 5 cycles each. After
-  events that follow each other within a few cycles (a truncated entry, a
-  change time next to an entry), the window ends at the last event it has
-  computed, for up to about 10 cycles.
-- While a change is pending and ``STATUS.CHANGE_KNOWN`` is 0, while the
-  lookahead is cut back at a new change time, and while the gates are held
-  after a time step, no express class fits.
+- The tracker reads each class about one entry every 8 cycles while all
+  classes read. After a ``CONFIG_CHANGE`` write it starts again from the
+  running entry, and after a time step from the new change time, so for a
+  while after either a class whose close lies many short entries ahead
+  takes an earlier ``t_close``. The Winterthur-TSN design gives its rate
+  under Close tracker.
+- While a change is pending and ``STATUS.CHANGE_KNOWN`` is 0, for up to 8
+  cycles after it becomes known, and while the gates are held after a time
+  step, no express class fits.
 
 A change requested after a frame was decided, a time step and a write of
 ``GATE_ENABLE`` = 0 can close a gate before the frame ends, because the
@@ -639,6 +642,13 @@ switchover is never overwritten by the copy of the old value, and no new
 change can start before the copy-back ends. The copy-back takes at least 512
 cycles. A table request also waits while the scan of a new list runs.
 
+The list RAM of a port has one port, which serves in this order: the gate
+events, the hold and release runs, the scan, the close tracker, table
+requests and the copy-back. While a table request or the copy-back waits,
+the close tracker makes at most one read before the waiting access is
+served, so besides the event runs and the scan a table request waits at most
+one cycle for the tracker, and every copy-back step at most one.
+
 Verification
 ^^^^^^^^^^^^
 
@@ -657,8 +667,8 @@ Verification
        extension, admin read-back after a switchover, a change of only the
        base time, a write during the copy-back, a refused change
    * - ``tas_gcl``, ``tas_gcl_full``, last phase
-     - Express fit of every class with an open gate against a model in every
-       cycle, on ports at all four speeds with stored and cut-through heads,
+     - Express fit of every class with an open gate against its true next
+       close in every cycle, on ports at all four speeds with stored and cut-through heads,
        and the class of every new express request with the waiting bytes of
        the start control. ``mac_hold_req`` against the model in every cycle
    * - ``egress_express_all``
@@ -672,8 +682,15 @@ Verification
        between two of them on two ports. Class 3 open in every entry fits a
        1,518-byte frame at 1 Gb/s in every cycle. Hold and release advances
        of 10 and 4.5 entries act at their due times. Class 5, whose next
-       close is up to 200 entries ahead, against its true next close (listed
-       in the known issues)
+       close is up to 200 entries ahead, fits a 1,518-byte frame at 10 Gb/s
+       exactly as its true next close gives, in every cycle checked
+   * - ``wts_tas_close_chk``, ``wts_tas_track_chk`` (bound)
+     - In every test with a gate list, every close reported while a gate was
+       open lies at or before the time at which that gate closes. No context
+       reads past the request time plus the setup time before the change
+       time is known, a held close is released only after the distributed
+       time has passed it, and a reported close moves earlier only after a
+       restart, a step or a new change time
    * - ``wts_tas_chk`` (bound)
      - In every test, an express frame sent under the guard band never finds
        its gate closed before ``t_start + W * 8 / R``

@@ -12,7 +12,9 @@ prove: abc pdr
 bmc: smtbmc yices
 
 [script]
-read_slang -I. wts_ram_1rw.v wts_rr_arb.v wts_tas_gen.v wts_tas_scan.v wts_tas_hold.v wts_tas_track.v wts_tas_gcl.v wts_tas_gcl_fv.sv --top wts_tas_gcl_fv
+# Cut the close tracker, so its read requests and closes are free inputs
+read_slang -I. wts_ram_1rw.v wts_rr_arb.v wts_tas_gen.v wts_tas_scan.v wts_tas_hold.v wts_tas_track.v wts_tas_gcl.v wts_tas_gcl_fv.sv --top wts_tas_gcl_fv --blackboxed-module wts_tas_track
+cutpoint -blackbox
 prep -top wts_tas_gcl_fv
 
 [files]

@@ -61,7 +61,7 @@ is `make lint test elab formal mutants checker-faults`. The targets can also be 
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | The mutant rows of the landed units, each against its test |
 | `make formal` | Every SymbiYosys proof under `dv/formal`: the free list, vector recovery with latent error detection, and the gate-list copy-back |
-| `make checker-faults` | Deliberate test bugs applied to a copy of the RTL, each of which must fire a named assertion (the no-duplicate and latent error checks of recovery) |
+| `make checker-faults` | Deliberate test bugs applied to a copy of the RTL, each of which must fire a named assertion (the no-duplicate and latent error checks of recovery, the announced close of the gate lists) |
 | `make linerate` | The line-rate runs (express, express and preemptable, gate lists on every port), with their figures |
 | `make coverage` | Tests with Verilator line, branch and cover point coverage, merged and reported (not yet part of `make ci`) |
 | `make synth`, `make synth-units` | Synthesis for ASAP7 with the OpenROAD flow scripts and timing at the slow corner, see `doc/implementation.rst` |
@@ -70,9 +70,8 @@ is `make lint test elab formal mutants checker-faults`. The targets can also be 
 
 Every unit is built to the final microarchitecture of `doc/design.rst`, and
 each feature below has passing self-checking tests. `doc/known_issues.rst`
-lists what is missing and what still fails, notably the guard band's view of
-a close more than four events ahead, full-size timing and the CI time on two
-cores.
+lists what is missing and what still fails, notably full-size timing and the
+CI time on two cores.
 
 | Unit | Built and tested |
 |---|---|
@@ -84,7 +83,7 @@ cores.
 | `wts_frer` | Sequence generation, splitting, vector and match recovery with reset timers, latent error detection with separate test and reset periods |
 | `wts_bm` | Cell buffer with free list, links and reference counts, admission with reserved pools and headroom, replication FIFOs, store-and-forward and cut-through, per-port flush, a five-beat prefetch of each port's next express frame, cut-through copies opened together at the commit and one read for every copy that waits for the same beat |
 | `wts_qm` | 96 queues with one enqueue and one dequeue per cycle and a head cache that hands out a descriptor one cycle after its grant |
-| `wts_tas` | Gate control lists with double-buffered banks and copy-back, configuration change at a set time, re-anchoring on every time step, queueMaxSDU guard bands with a latest start time for every guarded frame, classes open in every entry never closing, express frames planned behind the bytes still on the MAC, hold and release at any advance, strict priority, credit-based shapers |
+| `wts_tas` | Gate control lists with double-buffered banks and copy-back, configuration change at a set time, re-anchoring on every time step, queueMaxSDU guard bands with a latest start time for every guarded frame, classes open in every entry never closing, the next close of every class tracked ahead of time, express frames planned behind the bytes still on the MAC, hold and release at any advance, strict priority, credit-based shapers |
 | `wts_pre` | Preemptable classes on the preemptable stream while preemption is active, changed at frame boundaries, a preemptable frame started only under an open gate |
 | `wts_tx` | Tag push, pop and rewrite, R-TAG insert and strip, one-step correction, two-step timestamp FIFO, error marker, MAC transmit contract, a held express frame for the prefetch, one edit of a shared beat for every stream that takes it |
 | `wts_csr` | AXI4-Lite slave, register map, table engine, 64-bit statistics counters read from a copy so that every access has a bound, management slots for the header-time tables, interrupts, a generated register header |
