@@ -502,7 +502,9 @@ A class context reads at most one entry in 6 cycles, and one in 8 while all
 eight classes read. With entries of the minimum interval of 64 ns (24.6
 cycles), the generators and the anchor take at most 4 reads per entry, so
 each reading class still gets at least two reads per entry and moves ahead
-of the lead time by at least one interval per interval. After a restart, a
+of the lead time by at least one interval per interval. During the copy-back
+after a switchover, which can take every other cycle for about 1,000 cycles,
+and during a table request, the tracker gets fewer reads. After a restart, a
 class that must see ``D`` ns ahead for a frame therefore needs at most about
 ``D`` ns to get there, and frames of that class wait meanwhile. This rate is
 reasoned from the grant order and has not been measured.

@@ -87,10 +87,11 @@ Weaknesses
   would fit waits. With entries of 64 ns a class needs about as long as the
   span it must cover, up to about 16 us for the longest frame at 1 Gb/s.
   This is reasoned from the grant order and has not been measured.
-- The bound checkers assert that no close is reported after the time at
-  which the gate closes, but not that a held close is exact. Exactness is
-  checked only against the true next close of the model in ``tas_gcl``,
-  ``tas_gcl_full`` and ``tas_gcl_long``.
+- ``a_held_close_exact`` matches a held close with the closing events that
+  the generator applied only when the tracker lets it go, and it skips a
+  close that lies behind the last 64 closing events of its class. No
+  checker fault shows it firing, because every early held close also moves
+  the report earlier, which ``a_report_only_later`` catches first.
 - The close tracker adds nine walk contexts and a guard band of eight close
   times per port, about 4,200 flops per port by count of the RTL. It has not
   been synthesized, so its area and its timing at 384 MHz are not measured.

@@ -615,6 +615,13 @@ test fails for another reason, or passes, fails the run.
      - ``tas_gcl``
      - ``a_close_announced``
      - fired
+   * - C06
+     - ``rtl/tas/wts_tas_track.v``
+     - ``ctx_close_q[s3_ctx_q] <= s3_time_q;``
+     - ``ctx_close_q[s3_ctx_q] <= s3_time_q - 1'b1;``
+     - ``tas_gcl``
+     - ``a_report_only_later``
+     - fired
 
 C01 leaves a late number unmarked in the vector history, so its next copy
 passes as well. C02 makes match recovery pass every repeat. Both break the
@@ -624,5 +631,7 @@ sequence number twice within its history, which ``a_no_duplicate`` of
 equals the limit. C04 lets the close tracker release a held close on the
 lead time, which runs ahead of the distributed time, and C05 reports the next
 unread event of a class in place of its held close once the class has opened
-again. Both let the guard band see a close later than the true one. The
-results are those of one run of ``make checker-faults``.
+again. Both let the guard band see a close later than the true one. C06
+holds every close found 1 ns early, so the report of a class moves back
+from the event it reads to the close it holds. The results are those of one
+run of ``make checker-faults``.

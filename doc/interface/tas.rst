@@ -686,7 +686,9 @@ Verification
        exactly as its true next close gives, in every cycle checked
    * - ``wts_tas_close_chk``, ``wts_tas_track_chk`` (bound)
      - In every test with a gate list, every close reported while a gate was
-       open lies at or before the time at which that gate closes. No context
+       open lies at or before the time at which that gate closes, and every
+       close that the tracker held and let go is the time of an event that
+       the generator applied with the class closed. No context
        reads past the request time plus the setup time before the change
        time is known, a held close is released only after the distributed
        time has passed it, and a reported close moves earlier only after a
