@@ -5,6 +5,9 @@
 # parameters, so their copies are equal and every instance is pointed at the
 # first copy. A copy whose cell counts differ from the first one is left
 # alone and reported. A module that gains a parameter must leave this list.
+# wts_tas_start and wts_tas_track stay off the list. With wts_tas_start on
+# it, the check pass of the flattening synthesis failed an internal Yosys
+# assertion, and wts_tas_track holds register arrays of the same kind.
 set shared_modules {
   wts_ptp_time_add
   wts_rx_stamp
@@ -13,9 +16,7 @@ set shared_modules {
   wts_tas_sel
   wts_tas_guard
   wts_tas_gen
-  wts_tas_track
   wts_tas_cbs
-  wts_tas_start
 }
 
 # Split the statistics into one entry per module
