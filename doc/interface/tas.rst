@@ -112,7 +112,7 @@ which can only hold a frame back:
   classes read. After a ``CONFIG_CHANGE`` write it starts again from the
   running entry, and after a time step from the new change time, so for a
   while after either a class whose close lies many short entries ahead
-  takes an earlier ``t_close``. The Winterthur-TSN design gives its rate
+  takes an earlier ``t_close``. The design description gives its rate
   under Close tracker.
 - While a change is pending and ``STATUS.CHANGE_KNOWN`` is 0, for up to 8
   cycles after it becomes known, and while the gates are held after a time
