@@ -197,6 +197,23 @@ Weaknesses
   two and a half minutes, longer than most top-level tests. ``top_aging``
   runs in ``make test-long`` only. ``top_sched_random`` runs for about
   370,000 cycles, which took 125 to 140 seconds on a loaded machine.
+- ``top_sched_random`` runs one fixed seed. Under its load the express
+  stream of a port is seldom idle, so its liveness check judges only about 8
+  to 30 % of the queued copies. Liveness is not judged from a change request
+  until 1,000 ns after the change time, so switchovers are not checked for
+  starvation, and the test reports ``LATE_FRAMES`` without failing on it.
+- By reasoning, not shown by a test: an express prefetch released after its
+  choice changed but before its dequeue may be counted twice in a window of
+  about 2 cycles, and a copy opened in the cycle after its own copy was
+  dequeued on the port's other stream (a class map change) stays held until
+  the next dequeue on that stream.
+- By gate-level estimate, not synthesized: the read grant of ``wts_bm_read``
+  is followed by row select, the taker and a 24-input count into the done
+  FIFO, about 45 gate levels, and the head cache hand-out of ``wts_qm`` (a
+  96-to-1 multiplexer of 41 bits after the arbiter) about 32 to 36 levels.
+  Both are candidates for the worst paths at full size.
+- ``wts_bm_read.v`` holds about 1,090 lines, past the split of about 600
+  lines of logic per module.
 - A stream gate's octet limit is charged when a frame ends, so a frame that
   passes at the end of one gate interval is charged to the next, and a
   frame that passed the gate at its header can still be dropped at its end.
