@@ -120,6 +120,28 @@ their 256-to-64 gearboxes. The start control of
 after its latest start time under the guard band and a preemptable frame
 never starts on a closed gate.
 
+The read side of ``wts_bm`` is made of these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``wts_bm_read``
+     - Read contexts, dequeue and prefetch decode, read eligibility and
+       arbitration, beat read issue, cell finish records, read ends of
+       cut-through copies
+   * - ``wts_bm_read_group``
+     - Pair comparisons of the read contexts, takers of the granted beat,
+       count of finishing takers per context
+   * - ``wts_bm_read_held``
+     - Held copies (express prefetches and opened cut-through copies) and
+       the cell finishes they owe
+   * - ``wts_bm_read_open``
+     - Opening of the copies of a cut-through decision, writer lookup
+   * - ``wts_bm_read_beat``
+     - Registered beat with its frame info on ``bm_rd`` and ``bm_rd_mask``
+
 Shared reads
 ------------
 
@@ -148,12 +170,17 @@ such as copies that fell behind with it. A read that ends a cell finishes it
 for all takers that are not held in one record with the number of copies,
 and the release unit's reference count drops by that number at once.
 
-The takers are decided from registered state: every pair of contexts
-compares its cell, beat index and edit bits, 276 comparisons of 18 bits in
-the full build that run beside the eligibility and arbitration logic, and
-the arbiter's one-hot grant then only selects a row of the result with one
-AND-OR per context. The read port's path therefore grows by a few gate
-levels, and no cell address passes through a multiplexer and a comparator
+The takers are decided from registered state. Every pair of contexts
+compares its cell, beat index and edit bits once, 276 comparisons of 18 bits
+in the full build, and the result serves both contexts of the pair. The
+comparisons run beside the eligibility and arbitration logic. In the same
+cycle, also before the grant, each context counts the takers that would
+finish the cell if it were granted: itself and every eligible context that
+matches it, leaving out held copies. The arbiter's one-hot grant then only
+selects a row of the comparisons with one AND-OR per context, and the count
+of that row with one AND-OR of 24 counts into the done FIFO. The read port's
+path therefore grows by a few gate levels, and no cell address passes
+through a multiplexer and a comparator, and no count of 24 takers is formed,
 after the grant.
 
 Opening the copies of a cut-through decision
@@ -243,11 +270,14 @@ stored copy or a cut-through copy whose writer is ahead.
 (96 descriptors of 41 bits), and its link RAM holds with each link the
 descriptor it points to, so the next head comes with the link read and a
 grant hands its descriptor out of the cache in the next cycle, where it
-took three cycles through a descriptor RAM read before. The granted queue's
-index goes through one 96-to-1 multiplexer of 41 bits (7 levels of 2-to-1)
-into the output register, beside the compare that already takes it to the
-96 head-valid flops in the same cycle. The path has not been through
-synthesis yet (see ``doc/known_issues.rst``).
+took three cycles through a descriptor RAM read before. Before the
+arbiter, each egress stream selects the head of the queue it would take,
+by its requested class or by the class a port flush takes, with an 8-to-1
+multiplexer of 41 bits. The one-hot grant then picks one of the 24 heads
+with an AND-OR into the output register. The head-valid flop of each queue
+is cleared from the grants and classes of its port's two streams, so no
+queue index is decoded after the grant either. The descriptor still leaves
+one cycle after the grant.
 
 The start rule of ``wts_tx`` counts the beats that have passed ``bm_rd`` but
 not yet reached the output FIFO, so a long frame starts while its fourth

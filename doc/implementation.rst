@@ -226,12 +226,12 @@ must change.
      - 1,100
      - 1,367
    * - ``wts_qm``
-     - ``make synth-units``
-     - 9,846
-     - 1,297
-     - 24
-     - 885
-     - 1,112
+     - ``make synth-qm``
+     - 24,197
+     - 2,304
+     - 16
+     - 1,100
+     - 1,033
    * - ``wts_tas``
      - ``make synth-units``
      - 96,031
@@ -269,11 +269,11 @@ must change.
      - 921
    * - ``wts_bm``
      - ``make synth-bm``
-     - 98,272
-     - 10,095
+     - 102,517
+     - 10,512
      - 216
-     - -2,919
-     - 469
+     - -2,950
+     - 497
    * - ``wts_top``
      - ``make synth``
      - 2,928,323
@@ -300,9 +300,9 @@ without wires, so placement will take part of the margin.
      - End
      - Slack (ps)
    * - ``wts_bm``
-     - ``u_admit.s2_dest``
-     - ``bm_inflight_count``, ``u_admit.port_cells``
-     - 469
+     - ``qm_deq_valid`` (input)
+     - ``u_read.u_held`` held-copy state, ``u_read.ctx_ct``
+     - 497
    * - ``wts_psfp``
      - ``u_meter.u_meters`` read row
      - ``u_meter.word_p2``

@@ -87,10 +87,12 @@ Weaknesses
   next, stored copies rarely do), so a stored multicast to ports of mixed
   speeds still costs about one read per copy and beat.
 - The read side compares the positions of every pair of read contexts in
-  every cycle (276 comparisons of 18 bits in the full build). Its timing and
-  area have not been measured by synthesis, nor has the 96-descriptor head
-  cache of ``wts_qm`` that hands out a dequeued descriptor in the cycle after
-  its grant.
+  every cycle (276 comparisons of 18 bits in the full build) and counts the
+  finishing takers of every context before the grant. ``make synth-bm`` and
+  ``make synth-qm`` time this logic and the head cache of ``wts_qm`` only at
+  layout size (8 read contexts, 32 queues), where neither is among the worst
+  paths of its unit. Their timing and area at full size have not been
+  measured.
 - An aborted prefetch stays busy until its last read is 3 cycles old, at
   least 2 cycles after the abort, and the new choice then takes 3 cycles
   through ``wts_qm``, so a choice that changes back and forth within about 5

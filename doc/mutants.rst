@@ -310,7 +310,7 @@ and is killed by ``hdr_psfp`` (``make mutants MUTANTS=M15,M32``).
      - killed
    * - M07
      - bm
-     - ``rtl/bm/wts_bm_read.v:200``
+     - ``rtl/bm/wts_bm_read.v:475``
      - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? urgent_index : any_index;``
      - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? any_index : urgent_index;``
      - data
@@ -334,7 +334,7 @@ and is killed by ``hdr_psfp`` (``make mutants MUTANTS=M15,M32``).
      - killed
    * - M10
      - qm
-     - ``rtl/qm/wts_qm.v:139``
+     - ``rtl/qm/wts_qm.v:157``
      - ``flush_req_s0[port] = csr_port_rst[port] && (|qm_head_valid_q[port*WTS_NUM_TC+:WTS_NUM_TC]) &&``
      - ``flush_req_s0[port] = csr_port_rst[port] || (|qm_head_valid_q[port*WTS_NUM_TC+:WTS_NUM_TC]) &&``
      - control
@@ -406,7 +406,7 @@ and is killed by ``hdr_psfp`` (``make mutants MUTANTS=M15,M32``).
      - killed
    * - M19
      - qm
-     - ``rtl/qm/wts_qm.v:206``
+     - ``rtl/qm/wts_qm.v:308``
      - ``wire [INDEX_W-1:0] enq_tail_s1 = qm_tail_index[enq_queue_s1];``
      - ``wire [INDEX_W-1:0] enq_tail_s1 = ~qm_tail_index[enq_queue_s1];``
      - data
@@ -422,7 +422,7 @@ and is killed by ``hdr_psfp`` (``make mutants MUTANTS=M15,M32``).
      - proved
    * - M21
      - bm
-     - ``rtl/bm/wts_bm_read.v:203``
+     - ``rtl/bm/wts_bm_read.v:478``
      - ``wire [CELL_W-1:0] rd_cell = ctx_cell[rd_stream];``
      - ``wire [CELL_W-1:0] rd_cell = ~ctx_cell[rd_stream];``
      - data

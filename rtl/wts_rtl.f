@@ -40,6 +40,10 @@ rtl/bm/wts_bm_admit.v
 rtl/bm/wts_bm_drop.v
 rtl/bm/wts_bm_free.v
 rtl/bm/wts_bm_read.v
+rtl/bm/wts_bm_read_beat.v
+rtl/bm/wts_bm_read_group.v
+rtl/bm/wts_bm_read_held.v
+rtl/bm/wts_bm_read_open.v
 rtl/bm/wts_bm_release.v
 rtl/bm/wts_bm_repl.v
 rtl/bm/wts_bm_write.v

@@ -94,6 +94,7 @@ module wts_bm_read (
     bm_pf_busy
 );
 
+
   parameter integer NUM_PORTS = 12;
   parameter integer NUM_CELLS = 8192;
 
@@ -119,27 +120,6 @@ module wts_bm_read (
   localparam [WTS_BEAT_BYTES_W-1:0] FULL_BEAT = WTS_BEAT_BYTES[WTS_BEAT_BYTES_W-1:0];
   localparam integer PIDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam integer TCS_W = NUM_PORTS * WTS_TC_W;
-
-  // States of a held copy: an express prefetch, or a cut-through copy opened
-  // at its decision ahead of its dequeue
-  localparam integer HS_STATE_W = 2;
-  localparam [1:0] HS_IDLE = 2'd0;
-  localparam [1:0] HS_HELD = 2'd1;
-  localparam [1:0] HS_RELEASED = 2'd2;
-  localparam [1:0] HS_ABORT = 2'd3;
-  // Beats a prefetch reads, whatever the edits remove, and beats a held
-  // cut-through copy reads, its credits, two cells at most
-  localparam integer HS_COUNT_W = 4;
-  localparam [HS_COUNT_W-1:0] PF_BEATS = WTS_BM_PF_BEATS[HS_COUNT_W-1:0];
-  localparam [HS_COUNT_W-1:0] CT_BEATS = WTS_TX_CREDITS[HS_COUNT_W-1:0];
-  // Cycles since the last held read of a stream, saturating. A beat read in
-  // cycle t is in the egress output FIFO from cycle t + 4, so the discard
-  // pulse may be raised once HS_AGE_DONE cycles have passed.
-  localparam integer HS_AGE_W = 2;
-  localparam [HS_AGE_W-1:0] HS_AGE_DONE = 2'd2;
-  // Cycles an opening may wait for the writer lookup
-  localparam integer OPEN_TRY_W = 2;
-  localparam [OPEN_TRY_W-1:0] OPEN_TRIES = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -234,8 +214,6 @@ module wts_bm_read (
   output wire [NUM_PORTS-1:0] bm_pf_busy;
 
   integer s;
-  integer t;
-  integer p;
 
   // Read contexts
   reg [NUM_STREAMS-1:0] ctx_active;
@@ -266,40 +244,38 @@ module wts_bm_read (
   // Read end of a cut-through copy not yet reported to admission
   reg [NUM_STREAMS-1:0] ctx_rend;
 
-  // Contexts that wait for the same beat: the same cell and beat index, so
-  // the same frame, with the same edit bits, both reading with output
-  reg [NUM_STREAMS-1:0] ctx_same[0:NUM_STREAMS-1];
+  // Held copies
+  wire deq_merge;
+  wire [NUM_STREAMS-1:0] hs_live;
+  wire [NUM_STREAMS-1:0] hs_wait;
+  wire [NUM_STREAMS-1:0] hs_idle;
+  wire [NUM_STREAMS-1:0] hs_hold;
+  wire [NUM_STREAMS-1:0] hs_owed;
+  wire [NUM_STREAMS-1:0] hs_owed_next;
+  wire [NUM_STREAMS-1:0] hs_merged;
+  wire [NUM_STREAMS-1:0] hs_block;
+  wire [NUM_STREAMS-1:0] hs_abort_now;
+  wire [NUM_STREAMS-1:0] hs_rend_now;
+  wire owed_any;
+  wire owed_serve;
+  wire [SIDX_W-1:0] owed_sidx;
+  wire [CELL_W-1:0] owed_cell;
 
-  // Held copies per stream
-  reg [HS_STATE_W-1:0] hs_state[0:NUM_STREAMS-1];
-  reg [NUM_STREAMS-1:0] hs_ct;
-  reg [CELL_W-1:0] hs_head[0:NUM_STREAMS-1];
-  reg [HS_COUNT_W-1:0] hs_count[0:NUM_STREAMS-1];
-  // Cells whose last beat a held copy has read: the head cell, then the
-  // second cell. A held copy reads at most 8 beats, two cells.
-  reg [NUM_STREAMS-1:0] hs_head_end;
-  reg [NUM_STREAMS-1:0] hs_next_end;
-  reg [CELL_W-1:0] hs_next_cell[0:NUM_STREAMS-1];
-  // The last beat of a held cut-through copy has been read
-  reg [NUM_STREAMS-1:0] hs_last;
-  reg [NUM_STREAMS-1:0] hs_owed;
-  reg [NUM_STREAMS-1:0] hs_owed_next;
-  reg [NUM_STREAMS-1:0] hs_merged;
-  reg [NUM_STREAMS-1:0] hs_hold;
-  reg [NUM_STREAMS-1:0] hs_discard;
-  reg [HS_AGE_W-1:0] hs_age[0:NUM_STREAMS-1];
+  // Copies opened at a cut-through decision
+  wire [CELL_W-1:0] op_head;
+  wire [TCS_W-1:0] op_tc;
+  wire [NUM_PORTS-1:0] op_sched;
+  wire [NUM_STREAMS * WTS_EDIT_W-1:0] op_edit;
+  wire [KW-1:0] op_copies;
+  wire op_pool;
+  wire [NUM_STREAMS-1:0] op_open;
 
-  reg [NUM_STREAMS-1:0] hs_live;
-  reg [NUM_STREAMS-1:0] hs_wait;
-  reg [NUM_STREAMS-1:0] hs_idle;
-
-  always @(*) begin
-    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      hs_live[s] = (hs_state[s] == HS_HELD) || (hs_state[s] == HS_RELEASED);
-      hs_wait[s] = (hs_state[s] == HS_ABORT);
-      hs_idle[s] = (hs_state[s] == HS_IDLE);
-    end
-  end
+  // Shared reads and the beat in flight
+  wire [NUM_STREAMS-1:0] rd_take;
+  wire rd_done;
+  wire [KW-1:0] rd_done_count;
+  wire r1_cross;
+  wire [NUM_STREAMS-1:0] r1_follow;
 
   // Decode the dequeued copy
   wire [CELL_W-1:0] deq_head = qm_deq_desc[WTS_DESC_HEAD_LSB+:CELL_W];
@@ -326,9 +302,6 @@ module wts_bm_read (
       !ctx_rend[pf_in_sidx] && !tx_stream_busy[pf_in_sidx];
   wire pf_load = qm_pf_valid && pf_in_fits;
 
-  // A dequeue of the held copy on its stream continues it
-  wire deq_merge = deq_read && hs_live[deq_sidx] && (deq_ct == hs_ct[deq_sidx]) &&
-      (deq_head == hs_head[deq_sidx]);
   wire [WTS_PORT_W-1:0] deq_port = qm_deq_desc[WTS_DESC_PORT_LSB+:WTS_PORT_W];
 
   // Copy loaded into a context, from a dequeue or a prefetch. The two never
@@ -376,97 +349,63 @@ module wts_bm_read (
   reg deq_r1_valid;
   reg [SIDX_W-1:0] deq_r1_stream;
 
-  // ---------------------------------------------------------------------
-  // Opening of the copies of a cut-through decision
-
-  // The decision waits here for a cycle in which no cut-through dequeue uses
-  // the writer lookup. Each copy whose queue held nothing at the decision
-  // and whose egress stream is idle is opened as a held copy. The opened
-  // copies all wait for the first beat, so those with the same edits read
-  // the frame together.
-  reg op_valid;
-  reg [OPEN_TRY_W-1:0] op_tries;
-  reg [WTS_STREAM_W-1:0] op_stream;
-  reg [CELL_W-1:0] op_head;
-  reg [NUM_PORTS-1:0] op_mask;
-  reg [TCS_W-1:0] op_tc;
-  reg [NUM_PORTS-1:0] op_sched;
-  reg [NUM_PORTS-1:0] op_untag;
-  reg [NUM_PORTS-1:0] op_rtag_strip;
-  reg [NUM_PORTS-1:0] op_rtag_insert;
-  reg [KW-1:0] op_copies;
-  reg op_pool;
-  reg [NUM_PORTS-1:0] open_queue_free;
-
-  always @(*) begin
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      open_queue_free[p] = !qm_queue_busy[p*WTS_NUM_TC+int'(open_tc[p*WTS_TC_W+:WTS_TC_W])];
-    end
-  end
-
-  wire op_try = op_valid && !(qm_deq_valid && deq_ct);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_valid <= 1'b0;
-      op_tries <= {OPEN_TRY_W{1'b0}};
-    end else if (open_valid && (|(open_mask & open_queue_free))) begin
-      op_valid <= 1'b1;
-      op_tries <= OPEN_TRIES;
-    end else if (op_try || (op_tries == {OPEN_TRY_W{1'b0}})) begin
-      op_valid <= 1'b0;
-    end else if (op_valid) begin
-      op_tries <= op_tries - 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (open_valid) begin
-      op_stream <= open_stream;
-      op_head <= open_head;
-      op_mask <= open_mask & open_queue_free;
-      op_tc <= open_tc;
-      op_sched <= open_sched;
-      op_untag <= open_untag;
-      op_rtag_strip <= open_rtag_strip;
-      op_rtag_insert <= open_rtag_insert;
-      op_copies <= open_copies;
-      op_pool <= open_pool;
-    end
-  end
-
-  // Look up the writer of a cut-through copy, or its end record if done
-  assign probe_stream = op_try ? op_stream : qm_deq_desc[WTS_DESC_STREAM_LSB+:WTS_STREAM_W];
-  assign probe_head = op_try ? op_head : deq_head;
-
-  // Streams the copies go to and those that are idle
-  reg [NUM_STREAMS-1:0] op_stream_of;
-  reg [NUM_STREAMS-1:0] op_open;
-  reg [WTS_EDIT_W-1:0] op_edit[0:NUM_STREAMS-1];
-  reg [WTS_TC_W-1:0] op_port_tc;
-  reg op_pmac;
+  // An aborted held copy can read a beat in the cycle its stream is loaded
+  // with the next copy. Its beat still goes out to be discarded, but the
+  // link it fetched must not replace the head cell of the new copy.
+  reg [NUM_STREAMS-1:0] load_here;
 
   always @(*) begin
     for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      op_stream_of[s] = 1'b0;
-      op_edit[s] = {WTS_EDIT_W{1'b0}};
-    end
-    op_port_tc = {WTS_TC_W{1'b0}};
-    op_pmac = 1'b0;
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      op_port_tc = op_tc[p*WTS_TC_W+:WTS_TC_W];
-      op_pmac = pre_tc_pmac[p*WTS_NUM_TC+int'(op_port_tc)];
-      op_stream_of[2*p] = op_mask[p] && !port_rst[p] && !op_pmac;
-      op_stream_of[2*p+1] = op_mask[p] && !port_rst[p] && op_pmac;
-      op_edit[2*p] = {op_rtag_insert[p], op_rtag_strip[p], op_untag[p]};
-      op_edit[2*p+1] = {op_rtag_insert[p], op_rtag_strip[p], op_untag[p]};
-    end
-    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      op_open[s] = op_try && probe_hit && op_stream_of[s] && !ctx_active[s] && !ctx_dropping[s] &&
-          hs_idle[s] && !hs_hold[s] && !hs_owed[s] && !hs_owed_next[s] && !hs_merged[s] &&
-          !ctx_rend[s] && !tx_stream_busy[s] && !(deq_load && (load_sidx == s[SIDX_W-1:0]));
+      load_here[s] = deq_load && (load_sidx == s[SIDX_W-1:0]);
     end
   end
+
+  // Open the copies of a cut-through decision
+  wts_bm_read_open #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_CELLS(NUM_CELLS)
+  ) u_open (
+      .clk(clk),
+      .rst_n(rst_n),
+      .open_valid(open_valid),
+      .open_stream(open_stream),
+      .open_head(open_head),
+      .open_mask(open_mask),
+      .open_tc(open_tc),
+      .open_sched(open_sched),
+      .open_untag(open_untag),
+      .open_rtag_strip(open_rtag_strip),
+      .open_rtag_insert(open_rtag_insert),
+      .open_copies(open_copies),
+      .open_pool(open_pool),
+      .qm_queue_busy(qm_queue_busy),
+      .qm_deq_valid(qm_deq_valid),
+      .deq_ct(deq_ct),
+      .deq_desc_stream(qm_deq_desc[WTS_DESC_STREAM_LSB+:WTS_STREAM_W]),
+      .deq_head(deq_head),
+      .pre_tc_pmac(pre_tc_pmac),
+      .port_rst(port_rst),
+      .tx_stream_busy(tx_stream_busy),
+      .probe_hit(probe_hit),
+      .ctx_active(ctx_active),
+      .ctx_dropping(ctx_dropping),
+      .ctx_rend(ctx_rend),
+      .hs_idle(hs_idle),
+      .hs_hold(hs_hold),
+      .hs_owed(hs_owed),
+      .hs_owed_next(hs_owed_next),
+      .hs_merged(hs_merged),
+      .load_here(load_here),
+      .probe_stream(probe_stream),
+      .probe_head(probe_head),
+      .op_head(op_head),
+      .op_tc(op_tc),
+      .op_sched(op_sched),
+      .op_edit(op_edit),
+      .op_copies(op_copies),
+      .op_pool(op_pool),
+      .op_open(op_open)
+  );
 
   // ---------------------------------------------------------------------
   // Read selection
@@ -483,17 +422,13 @@ module wts_bm_read (
   reg [NUM_STREAMS-1:0] rd_urgent;
   reg [NUM_STREAMS-1:0] rd_beat_ready;
   reg [NUM_STREAMS-1:0] rd_would_done;
-  reg [NUM_STREAMS-1:0] hs_block;
   reg [CREDIT_W-1:0] rd_level;
   reg [WTS_SPEED_W-1:0] rd_speed;
-  wire owed_any = |(hs_owed | hs_owed_next);
 
   always @(*) begin
     rd_level = {CREDIT_W{1'b0}};
     rd_speed = {WTS_SPEED_W{1'b0}};
     for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      hs_block[s] = hs_wait[s] ||
-          (hs_live[s] && (hs_count[s] == (hs_ct[s] ? CT_BEATS : PF_BEATS)));
       rd_would_done[s] = (ctx_slot[s] == LAST_SLOT) || (ctx_lead[s] == ONE_BEAT);
       rd_level = CREDITS_RESET - ctx_credits[s];
       rd_speed = csr_port_speed[(s/2)*WTS_SPEED_W+:WTS_SPEED_W];
@@ -539,32 +474,6 @@ module wts_bm_read (
   wire [NUM_STREAMS-1:0] rd_grant = rd_use_urgent ? urgent_grant : any_grant;
   wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? urgent_index : any_index;
 
-  // Every context that waits for the beat of the granted context and may
-  // read now takes the beat too. The comparisons run on the registered
-  // positions beside the arbitration, so the grant only selects a row. A
-  // context that may not read now (no credit, waiting for a link, held at
-  // its limit) stays where it is and reads on with reads of its own, and
-  // meets the others again only if they stand at its beat.
-  always @(*) begin
-    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      for (t = 0; t < NUM_STREAMS; t = t + 1) begin
-        ctx_same[s][t] = (s != t) && ctx_active[s] && ctx_active[t] && !ctx_silent[s] &&
-            !ctx_silent[t] && (ctx_cell[s] == ctx_cell[t]) && (ctx_slot[s] == ctx_slot[t]) &&
-            (ctx_edit[s] == ctx_edit[t]);
-      end
-    end
-  end
-
-  reg [NUM_STREAMS-1:0] rd_match;
-  reg [NUM_STREAMS-1:0] rd_take;
-
-  always @(*) begin
-    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      rd_match[s] = |(ctx_same[s] & rd_grant);
-      rd_take[s]  = rd_fire && (rd_grant[s] || (rd_match[s] && rd_eligible[s]));
-    end
-  end
-
   // Issue the beat read
   wire [CELL_W-1:0] rd_cell = ctx_cell[rd_stream];
   wire [WTS_BM_BEAT_IDX_W-1:0] rd_slot = ctx_slot[rd_stream];
@@ -572,6 +481,7 @@ module wts_bm_read (
   wire rd_cross = (rd_slot == LAST_SLOT) && !rd_last;
   wire rd_first = ctx_first[rd_stream];
   wire rd_silent = ctx_silent[rd_stream];
+  wire rd_cell_end = (rd_slot == LAST_SLOT) || rd_last;
 
   assign data_rd_en = rd_fire && !rd_silent;
   assign data_rd_addr = {rd_cell, rd_slot};
@@ -580,233 +490,126 @@ module wts_bm_read (
   assign link_rd_en = rd_fire && rd_cross;
   assign link_rd_addr = rd_cell;
 
+  // Gather the positions the shared-read group compares
+  wire [NUM_STREAMS * CELL_W-1:0] ctx_cell_bus;
+  wire [NUM_STREAMS * WTS_BM_BEAT_IDX_W-1:0] ctx_slot_bus;
+  wire [NUM_STREAMS * WTS_EDIT_W-1:0] ctx_edit_bus;
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < NUM_STREAMS; gs = gs + 1) begin : g_ctx_bus
+      assign ctx_cell_bus[gs*CELL_W+:CELL_W] = ctx_cell[gs];
+      assign ctx_slot_bus[gs*WTS_BM_BEAT_IDX_W+:WTS_BM_BEAT_IDX_W] = ctx_slot[gs];
+      assign ctx_edit_bus[gs*WTS_EDIT_W+:WTS_EDIT_W] = ctx_edit[gs];
+    end
+  endgenerate
+
+  // Find the contexts that take the granted beat
+  wts_bm_read_group #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_CELLS(NUM_CELLS)
+  ) u_group (
+      .ctx_active(ctx_active),
+      .ctx_silent(ctx_silent),
+      .ctx_cell(ctx_cell_bus),
+      .ctx_slot(ctx_slot_bus),
+      .ctx_edit(ctx_edit_bus),
+      .hs_live(hs_live),
+      .rd_eligible(rd_eligible),
+      .rd_fire(rd_fire),
+      .rd_grant(rd_grant),
+      .rd_cell_end(rd_cell_end),
+      .rd_take(rd_take),
+      .rd_done(rd_done),
+      .rd_done_count(rd_done_count)
+  );
+
   // Take the share record from the RAM while it is being loaded, because a
   // context can read in the cycle after its dequeue
   wire rd_share_bypass = deq_r1_valid && (deq_r1_stream == rd_stream);
 
-  // Finish the cell once its last beat is read, for every taker that is not
-  // held, in one count
-  wire rd_cell_end = (rd_slot == LAST_SLOT) || rd_last;
-  wire [NUM_STREAMS-1:0] rd_finishers = rd_take & ~hs_live;
-  wire rd_done = rd_cell_end && (rd_finishers != {NUM_STREAMS{1'b0}});
-  reg [KW-1:0] rd_done_count;
-
-  always @(*) begin
-    rd_done_count = {KW{1'b0}};
-    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      rd_done_count = rd_done_count + {{(KW - 1) {1'b0}}, rd_finishers[s]};
-    end
-  end
-
-  // Cell finishes owed by held copies that their dequeue took over, the head
-  // cell first
-  reg [SIDX_W-1:0] owed_sidx;
-
-  always @(*) begin
-    owed_sidx = {SIDX_W{1'b0}};
-    for (s = NUM_STREAMS - 1; s >= 0; s = s - 1) begin
-      if (hs_owed[s] || hs_owed_next[s]) begin
-        owed_sidx = s[SIDX_W-1:0];
-      end
-    end
-  end
-
-  wire owed_serve = owed_any && done_ready;
-  wire owed_head = hs_owed[owed_sidx];
+  // Finish cells, owed ones first
   assign done_valid = rd_done || owed_serve;
-  assign done_cell = !owed_serve ? rd_cell : owed_head ? hs_head[owed_sidx] : hs_next_cell[owed_sidx];
+  assign done_cell = owed_serve ? owed_cell : rd_cell;
   assign done_num = owed_serve ? {{(KW - 1) {1'b0}}, 1'b1} : rd_done_count;
   assign done_copies = owed_serve ? ctx_copies[owed_sidx] :
       rd_share_bypass ? share_rd_data[KW-1:0] : ctx_copies[rd_stream];
   assign done_pool = owed_serve ? ctx_pool[owed_sidx] :
       rd_share_bypass ? share_rd_data[KW] : ctx_pool[rd_stream];
 
-  // ---------------------------------------------------------------------
-  // Held copies
+  // Track the held copies
+  wts_bm_read_held #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_CELLS(NUM_CELLS)
+  ) u_held (
+      .clk(clk),
+      .rst_n(rst_n),
+      .qm_deq_valid(qm_deq_valid),
+      .deq_read(deq_read),
+      .deq_sidx(deq_sidx),
+      .deq_ct(deq_ct),
+      .deq_head(deq_head),
+      .deq_port(deq_port),
+      .pf_load(pf_load),
+      .pf_in_sidx(pf_in_sidx),
+      .pf_in_head(pf_in_head),
+      .op_open(op_open),
+      .op_head(op_head),
+      .port_rst(port_rst),
+      .tas_pf_valid(tas_pf_valid),
+      .tas_pf_release(tas_pf_release),
+      .rd_take(rd_take),
+      .rd_cell_end(rd_cell_end),
+      .rd_last(rd_last),
+      .rd_cell(rd_cell),
+      .done_ready(done_ready),
+      .deq_merge(deq_merge),
+      .hs_live(hs_live),
+      .hs_wait(hs_wait),
+      .hs_idle(hs_idle),
+      .hs_hold(hs_hold),
+      .hs_discard(bm_pf_discard),
+      .hs_owed(hs_owed),
+      .hs_owed_next(hs_owed_next),
+      .hs_merged(hs_merged),
+      .hs_block(hs_block),
+      .hs_abort_now(hs_abort_now),
+      .hs_rend_now(hs_rend_now),
+      .owed_any(owed_any),
+      .owed_serve(owed_serve),
+      .owed_sidx(owed_sidx),
+      .owed_cell(owed_cell),
+      .bm_pf_busy(bm_pf_busy)
+  );
 
-  reg [NUM_STREAMS-1:0] hs_merge_here;
-  reg [NUM_STREAMS-1:0] hs_abort_now;
-  reg [NUM_STREAMS-1:0] hs_read_now;
-  reg [NUM_STREAMS-1:0] hs_end_now;
-  reg [NUM_STREAMS-1:0] hs_last_now;
-  reg [NUM_STREAMS-1:0] pf_load_here;
-  reg [WTS_PORT_W-1:0] s_port[0:NUM_STREAMS-1];
-
-  always @(*) begin
-    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      s_port[s] = s[WTS_PORT_W:1];
-    end
-  end
-
-  always @(*) begin
-    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      hs_merge_here[s] = deq_merge && (deq_sidx == s[SIDX_W-1:0]);
-      hs_read_now[s] = rd_take[s] && hs_live[s];
-      hs_end_now[s] = hs_read_now[s] && rd_cell_end;
-      hs_last_now[s] = hs_read_now[s] && rd_last;
-      pf_load_here[s] = pf_load && (pf_in_sidx == s[SIDX_W-1:0]);
-      hs_abort_now[s] = hs_live[s] && !hs_merge_here[s] && (port_rst[s/2] ||
-          (qm_deq_valid && ((deq_sidx == s[SIDX_W-1:0]) ||
-          ((deq_port == s_port[s]) && (deq_head == hs_head[s])))) ||
-          (!hs_ct[s] && (hs_state[s] == HS_HELD) && !tas_pf_release[s/2] && !tas_pf_valid[s/2]));
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hs_ct <= {NUM_STREAMS{1'b0}};
-      hs_head_end <= {NUM_STREAMS{1'b0}};
-      hs_next_end <= {NUM_STREAMS{1'b0}};
-      hs_last <= {NUM_STREAMS{1'b0}};
-      hs_owed <= {NUM_STREAMS{1'b0}};
-      hs_owed_next <= {NUM_STREAMS{1'b0}};
-      hs_merged <= {NUM_STREAMS{1'b0}};
-      hs_hold <= {NUM_STREAMS{1'b0}};
-      hs_discard <= {NUM_STREAMS{1'b0}};
-      for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-        hs_state[s] <= HS_IDLE;
-        hs_count[s] <= {HS_COUNT_W{1'b0}};
-        hs_age[s] <= HS_AGE_DONE;
-      end
-    end else begin
-      hs_merged  <= hs_merge_here;
-      hs_discard <= {NUM_STREAMS{1'b0}};
-      if (owed_serve) begin
-        if (owed_head) begin
-          hs_owed[owed_sidx] <= 1'b0;
-        end else begin
-          hs_owed_next[owed_sidx] <= 1'b0;
-        end
-      end
-      for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-        // Count the held reads and the cells they end
-        if (hs_read_now[s]) begin
-          hs_count[s] <= hs_count[s] + 1'b1;
-          hs_age[s] <= {HS_AGE_W{1'b0}};
-        end else if (hs_age[s] != HS_AGE_DONE) begin
-          hs_age[s] <= hs_age[s] + 1'b1;
-        end
-        if (hs_end_now[s]) begin
-          if (hs_head_end[s]) begin
-            hs_next_end[s] <= 1'b1;
-          end else begin
-            hs_head_end[s] <= 1'b1;
-          end
-        end
-        if (hs_last_now[s]) begin
-          hs_last[s] <= 1'b1;
-        end
-        case (hs_state[s])
-          HS_IDLE: begin
-            hs_hold[s] <= 1'b0;
-            if (pf_load_here[s] || op_open[s]) begin
-              hs_state[s] <= HS_HELD;
-              hs_ct[s] <= op_open[s];
-              hs_hold[s] <= 1'b1;
-              hs_count[s] <= {HS_COUNT_W{1'b0}};
-              hs_head_end[s] <= 1'b0;
-              hs_next_end[s] <= 1'b0;
-              hs_last[s] <= 1'b0;
-            end
-          end
-          HS_HELD, HS_RELEASED: begin
-            if (hs_merge_here[s]) begin
-              // The dequeue takes over the copy, and with it the finish of
-              // every cell the held reads have ended
-              hs_state[s] <= HS_IDLE;
-              hs_hold[s] <= 1'b0;
-              hs_owed[s] <= hs_head_end[s] || hs_end_now[s];
-              hs_owed_next[s] <= hs_next_end[s] || (hs_end_now[s] && hs_head_end[s]);
-            end else if (hs_abort_now[s]) begin
-              hs_state[s] <= HS_ABORT;
-            end else if (!hs_ct[s] && (hs_state[s] == HS_HELD) && tas_pf_release[s/2]) begin
-              hs_state[s] <= HS_RELEASED;
-              hs_hold[s] <= 1'b0;
-            end
-          end
-
-          // Drop the held frame once its first beats are in the egress FIFO.
-          // The hold stays up for the cycle of the discard pulse.
-          default: begin
-            if (hs_age[s] == HS_AGE_DONE) begin
-              hs_state[s] <= HS_IDLE;
-              hs_discard[s] <= hs_hold[s];
-            end
-          end
-        endcase
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      if (pf_load_here[s]) begin
-        hs_head[s] <= pf_in_head;
-      end else if (op_open[s]) begin
-        hs_head[s] <= op_head;
-      end
-      if (hs_end_now[s] && hs_head_end[s]) begin
-        hs_next_cell[s] <= rd_cell;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // Beat in flight
-
-  // An aborted held copy can read a beat in the cycle its stream is loaded
-  // with the next copy. Its beat still goes out to be discarded, but the
-  // link it fetched must not replace the head cell of the new copy.
-  reg [NUM_STREAMS-1:0] load_here;
-
-  always @(*) begin
-    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      load_here[s] = deq_load && (load_sidx == s[SIDX_W-1:0]);
-    end
-  end
-
-  reg r1_valid;
-  reg [SIDX_W-1:0] r1_stream;
-  reg [NUM_STREAMS-1:0] r1_take;
-  reg [NUM_STREAMS-1:0] r1_follow;
-  reg r1_first;
-  reg r1_last;
-  reg r1_cross;
-  reg [WTS_LEN_W-1:0] r1_len;
-  reg [WTS_EDIT_W-1:0] r1_edit;
-  reg r1_silent;
-  reg r1_err;
-  reg [WTS_BEAT_BYTES_W-1:0] r1_last_bytes;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r1_valid <= 1'b0;
-      r1_cross <= 1'b0;
-      r1_silent <= 1'b0;
-      r1_take <= {NUM_STREAMS{1'b0}};
-      r1_follow <= {NUM_STREAMS{1'b0}};
-    end else begin
-      r1_valid <= rd_fire;
-      r1_cross <= rd_fire && rd_cross;
-      r1_silent <= rd_fire && rd_silent;
-      r1_take <= rd_take;
-      r1_follow <= rd_take & ~load_here;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rd_fire) begin
-      r1_stream <= rd_stream;
-      r1_first <= rd_first;
-      r1_last <= rd_last;
-      r1_len <= ctx_len[rd_stream];
-      r1_edit <= ctx_edit[rd_stream];
-      r1_err <= ctx_cut[rd_stream] || ctx_bad[rd_stream];
-      // A cut frame ends on a full beat. Its entry never recorded a last
-      // beat, so the recorded count belongs to an older frame.
-      r1_last_bytes <= ctx_cut[rd_stream] ? FULL_BEAT : ctx_last_bytes[rd_stream];
-    end
-  end
+  // Carry the beat to the egress streams. A cut frame ends on a full beat.
+  // Its entry never recorded a last beat, so the recorded count belongs to
+  // an older frame.
+  wts_bm_read_beat #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_beat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rd_fire(rd_fire),
+      .rd_stream(rd_stream),
+      .rd_take(rd_take),
+      .rd_first(rd_first),
+      .rd_last(rd_last),
+      .rd_cross(rd_cross),
+      .rd_silent(rd_silent),
+      .rd_len(ctx_len[rd_stream]),
+      .rd_edit(ctx_edit[rd_stream]),
+      .rd_err(ctx_cut[rd_stream] || ctx_bad[rd_stream]),
+      .rd_last_bytes(ctx_cut[rd_stream] ? FULL_BEAT : ctx_last_bytes[rd_stream]),
+      .load_here(load_here),
+      .data_rd_data(data_rd_data),
+      .fi_rd_data(fi_rd_data),
+      .r1_cross(r1_cross),
+      .r1_follow(r1_follow),
+      .bm_rd_valid(bm_rd_valid),
+      .bm_rd(bm_rd),
+      .bm_rd_mask(bm_rd_mask)
+  );
 
   // Report the read end of each cut-through copy to admission, one per
   // cycle. A held copy reports it when its dequeue takes it over.
@@ -929,7 +732,7 @@ module wts_bm_read (
         end
         // A held cut-through copy that has read its last beat reports the
         // read end when its dequeue takes it over
-        if (hs_merge_here[s] && hs_ct[s] && (hs_last[s] || hs_last_now[s])) begin
+        if (hs_rend_now[s]) begin
           ctx_rend[s] <= 1'b1;
         end
         if (op_open[s]) begin
@@ -1018,7 +821,7 @@ module wts_bm_read (
         ctx_sched[s] <= op_sched[s/2];
         ctx_last_bytes[s] <= probe_last_bytes;
         ctx_len[s] <= {WTS_LEN_W{1'b0}};
-        ctx_edit[s] <= op_edit[s];
+        ctx_edit[s] <= op_edit[s*WTS_EDIT_W+:WTS_EDIT_W];
         ctx_copies[s] <= op_copies;
         ctx_pool[s] <= op_pool;
       end
@@ -1053,42 +856,5 @@ module wts_bm_read (
   assign ctx_busy = ctx_active | ctx_dropping | hs_live | hs_wait | hs_owed | hs_owed_next |
       ctx_rend;
   assign bm_pf_hold = hs_hold;
-  assign bm_pf_discard = hs_discard;
-
-  genvar gp;
-  generate
-    for (gp = 0; gp < NUM_PORTS; gp = gp + 1) begin : g_pf_busy
-      assign bm_pf_busy[gp] = !hs_idle[2*gp] || hs_owed[2*gp] || hs_owed_next[2*gp];
-    end
-  endgenerate
-
-  // Present the beat with the frame info on the first one, to every stream
-  // that takes it
-  wire [WTS_BEAT_BYTES_W-1:0] r1_bytes = r1_last ? r1_last_bytes : FULL_BEAT;
-  wire r1_err_mark = r1_last && r1_err;
-
-  wire [WTS_STREAM_W-1:0] r1_stream_number;
-
-  generate
-    if (SIDX_W < WTS_STREAM_W) begin : g_stream_pad
-      assign r1_stream_number = {{(WTS_STREAM_W - SIDX_W) {1'b0}}, r1_stream};
-    end else begin : g_stream
-      assign r1_stream_number = r1_stream;
-    end
-  endgenerate
-
-  assign bm_rd_valid = r1_valid && !r1_silent;
-  assign bm_rd_mask = (r1_valid && !r1_silent) ? r1_take : {NUM_STREAMS{1'b0}};
-  assign bm_rd = {
-    fi_rd_data,
-    r1_len,
-    r1_edit,
-    r1_err_mark,
-    r1_bytes,
-    r1_last,
-    r1_first,
-    r1_stream_number,
-    data_rd_data
-  };
 
 endmodule

@@ -175,23 +175,42 @@ module wts_qm (
 
   assign qm_deq_grant = arb_grant_s0 & deq_req_ok_s0;
 
-  // Select the granted queue
+  // Pre-select the head each stream would take, by the class it requests or
+  // the class it flushes, so the grant only picks one of NUM_STREAMS heads
+  reg [WTS_TC_W-1:0] stream_tc_s0[0:NUM_STREAMS-1];
+  reg [NUM_STREAMS-1:0] stream_drop_s0;
+  reg [WTS_DESC_W-1:0] stream_head_s0[0:NUM_STREAMS-1];
+  reg [QUEUE_INDEX_W-1:0] stream_queue_s0;
+
+  always @(*) begin
+    stream_queue_s0 = {QUEUE_INDEX_W{1'b0}};
+    for (stream = 0; stream < NUM_STREAMS; stream = stream + 1) begin
+      if (deq_req_ok_s0[stream]) begin
+        stream_tc_s0[stream]   = tas_deq_tc[stream*WTS_TC_W+:WTS_TC_W];
+        stream_drop_s0[stream] = tas_deq_drop[stream] || csr_port_rst[stream/2];
+      end else begin
+        stream_tc_s0[stream]   = flush_tc_s0[stream/2];
+        stream_drop_s0[stream] = 1'b1;
+      end
+      stream_queue_s0 = {stream[ARB_INDEX_W-1:1], stream_tc_s0[stream]};
+      stream_head_s0[stream] = qm_head_desc[stream_queue_s0];
+    end
+  end
+
+  // Select the granted stream with a one-hot AND-OR
+  reg [WTS_DESC_W-1:0] deq_desc_s0;
+
   always @(*) begin
     deq_valid_s0 = |arb_grant_s0;
     deq_stream_s0 = {WTS_STREAM_W{1'b0}};
     deq_stream_s0[ARB_INDEX_W-1:0] = arb_index_s0;
     deq_tc_s0 = {WTS_TC_W{1'b0}};
     deq_drop_s0 = 1'b0;
+    deq_desc_s0 = {WTS_DESC_W{1'b0}};
     for (stream = 0; stream < NUM_STREAMS; stream = stream + 1) begin
-      if (arb_grant_s0[stream]) begin
-        if (deq_req_ok_s0[stream]) begin
-          deq_tc_s0   = tas_deq_tc[stream*WTS_TC_W+:WTS_TC_W];
-          deq_drop_s0 = tas_deq_drop[stream] || csr_port_rst[stream/2];
-        end else begin
-          deq_tc_s0   = flush_tc_s0[stream/2];
-          deq_drop_s0 = 1'b1;
-        end
-      end
+      deq_tc_s0   = deq_tc_s0 | (stream_tc_s0[stream] & {WTS_TC_W{arb_grant_s0[stream]}});
+      deq_drop_s0 = deq_drop_s0 | (stream_drop_s0[stream] && arb_grant_s0[stream]);
+      deq_desc_s0 = deq_desc_s0 | (stream_head_s0[stream] & {WTS_DESC_W{arb_grant_s0[stream]}});
     end
   end
 
@@ -275,7 +294,7 @@ module wts_qm (
     out_stream_s1 <= deq_stream_s0;
     out_drop_s1   <= deq_drop_s0;
     if (deq_valid_s0) begin
-      out_desc_s1 <= qm_head_desc[deq_queue_s0];
+      out_desc_s1 <= deq_desc_s0;
     end
   end
 
@@ -370,7 +389,7 @@ module wts_qm (
   end
 
   always @(posedge clk) begin
-    load_queue_s2 <= deq_queue_s1;
+    load_queue_s2   <= deq_queue_s1;
     load_forward_s2 <= enq_forward_s1;
     forward_desc_s2 <= enq_desc_s1;
   end
@@ -384,7 +403,11 @@ module wts_qm (
   generate
     for (q = 0; q < NUM_QUEUES; q = q + 1) begin : g_queue
       localparam [QUEUE_INDEX_W-1:0] QUEUE = q;
-      wire grant_here_s0 = deq_valid_s0 && (deq_queue_s0 == QUEUE);
+      localparam integer QUEUE_PORT = q / WTS_NUM_TC;
+      localparam [WTS_TC_W-1:0] QUEUE_TC = QUEUE[WTS_TC_W-1:0];
+      wire grant_here_s0 =
+          (arb_grant_s0[2*QUEUE_PORT] && (stream_tc_s0[2*QUEUE_PORT] == QUEUE_TC)) ||
+          (arb_grant_s0[2*QUEUE_PORT+1] && (stream_tc_s0[2*QUEUE_PORT+1] == QUEUE_TC));
       wire enq_here_s1 = enq_accept_s1 && (enq_queue_s1 == QUEUE);
       wire empties_here_s1 = deq_empties_s1 && (deq_queue_s1 == QUEUE);
       wire load_here_s2 = load_valid_s2 && (load_queue_s2 == QUEUE);

@@ -1,6 +1,8 @@
 BM_RTL := rtl/common/wts_ram_1r1w.v rtl/common/wts_fifo.v rtl/common/wts_fifo_ram.v \
   rtl/common/wts_rr_arb.v rtl/bm/wts_bm_free.v rtl/bm/wts_bm_write.v rtl/bm/wts_bm_admit.v \
-  rtl/bm/wts_bm_repl.v rtl/bm/wts_bm_read.v rtl/bm/wts_bm_release.v rtl/bm/wts_bm_drop.v \
+  rtl/bm/wts_bm_repl.v rtl/bm/wts_bm_read.v rtl/bm/wts_bm_read_beat.v \
+  rtl/bm/wts_bm_read_group.v rtl/bm/wts_bm_read_held.v rtl/bm/wts_bm_read_open.v \
+  rtl/bm/wts_bm_release.v rtl/bm/wts_bm_drop.v \
   rtl/bm/wts_bm.v
 BM_CHECKERS := dv/checkers/wts_fifo_chk.sv dv/checkers/wts_fifo_ram_chk.sv \
   dv/checkers/wts_ram_1r1w_chk.sv dv/checkers/wts_rr_arb_chk.sv dv/checkers/wts_bm_chk.sv \

@@ -1,0 +1,296 @@
+// Buffer read held copies
+
+module wts_bm_read_held (
+    clk,
+    rst_n,
+    qm_deq_valid,
+    deq_read,
+    deq_sidx,
+    deq_ct,
+    deq_head,
+    deq_port,
+    pf_load,
+    pf_in_sidx,
+    pf_in_head,
+    op_open,
+    op_head,
+    port_rst,
+    tas_pf_valid,
+    tas_pf_release,
+    rd_take,
+    rd_cell_end,
+    rd_last,
+    rd_cell,
+    done_ready,
+    deq_merge,
+    hs_live,
+    hs_wait,
+    hs_idle,
+    hs_hold,
+    hs_discard,
+    hs_owed,
+    hs_owed_next,
+    hs_merged,
+    hs_block,
+    hs_abort_now,
+    hs_rend_now,
+    owed_any,
+    owed_serve,
+    owed_sidx,
+    owed_cell,
+    bm_pf_busy
+);
+
+  parameter integer NUM_PORTS = 12;
+  parameter integer NUM_CELLS = 8192;
+
+  `include "wts_defs.vh"
+  `include "wts_bm.vh"
+
+  localparam integer NUM_STREAMS = 2 * NUM_PORTS;
+  localparam integer CELL_W = (NUM_CELLS > 1) ? $clog2(NUM_CELLS) : 1;
+  localparam integer SIDX_W = $clog2(NUM_STREAMS);
+
+  // States of a held copy: an express prefetch, or a cut-through copy opened
+  // at its decision ahead of its dequeue
+  localparam integer HS_STATE_W = 2;
+  localparam [1:0] HS_IDLE = 2'd0;
+  localparam [1:0] HS_HELD = 2'd1;
+  localparam [1:0] HS_RELEASED = 2'd2;
+  localparam [1:0] HS_ABORT = 2'd3;
+  // Beats a prefetch reads, whatever the edits remove, and beats a held
+  // cut-through copy reads, its credits, two cells at most
+  localparam integer HS_COUNT_W = 4;
+  localparam [HS_COUNT_W-1:0] PF_BEATS = WTS_BM_PF_BEATS[HS_COUNT_W-1:0];
+  localparam [HS_COUNT_W-1:0] CT_BEATS = WTS_TX_CREDITS[HS_COUNT_W-1:0];
+  // Cycles since the last held read of a stream, saturating. A beat read in
+  // cycle t is in the egress output FIFO from cycle t + 4, so the discard
+  // pulse may be raised once HS_AGE_DONE cycles have passed.
+  localparam integer HS_AGE_W = 2;
+  localparam [HS_AGE_W-1:0] HS_AGE_DONE = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire qm_deq_valid;
+  input wire deq_read;
+  input wire [SIDX_W-1:0] deq_sidx;
+  input wire deq_ct;
+  input wire [CELL_W-1:0] deq_head;
+  input wire [WTS_PORT_W-1:0] deq_port;
+  input wire pf_load;
+  input wire [SIDX_W-1:0] pf_in_sidx;
+  input wire [CELL_W-1:0] pf_in_head;
+  input wire [NUM_STREAMS-1:0] op_open;
+  input wire [CELL_W-1:0] op_head;
+  input wire [NUM_PORTS-1:0] port_rst;
+  input wire [NUM_PORTS-1:0] tas_pf_valid;
+  input wire [NUM_PORTS-1:0] tas_pf_release;
+  input wire [NUM_STREAMS-1:0] rd_take;
+  input wire rd_cell_end;
+  input wire rd_last;
+  input wire [CELL_W-1:0] rd_cell;
+  input wire done_ready;
+  output wire deq_merge;
+  output reg [NUM_STREAMS-1:0] hs_live;
+  output reg [NUM_STREAMS-1:0] hs_wait;
+  output reg [NUM_STREAMS-1:0] hs_idle;
+  output reg [NUM_STREAMS-1:0] hs_hold;
+  output reg [NUM_STREAMS-1:0] hs_discard;
+  output reg [NUM_STREAMS-1:0] hs_owed;
+  output reg [NUM_STREAMS-1:0] hs_owed_next;
+  output reg [NUM_STREAMS-1:0] hs_merged;
+  output reg [NUM_STREAMS-1:0] hs_block;
+  output reg [NUM_STREAMS-1:0] hs_abort_now;
+  output reg [NUM_STREAMS-1:0] hs_rend_now;
+  output wire owed_any;
+  output wire owed_serve;
+  output reg [SIDX_W-1:0] owed_sidx;
+  output wire [CELL_W-1:0] owed_cell;
+  output wire [NUM_PORTS-1:0] bm_pf_busy;
+
+  integer s;
+
+  // Held copies per stream
+  reg [HS_STATE_W-1:0] hs_state[0:NUM_STREAMS-1];
+  reg [NUM_STREAMS-1:0] hs_ct;
+  reg [CELL_W-1:0] hs_head[0:NUM_STREAMS-1];
+  reg [HS_COUNT_W-1:0] hs_count[0:NUM_STREAMS-1];
+  // Cells whose last beat a held copy has read: the head cell, then the
+  // second cell. A held copy reads at most 8 beats, two cells.
+  reg [NUM_STREAMS-1:0] hs_head_end;
+  reg [NUM_STREAMS-1:0] hs_next_end;
+  reg [CELL_W-1:0] hs_next_cell[0:NUM_STREAMS-1];
+  // The last beat of a held cut-through copy has been read
+  reg [NUM_STREAMS-1:0] hs_last;
+  reg [HS_AGE_W-1:0] hs_age[0:NUM_STREAMS-1];
+
+  always @(*) begin
+    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+      hs_live[s] = (hs_state[s] == HS_HELD) || (hs_state[s] == HS_RELEASED);
+      hs_wait[s] = (hs_state[s] == HS_ABORT);
+      hs_idle[s] = (hs_state[s] == HS_IDLE);
+      hs_block[s] = hs_wait[s] || (hs_live[s] && (hs_count[s] == (hs_ct[s] ? CT_BEATS : PF_BEATS)));
+    end
+  end
+
+  // A dequeue of the held copy on its stream continues it
+  assign deq_merge = deq_read && hs_live[deq_sidx] && (deq_ct == hs_ct[deq_sidx]) &&
+      (deq_head == hs_head[deq_sidx]);
+
+  // Cell finishes owed by held copies that their dequeue took over, the head
+  // cell first
+  always @(*) begin
+    owed_sidx = {SIDX_W{1'b0}};
+    for (s = NUM_STREAMS - 1; s >= 0; s = s - 1) begin
+      if (hs_owed[s] || hs_owed_next[s]) begin
+        owed_sidx = s[SIDX_W-1:0];
+      end
+    end
+  end
+
+  wire owed_head = hs_owed[owed_sidx];
+
+  assign owed_any   = |(hs_owed | hs_owed_next);
+  assign owed_serve = owed_any && done_ready;
+  assign owed_cell  = owed_head ? hs_head[owed_sidx] : hs_next_cell[owed_sidx];
+
+  // Decode the events of each stream
+  reg [NUM_STREAMS-1:0] hs_merge_here;
+  reg [NUM_STREAMS-1:0] hs_read_now;
+  reg [NUM_STREAMS-1:0] hs_end_now;
+  reg [NUM_STREAMS-1:0] hs_last_now;
+  reg [NUM_STREAMS-1:0] pf_load_here;
+  reg [WTS_PORT_W-1:0] s_port[0:NUM_STREAMS-1];
+
+  always @(*) begin
+    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+      s_port[s] = s[WTS_PORT_W:1];
+    end
+  end
+
+  always @(*) begin
+    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+      hs_merge_here[s] = deq_merge && (deq_sidx == s[SIDX_W-1:0]);
+      hs_read_now[s] = rd_take[s] && hs_live[s];
+      hs_end_now[s] = hs_read_now[s] && rd_cell_end;
+      hs_last_now[s] = hs_read_now[s] && rd_last;
+      pf_load_here[s] = pf_load && (pf_in_sidx == s[SIDX_W-1:0]);
+      hs_abort_now[s] = hs_live[s] && !hs_merge_here[s] && (port_rst[s/2] ||
+          (qm_deq_valid && ((deq_sidx == s[SIDX_W-1:0]) ||
+          ((deq_port == s_port[s]) && (deq_head == hs_head[s])))) ||
+          (!hs_ct[s] && (hs_state[s] == HS_HELD) && !tas_pf_release[s/2] && !tas_pf_valid[s/2]));
+      // A held cut-through copy that has read its last beat reports the
+      // read end when its dequeue takes it over
+      hs_rend_now[s] = hs_merge_here[s] && hs_ct[s] && (hs_last[s] || hs_last_now[s]);
+    end
+  end
+
+  // Step the held copies
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hs_ct <= {NUM_STREAMS{1'b0}};
+      hs_head_end <= {NUM_STREAMS{1'b0}};
+      hs_next_end <= {NUM_STREAMS{1'b0}};
+      hs_last <= {NUM_STREAMS{1'b0}};
+      hs_owed <= {NUM_STREAMS{1'b0}};
+      hs_owed_next <= {NUM_STREAMS{1'b0}};
+      hs_merged <= {NUM_STREAMS{1'b0}};
+      hs_hold <= {NUM_STREAMS{1'b0}};
+      hs_discard <= {NUM_STREAMS{1'b0}};
+      for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+        hs_state[s] <= HS_IDLE;
+        hs_count[s] <= {HS_COUNT_W{1'b0}};
+        hs_age[s]   <= HS_AGE_DONE;
+      end
+    end else begin
+      hs_merged  <= hs_merge_here;
+      hs_discard <= {NUM_STREAMS{1'b0}};
+      if (owed_serve) begin
+        if (owed_head) begin
+          hs_owed[owed_sidx] <= 1'b0;
+        end else begin
+          hs_owed_next[owed_sidx] <= 1'b0;
+        end
+      end
+      for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+        // Count the held reads and the cells they end
+        if (hs_read_now[s]) begin
+          hs_count[s] <= hs_count[s] + 1'b1;
+          hs_age[s]   <= {HS_AGE_W{1'b0}};
+        end else if (hs_age[s] != HS_AGE_DONE) begin
+          hs_age[s] <= hs_age[s] + 1'b1;
+        end
+        if (hs_end_now[s]) begin
+          if (hs_head_end[s]) begin
+            hs_next_end[s] <= 1'b1;
+          end else begin
+            hs_head_end[s] <= 1'b1;
+          end
+        end
+        if (hs_last_now[s]) begin
+          hs_last[s] <= 1'b1;
+        end
+        case (hs_state[s])
+          HS_IDLE: begin
+            hs_hold[s] <= 1'b0;
+            if (pf_load_here[s] || op_open[s]) begin
+              hs_state[s] <= HS_HELD;
+              hs_ct[s] <= op_open[s];
+              hs_hold[s] <= 1'b1;
+              hs_count[s] <= {HS_COUNT_W{1'b0}};
+              hs_head_end[s] <= 1'b0;
+              hs_next_end[s] <= 1'b0;
+              hs_last[s] <= 1'b0;
+            end
+          end
+          HS_HELD, HS_RELEASED: begin
+            if (hs_merge_here[s]) begin
+              // The dequeue takes over the copy, and with it the finish of
+              // every cell the held reads have ended
+              hs_state[s] <= HS_IDLE;
+              hs_hold[s] <= 1'b0;
+              hs_owed[s] <= hs_head_end[s] || hs_end_now[s];
+              hs_owed_next[s] <= hs_next_end[s] || (hs_end_now[s] && hs_head_end[s]);
+            end else if (hs_abort_now[s]) begin
+              hs_state[s] <= HS_ABORT;
+            end else if (!hs_ct[s] && (hs_state[s] == HS_HELD) && tas_pf_release[s/2]) begin
+              hs_state[s] <= HS_RELEASED;
+              hs_hold[s]  <= 1'b0;
+            end
+          end
+
+          // Drop the held frame once its first beats are in the egress FIFO.
+          // The hold stays up for the cycle of the discard pulse.
+          default: begin
+            if (hs_age[s] == HS_AGE_DONE) begin
+              hs_state[s]   <= HS_IDLE;
+              hs_discard[s] <= hs_hold[s];
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+      if (pf_load_here[s]) begin
+        hs_head[s] <= pf_in_head;
+      end else if (op_open[s]) begin
+        hs_head[s] <= op_head;
+      end
+      if (hs_end_now[s] && hs_head_end[s]) begin
+        hs_next_cell[s] <= rd_cell;
+      end
+    end
+  end
+
+  // A port prefetches only while its express stream holds nothing
+  genvar gp;
+  generate
+    for (gp = 0; gp < NUM_PORTS; gp = gp + 1) begin : g_pf_busy
+      assign bm_pf_busy[gp] = !hs_idle[2*gp] || hs_owed[2*gp] || hs_owed_next[2*gp];
+    end
+  endgenerate
+
+endmodule
