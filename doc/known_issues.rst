@@ -209,13 +209,9 @@ Weaknesses
   about 2 cycles, and a copy opened in the cycle after its own copy was
   dequeued on the port's other stream (a class map change) stays held until
   the next dequeue on that stream.
-- By gate-level estimate, not synthesized: the read grant of ``wts_bm_read``
-  is followed by row select, the taker and a 24-input count into the done
-  FIFO, about 45 gate levels, and the head cache hand-out of ``wts_qm`` (a
-  96-to-1 multiplexer of 41 bits after the arbiter) about 32 to 36 levels.
-  Both are candidates for the worst paths at full size.
-- ``wts_bm_read.v`` holds about 1,090 lines, past the split of about 600
-  lines of logic per module.
+- The prefetch descriptor ``qm_pf_desc`` of ``wts_qm`` still passes a
+  96-to-1 multiplexer indexed by the prefetch grant. It has about 1.3 ns of
+  margin at layout size (``make synth-qm``) and is not timed at full size.
 - A stream gate's octet limit is charged when a frame ends, so a frame that
   passes at the end of one gate interval is charged to the next, and a
   frame that passed the gate at its header can still be dropped at its end.
