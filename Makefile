@@ -138,9 +138,11 @@ test_build = $(or $($(1)_BUILD),$(1))
 # coroutines of up to 120,000 lines, which GCC takes a quarter of an hour to
 # compile at -O1 or -Os and about a minute at -O0. Unit benches run for
 # seconds, so they build at -O0. A build whose tests simulate long sets
-# NAME_OPT on the test that declares it.
+# NAME_OPT on the test that declares it. SIM_OPT_ALL sets every build, for
+# runs that compile far more than they simulate, such as the mutants.
 SIM_OPT ?= -O0
-sim_opt = $(or $($(1)_OPT),$(SIM_OPT))
+SIM_OPT_ALL ?=
+sim_opt = $(or $(SIM_OPT_ALL),$($(1)_OPT),$(SIM_OPT))
 
 # Files a build depends on: its sources, with options dropped and the files
 # named in -f command files added, two levels deep
