@@ -191,19 +191,19 @@ must change.
      - Worst slack
      - Worst slack, buffered
    * - ``wts_rx``
-     - ``make synth-rx``
-     - 310,326
-     - 59,767
+     - ``make synth-units``
+     - 307,478
+     - 59,771
      - 0
-     - 1,110
-     - 981
+     - 1,077
+     - 927
    * - ``wts_ptp``
      - ``make synth-units``
-     - 14,633
+     - 14,687
      - 3,644
      - 0
-     - 1,397
-     - 1,200
+     - 1,423
+     - 1,347
    * - ``wts_prs``
      - ``make synth-units``
      - 11,756
@@ -212,19 +212,19 @@ must change.
      - -1,208
      - 1,335
    * - ``wts_psfp``
-     - ``make synth-psfp``
-     - 95,216
-     - 9,837
-     - 189
-     - -2,539
-     - 502
+     - ``make synth-units``
+     - 126,904
+     - 14,236
+     - 93
+     - 499
+     - 476
    * - ``wts_frer``
      - ``make synth-units``
-     - 15,978
-     - 4,379
-     - 22
-     - 1,100
-     - 1,367
+     - 17,116
+     - 4,491
+     - 24
+     - 1,121
+     - 1,274
    * - ``wts_qm``
      - ``make synth-qm``
      - 24,197
@@ -234,11 +234,11 @@ must change.
      - 1,033
    * - ``wts_tas``
      - ``make synth-units``
-     - 96,031
-     - 11,098
+     - 367,643
+     - 47,514
      - 64
-     - 865
-     - 783
+     - 384
+     - 314
    * - ``wts_pre``
      - ``make synth-units``
      - 133
@@ -247,26 +247,26 @@ must change.
      - 1,974
      - 1,972
    * - ``wts_tx``
-     - ``make synth-tx``
-     - 246,095
-     - 44,396
+     - ``make synth-units``
+     - 249,672
+     - 44,402
      - 0
-     - 846
-     - 759
+     - 1,019
+     - 983
    * - ``wts_csr``
      - ``make synth-units``
-     - 72,723
-     - 11,551
-     - 82
-     - -21
-     - 1,554
+     - 113,466
+     - 16,411
+     - 162
+     - -1,061
+     - 1,473
    * - ``wts_fdb``
      - ``make synth-units``
-     - 12,010
-     - 1,736
+     - 20,586
+     - 2,694
      - 10
-     - 1,115
-     - 921
+     - 1,095
+     - 899
    * - ``wts_bm``
      - ``make synth-bm``
      - 102,517
@@ -283,11 +283,13 @@ must change.
      - -10.8
 
 Every unit meets 2,604 ps at layout size once its high-fanout nets are
-buffered. Before buffering, ``wts_prs``, ``wts_psfp``, ``wts_csr`` and
-``wts_bm`` fail only on nets into macro pins, such as the write enable and
-address of the stream identification table in ``wts_prs``, which reach 112
-and 56 macros. The layout build carries 719 macros in all, and
-``wts_psfp``, ``wts_bm`` and ``wts_prs`` hold more than 100 each.
+buffered. Before buffering, ``wts_prs``, ``wts_csr`` and ``wts_bm`` fail
+only on nets into macro pins, such as the write enable and address of the
+stream identification table in ``wts_prs``, which reach 112 and 56 macros.
+The layout build carries 697 macros in all, and ``wts_bm``, ``wts_csr`` and
+``wts_prs`` hold more than 100 each. ``wts_tas`` has grown from 11,098 to
+47,514 flops since its previous measurement, which was made before the start
+control, the hold runs and the close tracker were added.
 
 The buffered paths with the least margin are listed below. They are timed
 without wires, so placement will take part of the margin.
@@ -299,22 +301,22 @@ without wires, so placement will take part of the margin.
      - Start
      - End
      - Slack (ps)
+   * - ``wts_tas``
+     - ``csr_class_max_sdu`` (input)
+     - ``g_port[*].u_start.push_slack_q``
+     - 314
+   * - ``wts_psfp``
+     - ``u_meter.u_meters`` read row
+     - ``u_meter.word_p2``
+     - 476
    * - ``wts_bm``
      - ``qm_deq_valid`` (input)
      - ``u_read.u_held`` held-copy state, ``u_read.ctx_ct``
      - 497
-   * - ``wts_psfp``
-     - ``u_meter.u_meters`` read row
-     - ``u_meter.word_p2``
-     - 502
-   * - ``wts_psfp``
-     - ``u_gate.u_store.u_context``
-     - ``u_gate.u_time.time_next_ns_s1``
-     - 688
    * - ``wts_rx``
-     - ``g_stream[*].u_stream.bq_rd``
-     - ``u_arb.rx_hdr``
-     - 981
+     - ``g_stream[*].u_stream.frm_active``
+     - ``g_stream[*].u_stream.bq_count``
+     - 927
 
 Full design
 ~~~~~~~~~~~

@@ -29,20 +29,13 @@ Failing tests and missed targets
   so the present figure is not measured. The run was made before the start
   control, the step event, the hold runs and the read copies of the counters
   were added to the RTL.
-- The unit figures of ``make synth-units`` in the implementation section
-  were each measured once, most of them before the latest changes to their
-  unit, and have not been taken again on the present RTL.
-- The recovery state of ``wts_frer`` grew from 179 to 215 bits with the
-  separate latent error periods, so its RAM needs 8 register-file macros
-  instead of 6. The row of ``wts_frer`` in the implementation section still
-  shows the older design. ``make synth-frer`` on the present RTL gives
-  17,116 cells, 4,491 flops, 24 macros and a worst slack of 1,121 ps (1,274
-  ps buffered).
 - ``.ci/run`` misses its budget of 60 minutes on two cores with a cold
-  compiler cache: such a run had finished lint and 48 of 160 tests after 42
-  minutes (see the CI run time section of the verification document). The
-  two whole-switch builds take about 17 minutes of it, and the random
-  recovery, Qci and schedule tests take three to five minutes each.
+  compiler cache. A cold run under ``taskset -c 4,5`` on a shared machine
+  passed in 85 minutes and used 161 minutes of CPU time, 31 minutes of it
+  for the two whole-switch builds side by side (see the CI run time section
+  of the verification document). This is the best figure after two
+  attempts. Folding the system bench into the top-level bench, so that the
+  whole switch is built once, is not done.
 - The read of a 64-bit counter across a carry into its high word is not
   checked, because no counter reaches 2^32 in a simulation of practical
   length. ``system_counter_read`` checks the low-word snapshot while the
@@ -95,8 +88,12 @@ Weaknesses
   checker fault shows it firing, because every early held close also moves
   the report earlier, which ``a_report_only_later`` catches first.
 - The close tracker adds nine walk contexts and a guard band of eight close
-  times per port, about 4,200 flops per port by count of the RTL. It has not
-  been synthesized, so its area and its timing at 384 MHz are not measured.
+  times per port, about 4,200 flops per port by count of the RTL. At layout
+  size ``wts_tas`` now holds 47,514 flops (``make synth-units``) and meets
+  timing with 314 ps of buffered slack, on a path from ``CLASS_MAX_SDU`` into
+  the start control. The tracker's area at full size has not been measured,
+  and narrower context times (offsets from the lead time instead of full
+  PTP times) would reduce it.
 - A hold or release request of an entry of a new list, or of a list
   re-anchored after a time step, whose request time lies before the change
   time is known acts late, when the run on the advanced time reaches its

@@ -371,18 +371,52 @@ its output folder and fails when they differ from the committed files.
 CI run time
 -----------
 
-``.ci/run`` installs what it needs and runs ``make ci``, which builds the
-whole switch twice (``top_full`` and ``system_full``) and about 45 unit
-builds, and then runs 171 tests, elaboration, the formal proofs, the mutants
-and the checker faults. The budget is 60 minutes on a machine with two cores.
+``.ci/run`` installs what it needs and runs ``make ci``: lint, 171 tests on
+48 simulation builds, elaboration, the formal proofs, the mutants and the
+checker faults. Two of the builds hold the whole switch (``top_full`` and
+``system_full``). The budget is 60 minutes on a machine with two cores.
 
-A cold run on two cores was measured with ``taskset -c 0,1``, an empty
-``HOME`` and an empty compiler cache, on the tree before the shared reads of
-``wts_bm`` were added and before the line-rate tests of ``make test`` were
-cut to 100,000 cycles. It had passed lint, built both whole-switch models
-(about 17 minutes) and finished 48 of the 160 tests after 42 minutes, when
-it was stopped. The budget is therefore missed on a cold machine with two
-cores. A run on eight cores with the compiler cache of earlier runs took 18
+Verilator inlines the tasks of a testbench into a few coroutines of up to
+120,000 lines of C++, which GCC compiles in about a quarter of an hour at
+``-O1`` or ``-Os`` and in about a minute at ``-O0``. Unit builds are
+therefore compiled at ``-O0`` (``SIM_OPT``), except the gate-list and egress
+benches, whose tests simulate for minutes and set ``NAME_OPT`` to ``-Os``.
+The whole-switch builds are compiled at ``-Os``, because their 65 tests
+simulate for most of the run. The mutant runner builds everything at
+``-O0`` (``SIM_OPT_ALL``), because every mutant is compiled for one short
+test. Each build prints its time.
+
+A cold run of ``.ci/run`` was measured under ``taskset -c 4,5`` with an
+empty ``HOME`` and an empty compiler cache, on the tree before the close
+tracker, the read-side fixes and the random schedule test were added (165
+tests). Other jobs shared the machine and its two cores, so the figures are
+upper bounds. The run passed in 85 minutes and used 161 minutes of CPU time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Minutes
+   * - Tools, venv and lint
+     - 1
+   * - ``make test``, of which the two whole-switch builds ran side by side
+       for 31
+     - 62
+   * - ``make elab``
+     - 1
+   * - ``make formal``
+     - 4
+   * - ``make mutants`` (30 rows)
+     - 15
+   * - ``make checker-faults``
+     - 2
+
+The 60-minute budget is missed. A CPU time of 161 minutes cannot fit two
+cores in 60 minutes, so the next step is to build the whole switch once, by
+folding ``tb_wts_system`` into ``tb_wts_top``, which would save about 15
+minutes of one whole-switch build. Before the unit builds moved to ``-O0``, a
+cold run on two cores had finished only 48 of 160 tests after 42 minutes. A
+run on eight cores with the compiler cache of earlier runs takes about 18
 minutes. ``make test-long`` holds the runs that repeat a covered check at
 length (aging over two periods), and ``make linerate`` the full line-rate
 runs, so neither is part of CI.

@@ -106,12 +106,12 @@ unless the row says otherwise.
 | Management accesses during 64-byte frames at line rate on every port, request valid to response valid | counter read 7, register read 5, register write 8, MAC table command 40, stream identification command 46 cycles at most | 16 cycles for a register or counter access, 88 for a table command | `make test TESTS=system_mgmt_bound` |
 | 64-byte cut-through frames at line rate on every port | 9,340 copies, none lost or reordered, every first word within 57 cycles of byte 64, release walker busy in 50.8 % of the cycles | none lost or reordered | `make test TESTS=system_ct_walker` |
 | Twelve aligned express frames, last header token after the first | 11 slots, 12 while a table command waits for its management slot | 11 slots | `make test TESTS=rx_unit` |
-| Every unit alone at the layout size (4 ports, 1,024 cells), worst slack at 2,604 ps after buffering, slow corner, before placement | 469 ps or more, each unit measured once, most of them before their latest RTL changes | 0 ps or more | `make synth-units` |
+| Every unit alone at the layout size (4 ports, 1,024 cells), worst slack at 2,604 ps after buffering, slow corner, before placement | 314 ps or more (`wts_tas`), every unit on the present RTL | 0 ps or more | `make synth-units` |
 | Whole switch at full size, worst slack after buffering, slow corner, before placement | -10.8 ps (missed) on the path from the admission stage of `wts_bm` to its used count, measured before the start control, the step event and the counter read copies were added. That path has since been cut by a register and not measured again | 0 ps or more | `make synth` |
 | Formal proofs: free list (unbounded), vector recovery, gate-list copy-back | 6 of 6 tasks pass | all pass | `make formal` |
 | Mutants: 30 one-line faults | 28 killed, 1 proved equivalent, 1 waived | each killed, proved or waived | `make mutants` |
 | Lint and elaboration of both builds | clean | clean | `make lint elab` |
-| CI on two cores with a cold compiler cache | not finished after 42 minutes (lint and 48 of 160 tests done), missed | 60 minutes | `.ci/run` under `taskset -c 0,1` |
+| CI on two cores with a cold compiler cache | 85 minutes, 161 minutes of CPU time, on a shared machine before the close tracker and the read-side fixes were added (missed) | 60 minutes | `.ci/run` under `taskset -c 4,5` |
 
 Layout has not been run, and coverage has not yet been measured on the
 whole switch with the cover points in place (see `doc/known_issues.rst`).
