@@ -276,11 +276,11 @@ must change.
      - 497
    * - ``wts_top``
      - ``make synth``
-     - 2,928,323
-     - 432,248
-     - 2,560
-     - -52,123
-     - -10.8
+     - 3,526,227
+     - 500,001
+     - 2,581
+     - -74,255
+     - 191
 
 Every unit meets 2,604 ps at layout size once its high-fanout nets are
 buffered. Before buffering, ``wts_prs``, ``wts_csr`` and ``wts_bm`` fail
@@ -321,27 +321,25 @@ without wires, so placement will take part of the margin.
 Full design
 ~~~~~~~~~~~
 
-``make synth`` takes the full design through Yosys in 75 minutes with a
-peak of 4.8 GB. Writing the flow's database then needs 7 GB and the ``sta``
-step 10 GB, so run the target alone on a shared machine. No array of the
+``make synth`` takes the full design through Yosys in 75 to 115 minutes
+with a peak of 4.9 GB. Writing the flow's database then needs 7 GB, the
+``sta`` step 10 GB and the buffering step 13 GB, so run the target alone on
+a shared machine. No array of the
 design exceeds the flow's memory limit of 4,096 bits
 (``SYNTH_MEMORY_MAX_BITS``). The edit stage of ``wts_tx`` keeps the carry of
 each of its 24 streams in a flop bank with a registered read for this
 reason, because as an array of 6,144 bits it was inferred as a memory.
 
-The figures below were measured before the start control of ``wts_tas``,
-the step event of ``wts_ptp``, the hold runs of the gate lists and the read
-copies of the counters of ``wts_csr`` were added. The netlist holds 2,928,323
-cells, 432,248 flops and 2,560 macros. Before buffering the worst slack is
--52,123 ps, and the worst endpoints are macro pins, such as the read address
-of the frame info RAM of ``wts_bm`` (``u_bm.u_fi_ram``), whose 8,192 words
-take 256 macros. As for the units, this figure only shows the unbuffered
-nets.
+The figures below were measured on the RTL before the close tracker of
+``wts_tas``, the read-side fixes and the split of ``wts_bm_read``. The
+netlist holds 3,526,227 cells, 500,001 flops and 2,581 macros. Yosys took
+112 minutes on a loaded machine. Before buffering the worst slack is
+-74,255 ps, and the worst endpoints are macro pins, such as the data RAM of
+``wts_bm`` (``u_bm.u_data_ram``) reached from the receive beat of
+``wts_rx``. As for the units, this figure only shows the unbuffered nets.
 
-Buffering brings the design to 3,331,443 cells. The worst slack is then
--10.8 ps and the total negative slack -23.7 ps, on 3 endpoints, all of them
-bits of the used count of ``wts_bm``. Every other endpoint has at least
-11 ps of slack. The table lists the worst buffered paths.
+Buffering brings the design to 4,007,838 cells. The worst slack is then
+191.4 ps and no endpoint fails. The table lists the worst buffered paths.
 
 .. list-table::
    :header-rows: 1
@@ -350,26 +348,24 @@ bits of the used count of ``wts_bm``. Every other endpoint has at least
      - End
      - Slack (ps)
    * - ``u_bm.u_admit.s2_dest``
-     - ``u_bm.bm_used_count``
-     - -10.8
-   * - ``u_bm.u_admit.s2_dest``
-     - ``u_bm.bm_inflight_count``
-     - 11.4
-   * - ``u_psfp.u_meter.u_meters`` read row
-     - ``u_psfp.u_meter.word_p2``
-     - 142.8
-   * - ``u_bm.u_admit.s2_dest``
      - ``u_bm.u_repl.pending_count``
-     - 331.7
+     - 191.4
+   * - ``u_bm.u_admit.s2_dest``
+     - ``u_bm.to_used_q``
+     - 330.3
    * - ``u_bm.u_repl.u_copy_ram`` read row
      - ``u_bm.u_admit.queue_cells``
-     - 414.9
+     - 353.2
+   * - ``u_bm.u_admit.s2_dest``
+     - ``u_bm.u_admit.port_cells``
+     - 362.9
 
-The failing path runs from the destination mask of the second admission
-stage through the count of candidate copies, the descriptor checks, the
-commit and the write side into the cell counters of ``wts_bm``. The rework
-of the admission stage had taken it from -95 ps to -10.8 ps. The move of
-cells from in flight to used now comes one cycle after the enqueue or
-commit, from a register, so the counter adders are off the path. The full
-design has not been synthesized again since, so this last change is not
-measured.
+The admission stage of ``wts_bm`` failed by 95 ps at the first full-size
+run and by 10.8 ps at the second, on the path into the used count. The move
+of cells from in flight to used now comes one cycle after the enqueue or
+commit, from a register, so the counter adders are off that path. Two
+modules stay off the shared netlist list of ``syn/share.tcl``
+(``wts_tas_start``, ``wts_tas_track``), because pointing the copies of
+``wts_tas_start`` at one netlist made the check pass of the flattening
+synthesis fail an internal Yosys assertion. The present RTL, with the close
+tracker, has not been synthesized at full size.

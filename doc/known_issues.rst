@@ -12,6 +12,12 @@ Not built
 
 - Layout has not been run. ``make pnr`` does not exist yet, and the
   synthesized netlist has not been simulated in Icarus.
+- The present RTL has not been synthesized at full size. ``make synth``
+  meets 2,604 ps after buffering (191.4 ps of worst slack) on the RTL before
+  the close tracker of ``wts_tas``, the read-side fixes and the split of
+  ``wts_bm_read``, and every unit of the present RTL meets it at layout size
+  (``make synth-units``). The tracker adds flops in every port, so the full
+  design is larger than measured.
 - ``make coverage`` is not part of CI yet. Its cover points were hit in a
   run of unit tests only, and the whole-switch builds have not been run
   with coverage since the cover points were added.
@@ -19,16 +25,6 @@ Not built
 Failing tests and missed targets
 --------------------------------
 
-- ``make synth`` at full size fails timing by 10.8 ps after buffering (total
-  -23.7 ps on 3 endpoints, 2,928,323 cells, 432,248 flops, 2,560 macros),
-  on the path from the admission stage of ``wts_bm`` through the write side
-  to the used count. This was the second attempt, after -95 ps on the same
-  path before the admission stage was reworked. The move of cells from in
-  flight to used has since been put one cycle later, which takes the count
-  adders off that path, but the full design has not been synthesized again,
-  so the present figure is not measured. The run was made before the start
-  control, the step event, the hold runs and the read copies of the counters
-  were added to the RTL.
 - ``.ci/run`` misses its budget of 60 minutes on two cores with a cold
   compiler cache. A cold run under ``taskset -c 4,5`` on a shared machine
   passed in 85 minutes and used 161 minutes of CPU time, 31 minutes of it

@@ -70,8 +70,8 @@ is `make lint test elab formal mutants checker-faults`. The targets can also be 
 
 Every unit is built to the final microarchitecture of `doc/design.rst`, and
 each feature below has passing self-checking tests. `doc/known_issues.rst`
-lists what is missing and what still fails, notably full-size timing and the
-CI time on two cores.
+lists what is missing and what still fails, notably the CI time on two cores
+and the full-size timing of the present RTL.
 
 | Unit | Built and tested |
 |---|---|
@@ -107,7 +107,7 @@ unless the row says otherwise.
 | 64-byte cut-through frames at line rate on every port | 9,340 copies, none lost or reordered, every first word within 57 cycles of byte 64, release walker busy in 50.8 % of the cycles | none lost or reordered | `make test TESTS=system_ct_walker` |
 | Twelve aligned express frames, last header token after the first | 11 slots, 12 while a table command waits for its management slot | 11 slots | `make test TESTS=rx_unit` |
 | Every unit alone at the layout size (4 ports, 1,024 cells), worst slack at 2,604 ps after buffering, slow corner, before placement | 314 ps or more (`wts_tas`), every unit on the present RTL | 0 ps or more | `make synth-units` |
-| Whole switch at full size, worst slack after buffering, slow corner, before placement | -10.8 ps (missed) on the path from the admission stage of `wts_bm` to its used count, measured before the start control, the step event and the counter read copies were added. That path has since been cut by a register and not measured again | 0 ps or more | `make synth` |
+| Whole switch at full size, worst slack after buffering, slow corner, before placement | 191.4 ps, on the RTL before the close tracker, the read-side fixes and the split of `wts_bm_read`. The present RTL is not yet measured at full size | 0 ps or more | `make synth` |
 | Formal proofs: free list (unbounded), vector recovery, gate-list copy-back | 6 of 6 tasks pass | all pass | `make formal` |
 | Mutants: 30 one-line faults | 28 killed, 1 proved equivalent, 1 waived | each killed, proved or waived | `make mutants` |
 | Lint and elaboration of both builds | clean | clean | `make lint elab` |
