@@ -16,18 +16,16 @@ function [2:0] wts_tas_sec_carry;
   end
 endfunction
 
-// Normalized time from seconds and a nanosecond sum
-function [WTS_TAS_TIME_W-1:0] wts_tas_time_norm;
-  input [WTS_TAS_SEC_W-1:0] sec;
+// Nanoseconds left in a sum once its whole seconds are taken out
+function [WTS_TAS_NS_W-1:0] wts_tas_ns_rest;
   input [WTS_TAS_NS_SUM_W-1:0] ns_sum;
-  reg [2:0] carry;
+  input [2:0] carry;
   reg [WTS_TAS_NS_SUM_W-1:0] whole;
   // The normalized rest is below 10^9, so its top bits are zero
   /* verilator lint_off UNUSEDSIGNAL */
   reg [WTS_TAS_NS_SUM_W-1:0] rest;
   /* verilator lint_on UNUSEDSIGNAL */
   begin
-    carry = wts_tas_sec_carry(ns_sum);
     case (carry)
       3'd1: whole = WTS_TAS_SUM_PER_SEC;
       3'd2: whole = 2 * WTS_TAS_SUM_PER_SEC;
@@ -37,6 +35,17 @@ function [WTS_TAS_TIME_W-1:0] wts_tas_time_norm;
       default: whole = {WTS_TAS_NS_SUM_W{1'b0}};
     endcase
     rest = ns_sum - whole;
-    wts_tas_time_norm = {sec + {45'd0, carry}, rest[WTS_TAS_NS_W-1:0]};
+    wts_tas_ns_rest = rest[WTS_TAS_NS_W-1:0];
+  end
+endfunction
+
+// Normalized time from seconds and a nanosecond sum
+function [WTS_TAS_TIME_W-1:0] wts_tas_time_norm;
+  input [WTS_TAS_SEC_W-1:0] sec;
+  input [WTS_TAS_NS_SUM_W-1:0] ns_sum;
+  reg [2:0] carry;
+  begin
+    carry = wts_tas_sec_carry(ns_sum);
+    wts_tas_time_norm = {sec + {45'd0, carry}, wts_tas_ns_rest(ns_sum, carry)};
   end
 endfunction

@@ -17,6 +17,7 @@ module wts_tas_div (
 
   `include "wts_defs.vh"
   `include "wts_tas.vh"
+  `include "wts_tas_time.vh"
 
   localparam integer STATE_W = 5;
   localparam [4:0] S_IDLE = 5'd0;
@@ -43,9 +44,8 @@ module wts_tas_div (
   localparam integer ACC_W = 2 * HALF_W;
   localparam integer PRODUCT_W = WTS_TAS_DIV_CHUNK_W + WTS_TAS_NS_W;
   localparam integer MULTIPLE_W = WTS_TAS_INTERVAL_W + 3;
-  localparam integer NS_SUM_W = 34;
+  localparam integer NS_SUM_W = WTS_TAS_NS_SUM_W;
   localparam integer SEC_LSB = WTS_TAS_NS_W;
-  localparam [NS_SUM_W-1:0] NS_PER_SEC = 34'd1000000000;
   localparam [NS_SUM_W-1:0] SUB_BIAS = 34'd5000000000;
   localparam [WTS_TAS_SEC_W-1:0] SUB_BIAS_SEC = 48'd5;
   localparam [4:0] LAST_DIGIT = WTS_TAS_DIV_DIGITS[4:0] - 5'd1;
@@ -87,47 +87,12 @@ module wts_tas_div (
   reg [MULTIPLE_W-1:0] div_times7_q;
   reg div_result_valid_q;
 
-  // Whole seconds in a nanosecond sum below 6 s
-  function [2:0] sec_carry;
-    input [NS_SUM_W-1:0] ns_sum;
-    begin
-      if (ns_sum >= 5 * NS_PER_SEC) sec_carry = 3'd5;
-      else if (ns_sum >= 4 * NS_PER_SEC) sec_carry = 3'd4;
-      else if (ns_sum >= 3 * NS_PER_SEC) sec_carry = 3'd3;
-      else if (ns_sum >= 2 * NS_PER_SEC) sec_carry = 3'd2;
-      else if (ns_sum >= NS_PER_SEC) sec_carry = 3'd1;
-      else sec_carry = 3'd0;
-    end
-  endfunction
-
-  function [WTS_TAS_NS_W-1:0] ns_rest;
-    input [NS_SUM_W-1:0] ns_sum;
-    input [2:0] carry;
-    reg [NS_SUM_W-1:0] whole;
-    // The normalized rest is below 10^9, so its top bits are zero
-    /* verilator lint_off UNUSEDSIGNAL */
-    reg [NS_SUM_W-1:0] rest;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      case (carry)
-        3'd1: whole = NS_PER_SEC;
-        3'd2: whole = 2 * NS_PER_SEC;
-        3'd3: whole = 3 * NS_PER_SEC;
-        3'd4: whole = 4 * NS_PER_SEC;
-        3'd5: whole = 5 * NS_PER_SEC;
-        default: whole = {NS_SUM_W{1'b0}};
-      endcase
-      rest = ns_sum - whole;
-      ns_rest = rest[WTS_TAS_NS_W-1:0];
-    end
-  endfunction
-
   wire [WTS_TAS_NS_W-1:0] req_ns = job_request[WTS_TAS_NS_W-1:0];
   wire [WTS_TAS_SEC_W-1:0] earliest_sec = div_earliest_q[SEC_LSB+:WTS_TAS_SEC_W];
   wire [WTS_TAS_NS_W-1:0] earliest_ns = div_earliest_q[WTS_TAS_NS_W-1:0];
   wire [WTS_TAS_SEC_W-1:0] base_sec = div_base_q[SEC_LSB+:WTS_TAS_SEC_W];
   wire [WTS_TAS_NS_W-1:0] base_ns = div_base_q[WTS_TAS_NS_W-1:0];
-  wire [2:0] ns_carry = sec_carry(div_ns_sum_q);
+  wire [2:0] ns_carry = wts_tas_sec_carry(div_ns_sum_q);
 
   // Radix-8 remainder step
   wire [MULTIPLE_W-1:0] rem_shifted = {div_rem_q, div_dividend_q[WTS_TAS_DIV_W-1-:3]};
@@ -240,7 +205,7 @@ module wts_tas_div (
         end
       end
       S_SETUP_ADD: begin
-        div_earliest_q <= {div_sec_q + {45'd0, ns_carry}, ns_rest(div_ns_sum_q, ns_carry)};
+        div_earliest_q <= {div_sec_q + {45'd0, ns_carry}, wts_tas_ns_rest(div_ns_sum_q, ns_carry)};
         div_times3_q   <= times1 + times2;
       end
       S_SETUP_NORM: begin
@@ -298,7 +263,7 @@ module wts_tas_div (
         div_ns_sum_q <= div_ns_sum_q + {4'd0, earliest_ns};
       end
       S_CHANGE_NORM: begin
-        div_change_q <= {earliest_sec + {45'd0, ns_carry}, ns_rest(div_ns_sum_q, ns_carry)};
+        div_change_q <= {earliest_sec + {45'd0, ns_carry}, wts_tas_ns_rest(div_ns_sum_q, ns_carry)};
       end
       S_SKIP_SUB: begin
         div_ns_sum_q <= {4'd0, div_change_q[WTS_TAS_NS_W-1:0]} + SUB_BIAS - {2'd0, div_ext_q};
@@ -310,7 +275,7 @@ module wts_tas_div (
         end else begin
           div_skip_q <= {
             div_change_q[SEC_LSB+:WTS_TAS_SEC_W] + {45'd0, ns_carry} - SUB_BIAS_SEC,
-            ns_rest(div_ns_sum_q, ns_carry)
+            wts_tas_ns_rest(div_ns_sum_q, ns_carry)
           };
         end
       end
