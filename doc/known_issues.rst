@@ -32,10 +32,6 @@ Failing tests and missed targets
   of the verification document). This is the best figure after two
   attempts. Folding the system bench into the top-level bench, so that the
   whole switch is built once, is not done.
-- The read of a 64-bit counter across a carry into its high word is not
-  checked, because no counter reaches 2^32 in a simulation of practical
-  length. ``system_counter_read`` checks the low-word snapshot while the
-  high word is zero.
 
 Weaknesses
 ----------
@@ -136,9 +132,15 @@ Weaknesses
   them in the full build. A RAM-based staging would be far smaller.
 - The output FIFOs of ``wts_tx`` are flops (about 77,000 bits in the full
   build).
-- Each counter engine of ``wts_csr`` keeps a read copy of its RAM so that
-  reads never wait for events, which doubles the counter RAMs to about
-  1.4 Mbit in the full build.
+- A counter read takes its engine's RAM port for one cycle, and the engine
+  catches up only in a cycle without an event. Runts at line rate on every
+  port reach 0.93 receive events per cycle, so a master that reads one
+  receive counter engine back to back (one read in 8 cycles in ``csr_unit``)
+  for more than about 150 cycles of such traffic overflows its event FIFO
+  and loses counts. This is reasoned from the rates and is not run.
+- ``TX_OVERRUN`` is counted in ``wts_csr`` and tested at unit level
+  (``csr_unit``), but ``wts_top`` ties its event inputs to zero until
+  ``wts_tas`` reports overruns, so the counter stays 0 in the switch.
 - While a stream identification or MAC table command waits, the management
   slot takes one header slot in 16, so the header slots carry at most 15/32
   headers per cycle, and it adds up to 2 cycles to the header slot wait of a

@@ -172,6 +172,14 @@ module wts_top (
   wire [WTS_TBL_STATUS_W-1:0] fdb_tbl_status;
   wire fdb_init_done;
   wire fdb_learn_fail;
+  wire tas_overrun_valid;
+  wire [WTS_PORT_W-1:0] tas_overrun_port;
+  wire [WTS_TC_W-1:0] tas_overrun_class;
+
+  // Tie off transmission overruns until wts_tas reports them
+  assign tas_overrun_valid = 1'b0;
+  assign tas_overrun_port  = {WTS_PORT_W{1'b0}};
+  assign tas_overrun_class = {WTS_TC_W{1'b0}};
   // psfp
   wire psfp_reg_ack;
   wire [WTS_AXI_DATA_W-1:0] psfp_reg_rdata;
@@ -821,6 +829,9 @@ module wts_top (
       .frer_stat_valid(frer_stat_valid),
       .frer_stat(frer_stat),
       .fdb_learn_fail(fdb_learn_fail),
+      .tas_overrun_valid(tas_overrun_valid),
+      .tas_overrun_port(tas_overrun_port),
+      .tas_overrun_class(tas_overrun_class),
       .ptp_irq_capture(ptp_irq_capture),
       .ptp_irq_pps(ptp_irq_pps),
       .tas_irq_change(tas_irq_change),

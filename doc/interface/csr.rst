@@ -513,6 +513,11 @@ Per-port counters sit at 0x40000 + 0x400 * p:
    * - 0x200 + 8 * tc
      - ``QUEUE_DROP[tc]``
      - Copy drops of class ``tc`` counted at the egress port
+   * - 0x240 + 8 * tc
+     - ``TX_OVERRUN[tc]``
+     - Copies of class ``tc`` discarded at the head of their queue because
+       their length exceeds the class's present queueMaxSDU
+       (TransmissionOverrun of IEEE 802.1Q), one per ``tas_overrun`` event
 
 An ``rx_stat`` event with several error flags increments each of their
 counters, and one with the ``down`` flag increments ``DROP[PORT_DOWN]`` of its
@@ -520,7 +525,9 @@ port. A ``tx_stat`` event with the ``discard`` flag increments only
 ``TX_DISCARDS``. A ``bm_drop`` event with its frame flag set increments
 ``DROP[r]`` of its ingress port and reason, and it increments
 ``QUEUE_DROP[tc]`` of every egress port in its copy mask with that port's
-class, all in the same cycle.
+class, all in the same cycle. A cycle with ``tas_overrun_valid`` high
+increments ``TX_OVERRUN[tas_overrun_class]`` of ``tas_overrun_port``. An
+event with a port at or above ``NUM_PORTS`` is ignored.
 
 Per-filter counters sit at 0x60000 + 0x40 * f for filters 0 to 1023, at
 offsets 0x00 ``MATCHING``, 0x08 ``PASSING``, 0x10 ``GATE_DROP``, 0x18
@@ -528,7 +535,8 @@ offsets 0x00 ``MATCHING``, 0x08 ``PASSING``, 0x10 ``GATE_DROP``, 0x18
 every counter whose flag it carries.
 
 Recovery counters sit at 0x70000 + 0x80 * i + 8 * k for recovery function
-``i`` 0 to 255 and kind ``k`` 1 to 8 (the ``WTS_FRER_*`` kinds). The
+``i`` 0 to 255 and kind ``k`` 1 to 9 (the ``WTS_FRER_*`` kinds, of which
+kind 9 ``LATENT_RESET`` counts latent error resets). The
 generated-frame counter of the generator of handle ``h`` (kind
 ``GEN_FRAME``) sits at 0x78000 + 8 * h for ``h`` 0 to 1023. Each
 ``frer_stat`` event increments the counter of its index and kind. The
@@ -540,23 +548,32 @@ windows not listed here answer SLVERR.
 Counter engines
 ~~~~~~~~~~~~~~~
 
-Each counter kind has its own engine with a two-port RAM, an 8-entry event
+Each counter kind has its own engine with one two-port RAM, an 8-entry event
 FIFO and a three-stage read-modify-write pipeline with forwarding, so every
-source can deliver one event per cycle to any counter, repeated counters
+source can deliver an event to any counter in any cycle, repeated counters
 included, in the same cycle as every other source. The queue drop counters
 have one engine per egress port, so one ``bm_drop`` event updates a queue of
 every port at once.
 
-Every engine also writes each updated counter into a second RAM, its read
-copy, in the same cycle as the first. A management read is served from the
-read copy in the cycle it reaches the engine and never waits for the event
-pipeline, so events are never held back and reads take the same time at any
-event load. The read copy holds whole 64-bit values, so a read returns a
-value the counter has held, never one with a carry half applied. The value
-includes every event that reached the ``wts_csr`` inputs at least 14 cycles
+A management read shares the RAM read port with the events. It takes the
+port in the cycle it reaches the engine, so it never waits for the event
+pipeline and reads take the same time at any event load. The event due in
+that cycle waits in the FIFO and is issued in the next free cycle. An engine
+therefore issues one event per cycle except in a cycle taken by a read of one
+of its own counters, and it catches up in every cycle without an event. No
+event is lost as long as the sources of an engine leave, for every read of
+one of its counters, one cycle without an event to that engine before eight
+such reads are outstanding. Because the slave executes one access at a time,
+an engine serves at most one read per access, and a master that waits for
+each response reads an engine at most once in 8 cycles (``csr_unit``).
+
+Each update writes the whole 64-bit value in one RAM write, so a read returns
+a value the counter has held, never one with a carry half applied. The value
+includes every event that reached the ``wts_csr`` inputs at least 16 cycles
 before the read request was accepted (one input register, at most 8 events
-queued ahead in the FIFO, and the pipeline) and none that arrived after the
-response. Two reads of one counter never go backwards.
+queued ahead in the FIFO, the pipeline, and one cycle taken by an earlier
+read) and none that arrived after the response. Two reads of one counter
+never go backwards.
 
 After ``rst_n`` every engine clears its RAM, one counter per cycle. The
 largest engine (FRER, 5,120 counters) takes 5,120 cycles, after which

@@ -11,6 +11,7 @@ module wts_csr_counter_chk #(
     input logic [ADDR_W-1:0] event_addr,
     input logic read_valid,
     input logic read_ack,
+    input logic issue_event,
     input logic fifo_full,
     input logic sweep_done
 );
@@ -37,6 +38,11 @@ module wts_csr_counter_chk #(
   assert property (read_ack |-> $past(read_valid))
   else $error("wts_csr_counter: read answered without a request");
 
+  // A read has the RAM port to itself
+  a_read_holds_event :
+  assert property (read_valid |-> !issue_event)
+  else $error("wts_csr_counter: event issued in the cycle of a read");
+
   c_read_under_load :
   cover property (read_valid && event_valid);
 
@@ -56,6 +62,7 @@ bind wts_csr_counter wts_csr_counter_chk #(
     .event_addr(event_addr),
     .read_valid(read_valid),
     .read_ack(read_ack),
+    .issue_event(issue_event),
     .fifo_full(fifo_full),
     .sweep_done(sweep_done)
 );

@@ -75,6 +75,9 @@ module wts_csr (
     frer_stat_valid,
     frer_stat,
     fdb_learn_fail,
+    tas_overrun_valid,
+    tas_overrun_port,
+    tas_overrun_class,
     ptp_irq_capture,
     ptp_irq_pps,
     tas_irq_change,
@@ -219,6 +222,9 @@ module wts_csr (
   input wire frer_stat_valid;
   input wire [WTS_FRERS_W-1:0] frer_stat;
   input wire fdb_learn_fail;
+  input wire tas_overrun_valid;
+  input wire [WTS_PORT_W-1:0] tas_overrun_port;
+  input wire [WTS_TC_W-1:0] tas_overrun_class;
   input wire [2-1:0] ptp_irq_capture;
   input wire ptp_irq_pps;
   input wire tas_irq_change;
@@ -556,6 +562,9 @@ module wts_csr (
       .frer_stat_valid(frer_stat_valid),
       .frer_stat(frer_stat),
       .fdb_learn_fail(fdb_learn_fail),
+      .tas_overrun_valid(tas_overrun_valid),
+      .tas_overrun_port(tas_overrun_port),
+      .tas_overrun_class(tas_overrun_class),
       .stat_init_done(stat_init_done)
   );
 

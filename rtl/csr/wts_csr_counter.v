@@ -63,7 +63,6 @@ module wts_csr_counter (
   reg [WTS_CNT_HALF_W-1:0] high_s3;
 
   wire [WTS_CNT_W-1:0] ram_rd_data;
-  wire [WTS_CNT_W-1:0] read_copy_data;
 
   // Queue events ahead of the update pipeline
   wts_fifo #(
@@ -81,10 +80,11 @@ module wts_csr_counter (
       .count(fifo_count)
   );
 
-  // Issue the oldest event, one per cycle
-  assign issue_event = sweep_done && !fifo_empty;
+  // Issue the oldest event, one per cycle. A management read takes the RAM
+  // read port in its own cycle, and the event due then waits in the FIFO.
+  assign issue_event = sweep_done && !fifo_empty && !read_valid;
 
-  // Answer management reads from the read copy, one cycle after the request
+  // Answer management reads one cycle after the request
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_s1 <= 1'b0;
@@ -173,37 +173,26 @@ module wts_csr_counter (
   wire [ADDR_W-1:0] ram_wr_addr = sweep_done ? op_addr_s2 : sweep_addr;
   wire [WTS_CNT_W-1:0] ram_wr_data = sweep_done ? {high_sum_s2, low_s2} : {WTS_CNT_W{1'b0}};
 
+  // Events and management reads share the read port. The write port stores
+  // whole 64-bit values, so a management read never sees a half-carried one.
+  wire ram_rd_en = issue_event || read_valid;
+  wire [ADDR_W-1:0] ram_rd_addr = read_valid ? read_addr : head_addr;
+
   wts_ram_1r1w #(
       .WIDTH(WTS_CNT_W),
       .DEPTH(DEPTH)
   ) u_counters (
       .clk(clk),
-      .rd_en(issue_event),
-      .rd_addr(head_addr),
+      .rd_en(ram_rd_en),
+      .rd_addr(ram_rd_addr),
       .rd_data(ram_rd_data),
       .wr_en(ram_wr_en),
       .wr_addr(ram_wr_addr),
       .wr_data(ram_wr_data)
   );
 
-  // Read copy, written with every update. A management read never waits for
-  // the event pipeline, and the copy holds whole 64-bit values, so a read sees
-  // a value the counter held and never a half-carried one.
-  wts_ram_1r1w #(
-      .WIDTH(WTS_CNT_W),
-      .DEPTH(DEPTH)
-  ) u_read_copy (
-      .clk(clk),
-      .rd_en(read_valid),
-      .rd_addr(read_addr),
-      .rd_data(read_copy_data),
-      .wr_en(ram_wr_en),
-      .wr_addr(ram_wr_addr),
-      .wr_data(ram_wr_data)
-  );
-
   assign read_ack  = read_valid_s1;
-  assign read_data = read_copy_data;
+  assign read_data = ram_rd_data;
   assign init_done = sweep_done;
 
 endmodule

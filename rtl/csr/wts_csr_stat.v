@@ -20,6 +20,9 @@ module wts_csr_stat (
     frer_stat_valid,
     frer_stat,
     fdb_learn_fail,
+    tas_overrun_valid,
+    tas_overrun_port,
+    tas_overrun_class,
     stat_init_done
 );
 
@@ -40,6 +43,7 @@ module wts_csr_stat (
   localparam integer OCTET_W = WTS_LEN_W + 1;
   localparam [SLOT_W-1:0] DROP_SLOT = WTS_STAT_DROP_BASE[9:3];
   localparam [SLOT_W-1:0] QUEUE_SLOT = WTS_STAT_QUEUE_DROP_BASE[9:3];
+  localparam [SLOT_W-1:0] OVERRUN_SLOT = WTS_STAT_TX_OVERRUN_BASE[9:3];
   localparam [SLOT_W-1:0] NUM_REASON_SLOTS = WTS_NUM_REASONS[SLOT_W-1:0];
   localparam [SLOT_W-1:0] NUM_TC_SLOTS = WTS_NUM_TC[SLOT_W-1:0];
   localparam [6:0] PORT_LIMIT = NUM_PORTS[6:0];
@@ -47,6 +51,8 @@ module wts_csr_stat (
   localparam [2:0] FILTER_SLOT_LIMIT = 3'd5;
   localparam [WTS_PORT_W-1:0] EVENT_PORT_LIMIT = NUM_PORTS[WTS_PORT_W-1:0];
   localparam integer QUEUE_ADDR_W = PORT_IDX_W + WTS_TC_W;
+  localparam integer OVERRUN_DEPTH = NUM_PORTS * WTS_NUM_TC;
+  localparam integer OVERRUN_ADDR_W = $clog2(OVERRUN_DEPTH);
 
   input wire clk;
   input wire rst_n;
@@ -70,6 +76,9 @@ module wts_csr_stat (
   input wire frer_stat_valid;
   input wire [WTS_FRERS_W-1:0] frer_stat;
   input wire fdb_learn_fail;
+  input wire tas_overrun_valid;
+  input wire [WTS_PORT_W-1:0] tas_overrun_port;
+  input wire [WTS_TC_W-1:0] tas_overrun_class;
   output wire stat_init_done;
 
   reg rx_valid_q;
@@ -92,6 +101,9 @@ module wts_csr_stat (
   reg [WTS_FRERS_W-1:0] frer_q;
   /* verilator lint_on UNUSEDSIGNAL */
   reg learn_fail_q;
+  reg overrun_valid_q;
+  reg [PORT_IDX_W-1:0] overrun_port_q;
+  reg [WTS_TC_W-1:0] overrun_class_q;
 
   // Register the event inputs
   always @(posedge clk or negedge rst_n) begin
@@ -103,6 +115,7 @@ module wts_csr_stat (
       psfp_valid_q <= 1'b0;
       frer_valid_q <= 1'b0;
       learn_fail_q <= 1'b0;
+      overrun_valid_q <= 1'b0;
     end else begin
       rx_valid_q <= rx_stat_valid && (rx_stat[WTS_RXS_PORT_LSB+:WTS_PORT_W] < EVENT_PORT_LIMIT);
       tx_valid_q <= tx_stat_valid && (tx_stat[WTS_TXS_PORT_LSB+:WTS_PORT_W] < EVENT_PORT_LIMIT);
@@ -112,6 +125,7 @@ module wts_csr_stat (
       psfp_valid_q <= psfp_stat_valid;
       frer_valid_q <= frer_stat_valid;
       learn_fail_q <= fdb_learn_fail;
+      overrun_valid_q <= tas_overrun_valid && (tas_overrun_port < EVENT_PORT_LIMIT);
     end
   end
 
@@ -121,6 +135,8 @@ module wts_csr_stat (
     drop_q <= bm_drop;
     psfp_q <= psfp_stat;
     frer_q <= frer_stat;
+    overrun_port_q <= tas_overrun_port[0+:PORT_IDX_W];
+    overrun_class_q <= tas_overrun_class;
   end
 
   // Split events into lanes
@@ -141,6 +157,8 @@ module wts_csr_stat (
       ? FRER_RECOVERY_DEPTH[FRER_ADDR_W-1:0] + {{(FRER_ADDR_W - WTS_FRERS_INDEX_W) {1'b0}},
         frer_q[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W]}
       : {{(FRER_ADDR_W - 12) {1'b0}}, frer_q[WTS_FRERS_INDEX_LSB+:8], frer_q[WTS_FRERS_KIND_LSB+:4]};
+
+  wire [OVERRUN_ADDR_W-1:0] overrun_addr = {overrun_port_q, overrun_class_q};
 
   reg lane_read_valid[0:WTS_CNT_LANES-1];
   reg [WTS_CNT_ADDR_W-1:0] lane_read_addr;
@@ -501,6 +519,23 @@ module wts_csr_stat (
       .init_done(lane_init_done[WTS_LANE_FRER])
   );
 
+  // Transmission overruns per egress port and class
+  wts_csr_counter #(
+      .DEPTH(OVERRUN_DEPTH),
+      .INC_W(1)
+  ) u_tx_overrun (
+      .clk(clk),
+      .rst_n(rst_n),
+      .event_valid(overrun_valid_q),
+      .event_addr(overrun_addr),
+      .event_inc(1'b1),
+      .read_valid(lane_read_valid[WTS_LANE_TX_OVERRUN]),
+      .read_addr(lane_read_addr[0+:OVERRUN_ADDR_W]),
+      .read_ack(lane_read_ack[WTS_LANE_TX_OVERRUN]),
+      .read_data(lane_read_data[WTS_LANE_TX_OVERRUN]),
+      .init_done(lane_init_done[WTS_LANE_TX_OVERRUN])
+  );
+
   // Learning failures
   wts_csr_counter #(
       .DEPTH(1),
@@ -540,6 +575,7 @@ module wts_csr_stat (
   wire [SLOT_W-1:0] port_slot = access_addr[9:3];
   wire [SLOT_W-1:0] drop_reason = port_slot - DROP_SLOT;
   wire [SLOT_W-1:0] queue_tc = port_slot - QUEUE_SLOT;
+  wire [SLOT_W-1:0] overrun_tc = port_slot - OVERRUN_SLOT;
   wire [PORT_IDX_W-1:0] decode_port = stat_port[0+:PORT_IDX_W];
   wire [2:0] filter_slot = access_addr[5:3];
   wire [3:0] frer_kind = access_addr[6:3];
@@ -593,6 +629,11 @@ module wts_csr_stat (
         decode_lane = WTS_LANE_QUEUE_DROP[WTS_LANE_ID_W-1:0];
         decode_lane_addr = {
           {(WTS_CNT_ADDR_W - QUEUE_ADDR_W) {1'b0}}, decode_port, queue_tc[0+:WTS_TC_W]
+        };
+      end else if (overrun_tc < NUM_TC_SLOTS) begin
+        decode_lane = WTS_LANE_TX_OVERRUN[WTS_LANE_ID_W-1:0];
+        decode_lane_addr = {
+          {(WTS_CNT_ADDR_W - QUEUE_ADDR_W) {1'b0}}, decode_port, overrun_tc[0+:WTS_TC_W]
         };
       end else begin
         decode_mapped = 1'b0;

@@ -26,7 +26,7 @@ localparam integer WTS_TBL_STATUS_CODE_LSB = 4;
 // Statistics sizes
 localparam integer WTS_STAT_FILTERS = 1024;
 localparam integer WTS_STAT_FRER_INDICES = 256;
-localparam integer WTS_STAT_FRER_KINDS = 9;
+localparam integer WTS_STAT_FRER_KINDS = 10;
 localparam integer WTS_STAT_FRER_SLOTS = 16;
 localparam integer WTS_STAT_REASON_SLOTS = 32;
 
@@ -47,7 +47,7 @@ localparam integer WTS_CNT_FIFO_DEPTH = 8;
 localparam integer WTS_CNT_W = 64;
 localparam integer WTS_CNT_HALF_W = 32;
 localparam integer WTS_CNT_ADDR_W = 13;
-localparam integer WTS_CNT_LANES = 21;
+localparam integer WTS_CNT_LANES = 22;
 localparam integer WTS_LANE_RX_FRAMES = 0;
 localparam integer WTS_LANE_RX_OCTETS = 1;
 localparam integer WTS_LANE_RX_FCS = 2;
@@ -69,6 +69,7 @@ localparam integer WTS_LANE_LEARN = 17;
 localparam integer WTS_LANE_QUEUE_DROP = 18;
 localparam integer WTS_LANE_TX_DISCARDS = 19;
 localparam integer WTS_LANE_PORT_DOWN = 20;
+localparam integer WTS_LANE_TX_OVERRUN = 21;
 localparam integer WTS_LANE_ID_W = 5;
 
 // Statistics windows for the high-word snapshot

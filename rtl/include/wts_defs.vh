@@ -288,6 +288,7 @@ localparam [3:0] WTS_FRER_LOST = 4'd5;
 localparam [3:0] WTS_FRER_TAGLESS = 4'd6;
 localparam [3:0] WTS_FRER_RESET = 4'd7;
 localparam [3:0] WTS_FRER_LATENT_ERROR = 4'd8;
+localparam [3:0] WTS_FRER_LATENT_RESET = 4'd9;
 
 // Header pipeline latencies, in cycles (even, so slot phases line up)
 localparam integer WTS_PRS_LATENCY = 6;

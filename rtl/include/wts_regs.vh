@@ -173,6 +173,7 @@ localparam [9:0] WTS_STAT_TX_ERRORS = 10'h048;
 localparam [9:0] WTS_STAT_TX_DISCARDS = 10'h050;
 localparam [9:0] WTS_STAT_DROP_BASE = 10'h080;
 localparam [9:0] WTS_STAT_QUEUE_DROP_BASE = 10'h200;
+localparam [9:0] WTS_STAT_TX_OVERRUN_BASE = 10'h240;
 
 // Per-filter statistics at WTS_WIN_STAT_FILTER + filter * WTS_STAT_FILTER_STRIDE
 localparam [5:0] WTS_STAT_FILTER_MATCHING = 6'h00;

@@ -153,6 +153,7 @@
 #define WTS_STAT_TX_DISCARDS           0x50u
 #define WTS_STAT_DROP_BASE             0x80u
 #define WTS_STAT_QUEUE_DROP_BASE       0x200u
+#define WTS_STAT_TX_OVERRUN_BASE       0x240u
 #define WTS_STAT_FILTER_MATCHING       0x0u
 #define WTS_STAT_FILTER_PASSING        0x8u
 #define WTS_STAT_FILTER_GATE_DROP      0x10u
@@ -181,7 +182,7 @@
 #define WTS_TBL_STATUS_CODE_LSB 4u
 #define WTS_STAT_FILTERS        1024u
 #define WTS_STAT_FRER_INDICES   256u
-#define WTS_STAT_FRER_KINDS     9u
+#define WTS_STAT_FRER_KINDS     10u
 
 /* Speed codes, verify status, drop reasons and recovery counter kinds */
 #define WTS_SPEED_1G           0u
@@ -220,6 +221,7 @@
 #define WTS_FRER_TAGLESS       6u
 #define WTS_FRER_RESET         7u
 #define WTS_FRER_LATENT_ERROR  8u
+#define WTS_FRER_LATENT_RESET  9u
 
 /* Time base window (wts_ptp) */
 #define WTS_PTP_REG_CTRL             0x0u
@@ -444,6 +446,7 @@
 #define WTS_STAT_PORT(port, counter) (WTS_WIN_STAT_PORT + (port) * WTS_STAT_PORT_STRIDE + (counter))
 #define WTS_STAT_DROP(port, reason) WTS_STAT_PORT((port), WTS_STAT_DROP_BASE + (reason) * 8u)
 #define WTS_STAT_QUEUE_DROP(port, tc) WTS_STAT_PORT((port), WTS_STAT_QUEUE_DROP_BASE + (tc) * 8u)
+#define WTS_STAT_TX_OVERRUN(port, tc) WTS_STAT_PORT((port), WTS_STAT_TX_OVERRUN_BASE + (tc) * 8u)
 #define WTS_STAT_FILTER(filter, counter) \
   (WTS_WIN_STAT_FILTER + (filter) * WTS_STAT_FILTER_STRIDE + (counter))
 #define WTS_STAT_FRER(index, kind) (WTS_WIN_STAT_FRER + (index) * WTS_STAT_FRER_STRIDE + (kind) * 8u)

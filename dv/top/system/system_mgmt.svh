@@ -334,10 +334,10 @@ task automatic test_axil();
 
   // Addresses that every section leaves unmapped
   note("SLVERR for unmapped addresses of every window");
-  holes = '{bench.port_stat(0, 10'h058), bench.port_stat(0, 10'h110), bench.port_stat(0, 10'h240),
+  holes = '{bench.port_stat(0, 10'h058), bench.port_stat(0, 10'h110), bench.port_stat(0, 10'h280),
             bench.port_stat(NUM_PORTS - 1, 10'h3FC), WTS_WIN_STAT_FILTER + 20'h28,
             WTS_WIN_STAT_FILTER + 20'(1023 * WTS_STAT_FILTER_STRIDE + 'h38),
-            WTS_WIN_STAT_FRER + 20'h0, WTS_WIN_STAT_FRER + 20'h48, 20'h7C000, WTS_WIN_FRER,
+            WTS_WIN_STAT_FRER + 20'h0, WTS_WIN_STAT_FRER + 20'h50, 20'h7C000, WTS_WIN_FRER,
             WTS_WIN_FRER + 20'hFFFC, 20'h21000, WTS_WIN_PSFP + 20'hFFFC,
             tas_reg(0, 12'h054), tas_reg(NUM_PORTS, 12'h000), ptp_reg(12'h008), ptp_reg(12'h0B4),
             WTS_WIN_TX + 20'h004, WTS_WIN_TX + 20'h030, WTS_WIN_TABLE + 20'h00C,

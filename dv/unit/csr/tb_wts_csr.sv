@@ -16,6 +16,11 @@ module tb_wts_csr;
   localparam int COUNTER_READ_BOUND = 8;
   localparam int WRITE_BOUND = 8;
   localparam int QUEUED_BOUND = 16;
+  // Events that reach the inputs this many cycles before a counter read is
+  // accepted are in the value it returns
+  localparam int INCLUDE_CYCLES = 16;
+
+  longint unsigned cycle;
 
   logic clk;
   logic rst_n;
@@ -77,6 +82,9 @@ module tb_wts_csr;
   logic [WTS_PSFPS_W-1:0] psfp_stat;
   logic frer_stat_valid;
   logic [WTS_FRERS_W-1:0] frer_stat;
+  logic tas_overrun_valid;
+  logic [WTS_PORT_W-1:0] tas_overrun_port;
+  logic [WTS_TC_W-1:0] tas_overrun_class;
   logic fdb_learn_fail;
   logic [1:0] ptp_irq_capture;
   logic ptp_irq_pps;
@@ -183,6 +191,9 @@ module tb_wts_csr;
       .frer_stat_valid(frer_stat_valid),
       .frer_stat(frer_stat),
       .fdb_learn_fail(fdb_learn_fail),
+      .tas_overrun_valid(tas_overrun_valid),
+      .tas_overrun_port(tas_overrun_port),
+      .tas_overrun_class(tas_overrun_class),
       .ptp_irq_capture(ptp_irq_capture),
       .ptp_irq_pps(ptp_irq_pps),
       .tas_irq_change(tas_irq_change),
@@ -385,8 +396,32 @@ module tb_wts_csr;
     else model[addr] = amount;
   endfunction
 
+  // Counter whose value the read loop follows, and the share of its source's
+  // events sent to it
+  logic [19:0] watch_addr;
+  int watch_share;
+  longint unsigned watch_at[longint unsigned];
+
+  // A counter read takes its engine's RAM port for one cycle, and the engine
+  // asks its sources for one cycle without an event in return. The sources
+  // leave out the cycle in which a read starts.
+  wire read_takes_port = dut.u_stat.read_start && dut.u_stat.init_done_q;
+
+  // One event sent by a test outside the random traffic, counted by the test
+  bit inject_frer;
+  logic [7:0] inject_index;
+  logic [3:0] inject_kind;
+
+  task automatic frer_inject(input int index, input logic [3:0] kind);
+    inject_index = 8'(index);
+    inject_kind = kind;
+    inject_frer = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+  endtask
+
   function automatic bit fire();
-    return traffic_on && (($urandom % 100) < traffic_rate);
+    return traffic_on && !read_takes_port && (($urandom % 100) < traffic_rate);
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -397,6 +432,7 @@ module tb_wts_csr;
       psfp_stat_valid <= 1'b0;
       frer_stat_valid <= 1'b0;
       fdb_learn_fail <= 1'b0;
+      tas_overrun_valid <= 1'b0;
       last_rx_port <= '0;
       last_filter <= '0;
     end else begin
@@ -410,6 +446,7 @@ module tb_wts_csr;
       logic [9:0] filter;
       logic [7:0] index;
       logic [3:0] kind;
+      logic [2:0] tc;
       int pick;
 
       rx_stat_valid   <= 1'b0;
@@ -418,6 +455,7 @@ module tb_wts_csr;
       psfp_stat_valid <= 1'b0;
       frer_stat_valid <= 1'b0;
       fdb_learn_fail  <= 1'b0;
+      tas_overrun_valid <= 1'b0;
 
       // Receive: half the events repeat the last port to hit forwarding
       if (fire()) begin
@@ -545,6 +583,10 @@ module tb_wts_csr;
       if (fire()) begin
         index = 8'($urandom % TEST_FRER);
         kind = 4'($urandom % WTS_STAT_FRER_KINDS);
+        if (watch_addr[19:15] == WTS_WIN_STAT_FRER[19:15] && ($urandom % 100) < watch_share) begin
+          index = watch_addr[14:7];
+          kind  = watch_addr[6:3];
+        end
         fr = '0;
         fr[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] = 10'(index);
         fr[WTS_FRERS_RECOVERY_LSB] = (kind != WTS_FRER_GEN_FRAME);
@@ -556,12 +598,41 @@ module tb_wts_csr;
         else count(WTS_WIN_STAT_FRER + index * WTS_STAT_FRER_STRIDE + kind * 8, 1);
       end
 
+      if (inject_frer) begin
+        fr = '0;
+        fr[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] = 10'(inject_index);
+        fr[WTS_FRERS_RECOVERY_LSB] = 1'b1;
+        fr[WTS_FRERS_KIND_LSB+:4] = inject_kind;
+        frer_stat_valid <= 1'b1;
+        frer_stat <= fr;
+        inject_frer = 1'b0;
+      end
+
       // Learning failures
       if (fire()) begin
         fdb_learn_fail <= 1'b1;
         event_count++;
         count({8'h00, WTS_REG_LEARN_FAIL_LO}, 1);
       end
+
+      // Transmission overruns, with ports past NUM_PORTS now and then
+      if (fire()) begin
+        port = 4'($urandom % (NUM_PORTS + 1));
+        tc = 3'($urandom);
+        if (watch_addr[19:17] == WTS_WIN_STAT_PORT[19:17] &&
+            watch_addr[9:0] >= WTS_STAT_TX_OVERRUN_BASE && ($urandom % 100) < watch_share) begin
+          port = watch_addr[13:10];
+          tc = watch_addr[5:3];
+        end
+        tas_overrun_valid <= 1'b1;
+        tas_overrun_port <= port;
+        tas_overrun_class <= tc;
+        event_count++;
+        if (port < NUM_PORTS) count(port_counter(port, WTS_STAT_TX_OVERRUN_BASE + 10'(tc) * 8), 1);
+      end
+
+      // Follow one counter for the read loop
+      if (watch_share != 0) watch_at[cycle] = model.exists(watch_addr) ? model[watch_addr] : 0;
     end
   end
 
@@ -1013,7 +1084,6 @@ module tb_wts_csr;
     $display("test: counter carry and wrap");
     for (int p = 0; p < 3; p++) begin
       dut.u_stat.u_rx_octets.u_counters.g_behavioural.mem[p] = preset[p];
-      dut.u_stat.u_rx_octets.u_read_copy.g_behavioural.mem[p] = preset[p];
       model[port_counter(p, WTS_STAT_RX_OCTETS)] = preset[p];
     end
     traffic_rate = 100;
@@ -1024,15 +1094,167 @@ module tb_wts_csr;
     compare_counters("carry");
   endtask
 
+  // Read one counter back to back while its engine takes an event in every
+  // cycle it allows, a share of them for the counter read. Every value must
+  // lie between the count of the events that reached the inputs
+  // INCLUDE_CYCLES before the request and the count at the response.
+  // Closest two counter reads that took an engine's port
+  int port_gap_min;
+  longint unsigned port_taken_at;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_gap_min  <= 1000;
+      port_taken_at <= 0;
+    end else if (read_takes_port) begin
+      if (port_taken_at != 0 && int'(cycle - port_taken_at) < port_gap_min)
+        port_gap_min <= int'(cycle - port_taken_at);
+      port_taken_at <= cycle;
+    end
+  end
+
+  task automatic test_counter_read_loop(input logic [19:0] addr, input string name,
+                                        input bit low_only);
+    longint unsigned last = 0;
+    int worst_read = 0;
+    int worst_lag = -1000;
+    int late = 0;
+    int wrong = 0;
+    int reads = 0;
+    int min_gap = 1000;
+    longint unsigned last_start = 0;
+    $display("test: read loop on %s (0x%05x) at full event load", name, addr);
+    watch_at.delete();
+    watch_addr  = addr;
+    watch_share = 30;
+    traffic_rate = 100;
+    traffic_on = 1'b1;
+    wait_cycles(20);
+    for (int k = 0; k < 300; k++) begin
+      longint unsigned start;
+      longint unsigned done;
+      longint unsigned low_bound;
+      longint unsigned high_bound;
+      axil_read(addr, data, resp);
+      start = read_start_cycle;
+      done = start + longint'(last_read_latency);
+      if (k != 0 && int'(start - last_start) < min_gap) min_gap = int'(start - last_start);
+      last_start = start;
+      if (last_read_latency > COUNTER_READ_BOUND) late++;
+      if (last_read_latency > worst_read) worst_read = last_read_latency;
+      if (low_only) value[63:32] = watch_at[done-1][63:32];
+      else axil_read(addr + 20'd4, value[63:32], resp);
+      value[31:0] = data;
+      reads++;
+
+      // An event driven in cycle c reaches the inputs in cycle c + 1
+      low_bound = watch_at[start-INCLUDE_CYCLES-1];
+      high_bound = watch_at[done-1];
+      if (value < low_bound || value > high_bound || value < last) begin
+        wrong++;
+        if (wrong < 5)
+          $display("  read %0d at cycle %0d got %0d, expected %0d to %0d, previous %0d", k, start,
+                   value, low_bound, high_bound, last);
+      end
+      for (longint unsigned c = start - 40; c < done; c++) begin
+        if (watch_at[c] > value) begin
+          if (int'(start) - int'(c + 1) > worst_lag) worst_lag = int'(start) - int'(c + 1);
+          break;
+        end
+      end
+      last = value;
+      if (k % 100 == 99) $display("  %0d reads done at cycle %0d", k + 1, cycle);
+    end
+    traffic_on  = 1'b0;
+    watch_share = 0;
+    $display("  %0d reads, worst read %0d cycles (bound %0d), reads every %0d cycles or more",
+             reads, worst_read, COUNTER_READ_BOUND, min_gap);
+    $display("  latest event left out arrived %0d cycles before its read (bound %0d)", worst_lag,
+             INCLUDE_CYCLES);
+    $display("  closest two reads of any engine so far %0d cycles apart", port_gap_min);
+    check(late == 0, $sformatf("%s: %0d reads over their bound", name, late));
+    check(wrong == 0, $sformatf("%s: %0d reads outside the counted events", name, wrong));
+    check(worst_lag < INCLUDE_CYCLES, $sformatf("%s: event %0d cycles old left out", name,
+                                                worst_lag));
+    check(model.exists(addr) && model[addr] > 500, $sformatf("%s: counter reached %0d", name,
+                                                               model.exists(addr) ? model[addr] : 0));
+    wait_cycles(40);
+    compare_counters(name);
+  endtask
+
+  // Read a counter whose low word is all ones while one event carries into
+  // the high word, with the event moved across the read cycle by cycle. Each
+  // read returns the value before or after the carry, never one half of it,
+  // and the high word comes from the snapshot of the same value.
+  task automatic test_counter_read_carry();
+    logic [19:0] addr = WTS_WIN_STAT_FRER + 5 * WTS_STAT_FRER_STRIDE + 8 * WTS_FRER_LOST;
+    int slot = 5 * WTS_STAT_FRER_SLOTS + WTS_FRER_LOST;
+    longint unsigned preset = 64'h0000_0002_FFFF_FFFF;
+    int old_value = 0;
+    int new_value = 0;
+    int wrong = 0;
+    int met_carry = 0;
+    logic [31:0] high;
+    $display("test: low-word read while an event carries into the high word");
+    for (int offset = -12; offset < 6; offset++) begin
+      bit carry_seen = 1'b0;
+      wait_cycles(20);
+      dut.u_stat.u_frer.u_counters.g_behavioural.mem[slot] = preset;
+      model[addr] = preset + 1;
+      fork
+        begin
+          if (offset < 0) repeat (-offset) @(negedge clk);
+          axil_read(addr, data, resp);
+        end
+        begin
+          // Send the event offset cycles after the read request
+          if (offset > 0) repeat (offset) @(negedge clk);
+          frer_inject(5, WTS_FRER_LOST);
+        end
+        begin
+          // Note a carrying update in flight in the cycle the read takes the port
+          repeat (30) begin
+            @(posedge clk);
+            if (dut.u_stat.u_frer.read_valid && (dut.u_stat.u_frer.op_valid_s2 &&
+                dut.u_stat.u_frer.carry_s2 || dut.u_stat.u_frer.op_valid_s1 &&
+                dut.u_stat.u_frer.op_addr_s1 == 13'(slot)))
+              carry_seen = 1'b1;
+          end
+        end
+      join
+      axil_read(addr + 20'd4, high, resp);
+      value = {high, data};
+      if (value == preset) old_value++;
+      else if (value == preset + 1) new_value++;
+      else wrong++;
+      if (carry_seen) met_carry++;
+      if (carry_seen)
+        $display("  event %0d cycles after the request: read 0x%016x, carry under way at the read",
+                 offset, value);
+      else $display("  event %0d cycles after the request: read 0x%016x", offset, value);
+    end
+    check(wrong == 0, $sformatf("%0d reads returned a half-carried value", wrong));
+    check(old_value > 0 && new_value > 0, $sformatf("reads before the carry %0d, after %0d", old_value, new_value));
+    check(met_carry > 0, "a read met the carry in flight");
+    axil_read64(addr, value, resp);
+    check(value == preset + 1, $sformatf("counter after the carry 0x%016x", value));
+  endtask
+
   task automatic test_counter_map();
     $display("test: statistics address map");
     expect_read(port_counter(NUM_PORTS, WTS_STAT_RX_FRAMES), 0, WTS_AXI_SLVERR, "port 12");
     expect_read(port_counter(0, 10'h058), 0, WTS_AXI_SLVERR, "port hole");
     expect_read(port_counter(0, WTS_STAT_DROP_BASE + WTS_NUM_REASONS * 8), 0, WTS_AXI_SLVERR,
                 "reason past the last");
-    expect_read(port_counter(0, WTS_STAT_QUEUE_DROP_BASE + 8 * 8), 0, WTS_AXI_SLVERR, "class 8");
+    expect_read(port_counter(0, WTS_STAT_QUEUE_DROP_BASE + 8 * 8), 0, WTS_AXI_OKAY,
+                "queue class 8 is TX_OVERRUN[0]");
     expect_read(WTS_WIN_STAT_FILTER + 20'h28, 0, WTS_AXI_SLVERR, "filter slot 5");
-    expect_read(WTS_WIN_STAT_FRER + 9 * 8, 0, WTS_AXI_SLVERR, "frer kind 9");
+    expect_read(WTS_WIN_STAT_FRER + 10 * 8, 0, WTS_AXI_SLVERR, "frer kind 10");
+    expect_read(WTS_WIN_STAT_FRER + 9 * 8, 0, WTS_AXI_OKAY, "frer kind 9, latent resets");
+    expect_read(port_counter(0, WTS_STAT_TX_OVERRUN_BASE + 8 * 8), 0, WTS_AXI_SLVERR,
+                "overrun class 8");
+    expect_read(port_counter(NUM_PORTS - 1, WTS_STAT_TX_OVERRUN_BASE + 8 * 7), 0, WTS_AXI_OKAY,
+                "overrun class 7 of the last port");
     expect_read(WTS_WIN_STAT_FRER, 0, WTS_AXI_SLVERR, "frer kind 0 in the recovery block");
     expect_read(WTS_WIN_STAT_GEN + 20'h2000, 0, WTS_AXI_SLVERR, "generator 1024");
     expect_read(20'h80000, 0, WTS_AXI_SLVERR, "above the map");
@@ -1045,9 +1267,7 @@ module tb_wts_csr;
     logic [31:0] high;
     $display("test: high-word snapshot");
     dut.u_stat.u_frer.u_counters.g_behavioural.mem[3*16+2] = 64'h1111_2222_3333_4444;
-    dut.u_stat.u_frer.u_read_copy.g_behavioural.mem[3*16+2] = 64'h1111_2222_3333_4444;
     dut.u_stat.u_frer.u_counters.g_behavioural.mem[4*16+2] = 64'h5555_6666_7777_8888;
-    dut.u_stat.u_frer.u_read_copy.g_behavioural.mem[4*16+2] = 64'h5555_6666_7777_8888;
     axil_read(WTS_WIN_STAT_FRER + 3 * WTS_STAT_FRER_STRIDE + 16, data, resp);
     check(data == 32'h3333_4444, "low word");
     axil_read(WTS_WIN_STAT_FRER + 4 * WTS_STAT_FRER_STRIDE + 16, data, resp);
@@ -1057,9 +1277,7 @@ module tb_wts_csr;
     axil_read(WTS_WIN_STAT_FRER + 4 * WTS_STAT_FRER_STRIDE + 20, high, resp);
     check(high == 32'h5555_6666, "other windows keep their own snapshot");
     dut.u_stat.u_frer.u_counters.g_behavioural.mem[3*16+2] = 64'h0;
-    dut.u_stat.u_frer.u_read_copy.g_behavioural.mem[3*16+2] = 64'h0;
     dut.u_stat.u_frer.u_counters.g_behavioural.mem[4*16+2] = 64'h0;
-    dut.u_stat.u_frer.u_read_copy.g_behavioural.mem[4*16+2] = 64'h0;
   endtask
 
   task automatic test_order();
@@ -1093,7 +1311,6 @@ module tb_wts_csr;
   endtask
 
   // Measure every access from its first valid cycle to its response
-  longint unsigned cycle;
   longint unsigned read_start_cycle;
   longint unsigned write_start_cycle;
   bit read_open;
@@ -1141,6 +1358,9 @@ module tb_wts_csr;
     passed = 0;
     failed = 0;
     event_count = 0;
+    inject_frer = 1'b0;
+    watch_addr = '0;
+    watch_share = 0;
     axil_init();
     unit_delay = '{default: 2};
     owner_init = '0;
@@ -1175,6 +1395,13 @@ module tb_wts_csr;
     test_counters_busy_reads(100);
     test_counter_read_bound();
     test_counter_carry();
+    test_counter_read_carry();
+    test_counter_read_loop(WTS_WIN_STAT_FRER + 3 * WTS_STAT_FRER_STRIDE + 8 * WTS_FRER_PASSED,
+                           "recovery 3 PASSED", 1'b0);
+    test_counter_read_loop(port_counter(4, WTS_STAT_TX_OVERRUN_BASE + 8 * 6), "port 4 TX_OVERRUN[6]",
+                           1'b0);
+    test_counter_read_loop(WTS_WIN_STAT_FRER + 7 * WTS_STAT_FRER_STRIDE + 8 * WTS_FRER_LOST,
+                           "recovery 7 LOST, low words only", 1'b1);
     check(csr_init_done, "csr_init_done with every unit done");
     $display("tb_wts_csr: %0d events injected", event_count);
     $display("%0d passed, %0d failed", passed, failed);

@@ -32,6 +32,10 @@ module tb_wts_regs_hdr;
     input int port,
     input int tc
   );
+  import "DPI-C" function longint wts_hdr_stat_tx_overrun(
+    input int port,
+    input int tc
+  );
   import "DPI-C" function longint wts_hdr_stat_filter(
     input int filter,
     input int counter
@@ -95,6 +99,10 @@ module tb_wts_regs_hdr;
               ) == WTS_WIN_STAT_PORT + port * WTS_STAT_PORT_STRIDE + WTS_STAT_QUEUE_DROP_BASE +
                   tc * 8,
               "WTS_STAT_QUEUE_DROP");
+        check(wts_hdr_stat_tx_overrun(port, tc
+              ) == WTS_WIN_STAT_PORT + port * WTS_STAT_PORT_STRIDE + WTS_STAT_TX_OVERRUN_BASE +
+                  tc * 8,
+              "WTS_STAT_TX_OVERRUN");
       end
       for (int reason = 0; reason < WTS_NUM_REASONS; reason++) begin
         check(

@@ -34,6 +34,7 @@ long long wts_hdr_port_reg(int port, int reg) { return WTS_PORT_REG(port, reg); 
 long long wts_hdr_class_reg(int port, int tc, int reg) { return WTS_CLASS_REG(port, tc, reg); }
 long long wts_hdr_stat_drop(int port, int reason) { return WTS_STAT_DROP(port, reason); }
 long long wts_hdr_stat_queue_drop(int port, int tc) { return WTS_STAT_QUEUE_DROP(port, tc); }
+long long wts_hdr_stat_tx_overrun(int port, int tc) { return WTS_STAT_TX_OVERRUN(port, tc); }
 long long wts_hdr_stat_filter(int filter, int counter) { return WTS_STAT_FILTER(filter, counter); }
 long long wts_hdr_stat_frer(int index, int kind) { return WTS_STAT_FRER(index, kind); }
 long long wts_hdr_tas_reg(int port, int reg) { return WTS_TAS_REG(port, reg); }
