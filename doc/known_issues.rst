@@ -162,9 +162,6 @@ Weaknesses
   that frame's check.
 - A frame dropped at its end record (receive error or maximum SDU) still
   consumes a sequence number of its generator.
-- Latent error detection does not count its resets, because the statistics
-  map has no counter kind for them, so the latent error reset counter of
-  IEEE 802.1CB is missing.
 - A latent error timer that the scan reaches two or more periods after its
   due time acts once and restarts its due times from then. With a period
   of a few microseconds, or while recovery frames of other functions hold

@@ -202,7 +202,8 @@ Two timers act on ``D``. Both start at the table write and are disabled by
        pulse of ``frer_irq_latent``. ``D`` is not changed.
    * - Reset
      - Every ``reset_period`` times 256 us after the write
-     - ``D`` becomes 0
+     - ``D`` becomes 0, and one ``LATENT_RESET`` event is sent (the latent
+       error reset count of IEEE 802.1CB)
 
 The comparison is strict and takes the magnitude, so ``D`` equal to
 ``limit`` or to ``-limit`` is no error, ``limit + 1`` and ``-limit - 1`` are,
@@ -226,8 +227,8 @@ for that long.
 The reset timer of step 1 does not touch ``D`` or the latent error timers,
 and a test runs on the stored ``D`` while take-any is set. For a frame, the
 latent error event follows the frame's own events and
-``frer_irq_latent`` pulses in the cycle of its ``frer_end``. The standard's
-count of latent error resets is not kept.
+``frer_irq_latent`` pulses in the cycle of its ``frer_end``. A timer that
+acts once for several periods behind sends one ``LATENT_RESET`` event.
 
 Statistics
 ''''''''''
@@ -235,7 +236,7 @@ Statistics
 Recovery events carry ``recovery`` 1 and ``index`` set to the function
 number. The events of one operation leave in the order ``RESET``, then
 ``PASSED``, ``DISCARDED``, ``ROGUE`` or ``TAGLESS``, then ``OUT_OF_ORDER``,
-then the ``LOST`` events, then ``LATENT_ERROR``. The events of one function
+then the ``LOST`` events, then ``LATENT_ERROR``, then ``LATENT_RESET``. The events of one function
 keep the order of its frames. They share ``frer_stat`` with the generation events through a queue
 of 16 frames and use the cycles that generation leaves free, so they can
 lag the end record by some cycles. The queue drains one event per free

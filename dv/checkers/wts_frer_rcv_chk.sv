@@ -28,6 +28,7 @@ module wts_frer_rcv_chk (
     reset_due_o3,
     event_kind_o3,
     event_latent_o3,
+    event_latent_reset_o3,
     rcv_event_valid,
     rcv_event,
     rcv_irq_latent
@@ -63,6 +64,7 @@ module wts_frer_rcv_chk (
   input logic reset_due_o3;
   input logic [3:0] event_kind_o3;
   input logic event_latent_o3;
+  input logic event_latent_reset_o3;
   input logic rcv_event_valid;
   input logic [WTS_RCV_EV_W-1:0] rcv_event;
   input logic rcv_irq_latent;
@@ -142,6 +144,10 @@ module wts_frer_rcv_chk (
   a_latent_test :
   assert property (@(posedge clk) disable iff (!rst_n)
       operation |-> event_latent_o3 == (test_due_o3 && diff_size > 17'(cfg_limit_o3)));
+  a_latent_reset_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (frame_o3 || scrub_o3) |-> event_latent_reset_o3 == (operation && reset_due_o3));
+
   a_latent_difference :
   assert property (@(posedge clk) disable iff (!rst_n)
       operation |-> next_diff_o3 == diff_expected[WTS_RCV_DIFF_W-1:0]);
@@ -185,6 +191,7 @@ bind wts_frer_rcv wts_frer_rcv_chk u_frer_rcv_chk (
     .reset_due_o3(u_alg.reset_due),
     .event_kind_o3(event_kind_o3),
     .event_latent_o3(event_latent_o3),
+    .event_latent_reset_o3(event_latent_reset_o3),
     .rcv_event_valid(rcv_event_valid),
     .rcv_event(rcv_event),
     .rcv_irq_latent(rcv_irq_latent)

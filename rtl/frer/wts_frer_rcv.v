@@ -353,6 +353,7 @@ module wts_frer_rcv (
   wire event_ooo_o3;
   wire [WTS_RCV_LOST_W-1:0] event_lost_o3;
   wire event_latent_o3;
+  wire event_latent_reset_o3;
 
   wts_frer_rcv_alg #(
       .SEQ_W(WTS_SEQ_W)
@@ -397,7 +398,8 @@ module wts_frer_rcv (
       .event_kind(event_kind_o3),
       .event_ooo(event_ooo_o3),
       .event_lost(event_lost_o3),
-      .event_latent(event_latent_o3)
+      .event_latent(event_latent_o3),
+      .event_latent_reset(event_latent_reset_o3)
   );
 
   // Entry written by a table WRITE, with the state restarted
@@ -510,7 +512,7 @@ module wts_frer_rcv (
 
   // Events of this operation
   wire event_any_o3 = event_reset_o3 || (event_kind_o3 != WTS_FRER_GEN_FRAME) || event_ooo_o3 ||
-      (event_lost_o3 != {WTS_RCV_LOST_W{1'b0}}) || event_latent_o3;
+      (event_lost_o3 != {WTS_RCV_LOST_W{1'b0}}) || event_latent_o3 || event_latent_reset_o3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -524,7 +526,13 @@ module wts_frer_rcv (
 
   always @(posedge clk) begin
     rcv_event <= {
-      event_latent_o3, event_lost_o3, event_ooo_o3, event_kind_o3, event_reset_o3, index_o3
+      event_latent_reset_o3,
+      event_latent_o3,
+      event_lost_o3,
+      event_ooo_o3,
+      event_kind_o3,
+      event_reset_o3,
+      index_o3
     };
   end
 

@@ -41,7 +41,8 @@ module wts_frer_rcv_alg (
     event_kind,
     event_ooo,
     event_lost,
-    event_latent
+    event_latent,
+    event_latent_reset
 );
 
   parameter integer SEQ_W = 16;
@@ -95,6 +96,7 @@ module wts_frer_rcv_alg (
   output reg event_ooo;
   output reg [WTS_RCV_LOST_W-1:0] event_lost;
   output reg event_latent;
+  output reg event_latent_reset;
 
   // Window of the history length
   wire [HIST_W-1:0] window = ~({HIST_W{1'b1}} << cfg_hist_len);
@@ -197,6 +199,7 @@ module wts_frer_rcv_alg (
     event_ooo = 1'b0;
     event_lost = {WTS_RCV_LOST_W{1'b0}};
     event_latent = 1'b0;
+    event_latent_reset = 1'b0;
 
     if (cfg_en && (frame || scrub)) begin
       // Reset timer
@@ -217,6 +220,7 @@ module wts_frer_rcv_alg (
       // Latent error reset, after the test
       if (reset_due) begin
         write = 1'b1;
+        event_latent_reset = 1'b1;
         next_diff = {WTS_RCV_DIFF_W{1'b0}};
         next_reset_time = reset_behind ? now : reset_step;
       end

@@ -59,7 +59,7 @@ module wts_frer_stat (
   wire [WTS_RCV_LOST_W-1:0] work_lost = work[WTS_RCV_EV_LOST_LSB+:WTS_RCV_LOST_W];
   wire send = work_valid && !gen_stat_valid;
 
-  // Order: reset, frame kind, out of order, lost, latent error
+  // Order: reset, frame kind, out of order, lost, latent error, latent reset
   reg [3:0] send_kind;
   reg [WTS_RCV_EV_W-1:0] work_after;
 
@@ -77,9 +77,12 @@ module wts_frer_stat (
     end else if (work_lost != {WTS_RCV_LOST_W{1'b0}}) begin
       send_kind = WTS_FRER_LOST;
       work_after[WTS_RCV_EV_LOST_LSB+:WTS_RCV_LOST_W] = work_lost - 1'b1;
-    end else begin
+    end else if (work[WTS_RCV_EV_LATENT_LSB]) begin
       send_kind = WTS_FRER_LATENT_ERROR;
       work_after[WTS_RCV_EV_LATENT_LSB] = 1'b0;
+    end else begin
+      send_kind = WTS_FRER_LATENT_RESET;
+      work_after[WTS_RCV_EV_LATENT_RESET_LSB] = 1'b0;
     end
   end
 
@@ -87,7 +90,7 @@ module wts_frer_stat (
       (work_after[WTS_RCV_EV_KIND_LSB+:4] != WTS_FRER_GEN_FRAME) ||
       work_after[WTS_RCV_EV_OOO_LSB] ||
       (work_after[WTS_RCV_EV_LOST_LSB+:WTS_RCV_LOST_W] != {WTS_RCV_LOST_W{1'b0}}) ||
-      work_after[WTS_RCV_EV_LATENT_LSB];
+      work_after[WTS_RCV_EV_LATENT_LSB] || work_after[WTS_RCV_EV_LATENT_RESET_LSB];
   wire work_free = !work_valid || (send && !work_left);
 
   assign queue_pop = work_free && !queue_empty;

@@ -85,5 +85,6 @@ localparam integer WTS_RCV_EV_KIND_LSB = 9;
 localparam integer WTS_RCV_EV_OOO_LSB = 13;
 localparam integer WTS_RCV_EV_LOST_LSB = 14;
 localparam integer WTS_RCV_EV_LATENT_LSB = 20;
-localparam integer WTS_RCV_EV_W = 21;
+localparam integer WTS_RCV_EV_LATENT_RESET_LSB = 21;
+localparam integer WTS_RCV_EV_W = 22;
 localparam integer WTS_RCV_EV_DEPTH = 16;

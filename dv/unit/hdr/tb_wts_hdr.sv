@@ -258,6 +258,9 @@ module tb_wts_hdr;
   // frames that met a latent test or reset in their own microsecond or the one before
   longint exp_latent[NUM_RECOVERY][$];
   int latent_function_events[NUM_RECOVERY];
+  longint exp_latent_reset[NUM_RECOVERY][$];
+  int latent_reset_events;
+  int latent_reset_function_events[NUM_RECOVERY];
   int frames_before_test;
   int frames_at_test;
   int frames_before_reset;
@@ -495,6 +498,7 @@ module tb_wts_hdr;
       end else if (reset_due) begin
         r.reset_time += reset_us;
         r.diff = 0;
+        exp_latent_reset[i].push_back(r.reset_time);
       end else begin
         break;
       end
@@ -524,6 +528,20 @@ module tb_wts_hdr;
       longint due = exp_latent[i].pop_front();
       check(now >= due && now <= due + LATENT_LAG_US, $sformatf(
             "recovery %0d: latent error of the test at %0d us seen at %0d us", i, due, now));
+    end
+  endtask
+
+  // A latent error reset seen at the output, matched to the oldest one expected
+  task automatic rcv_latent_reset_seen(int i);
+    longint now = cycle / CYCLES_PER_US;
+    rcv_latent(i, now);
+    latent_reset_function_events[i]++;
+    if (exp_latent_reset[i].size() == 0) begin
+      check(0, $sformatf("recovery %0d: latent reset at %0d us not expected", i, now));
+    end else begin
+      longint due = exp_latent_reset[i].pop_front();
+      check(now >= due && now <= due + LATENT_LAG_US, $sformatf(
+            "recovery %0d: latent reset due at %0d us seen at %0d us", i, due, now));
     end
   endtask
 
@@ -666,6 +684,9 @@ module tb_wts_hdr;
         if (frer_stat[WTS_FRERS_KIND_LSB+:4] == WTS_FRER_LATENT_ERROR) begin
           latent_events++;
           rcv_latent_seen(frer_stat[WTS_FRERS_INDEX_LSB+:8]);
+        end else if (frer_stat[WTS_FRERS_KIND_LSB+:4] == WTS_FRER_LATENT_RESET) begin
+          latent_reset_events++;
+          rcv_latent_reset_seen(frer_stat[WTS_FRERS_INDEX_LSB+:8]);
         end else
           got_rcv[frer_stat[WTS_FRERS_INDEX_LSB+:8]].push_back(frer_stat[WTS_FRERS_KIND_LSB+:4]);
         check(frer_stat[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] < NUM_RECOVERY,
@@ -1433,6 +1454,7 @@ module tb_wts_hdr;
     r.reset_time = r.pass_time;
     rcvs[index] = r;
     exp_latent[index].delete();
+    exp_latent_reset[index].delete();
   endtask
 
   // Null stream identification of one DA and VID to a handle with recovery
@@ -1464,6 +1486,11 @@ module tb_wts_hdr;
         check(0, $sformatf(
               "recovery %0d: latent error of the test at %0d us missing", i, exp_latent[i][0]));
         void'(exp_latent[i].pop_front());
+      end
+      while (exp_latent_reset[i].size() != 0 && exp_latent_reset[i][0] <= settled) begin
+        check(0, $sformatf(
+              "recovery %0d: latent reset due at %0d us missing", i, exp_latent_reset[i][0]));
+        void'(exp_latent_reset[i].pop_front());
       end
     end
     for (int i = 0; i < NUM_RECOVERY; i++) begin
@@ -1916,6 +1943,8 @@ module tb_wts_hdr;
       );
     check(latent_irqs == latent_events, $sformatf(
           "%0d latent interrupts for %0d latent errors", latent_irqs, latent_events));
+    $display("frer_latent: %0d latent resets counted", latent_reset_events);
+    check(latent_reset_events > 0, "latent resets counted");
   endtask
 
   // Sequence wrap with duplicates across a reset timeout, for several history lengths
@@ -2131,6 +2160,8 @@ module tb_wts_hdr;
     frames_before_reset = 0;
     frames_at_reset = 0;
     foreach (latent_function_events[i]) latent_function_events[i] = 0;
+    latent_reset_events = 0;
+    foreach (latent_reset_function_events[i]) latent_reset_function_events[i] = 0;
     repeat (5) @(negedge clk);
     rst_n <= 1'b1;
     wait (prs_init_done && psfp_init_done && frer_init_done);
