@@ -254,12 +254,12 @@ must change.
      - 1,019
      - 983
    * - ``wts_csr``
-     - ``make synth-units``
-     - 113,466
-     - 16,411
-     - 162
-     - -1,061
-     - 1,473
+     - ``make synth-csr``
+     - 104,748
+     - 17,625
+     - 81
+     - 23
+     - 1,553
    * - ``wts_fdb``
      - ``make synth-units``
      - 20,586
@@ -283,13 +283,24 @@ must change.
      - 191
 
 Every unit meets 2,604 ps at layout size once its high-fanout nets are
-buffered. Before buffering, ``wts_prs``, ``wts_csr`` and ``wts_bm`` fail
+buffered. Before buffering, ``wts_prs`` and ``wts_bm`` fail
 only on nets into macro pins, such as the write enable and address of the
 stream identification table in ``wts_prs``, which reach 112 and 56 macros.
-The layout build carries 697 macros in all, and ``wts_bm``, ``wts_csr`` and
-``wts_prs`` hold more than 100 each. ``wts_tas`` has grown from 11,098 to
+The layout build carried 697 macros in all before the read copies of
+``wts_csr`` were removed, which saves 81, and ``wts_bm`` and ``wts_prs`` hold
+more than 100 each. ``wts_tas`` has grown from 11,098 to
 47,514 flops since its previous measurement, which was made before the start
 control, the hold runs and the close tracker were added.
+
+Each counter engine of ``wts_csr`` keeps its counters in one RAM. At layout
+size its 81 macros are ``fakeregfile_128x64``: 40 for the per-filter
+counters, 40 for the recovery and generation counters and one for the drop
+counters. The per-port, queue drop, overrun and learning counters (7,232 bits)
+stay in flops. Against the engines with a read copy, ``make synth-csr`` counts
+81 fewer macros and 1,214 more flops: the 2,048 counter bits of
+``TX_OVERRUN`` and its engine are added, and the read registers of the copies
+(64 flops in each of 17 small engines) are gone. In the full build the copies
+held 695,360 bits.
 
 The buffered paths with the least margin are listed below. They are timed
 without wires, so placement will take part of the margin.

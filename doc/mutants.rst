@@ -300,7 +300,7 @@ MUTANTS=M32``).
      - killed
    * - M05
      - csr
-     - ``rtl/csr/wts_csr_stat.v:576``
+     - ``rtl/csr/wts_csr_stat.v:699``
      - ``access_rdata <= snapshot[decode_window];``
      - ``access_rdata <= ~snapshot[decode_window];``
      - data
@@ -348,7 +348,7 @@ MUTANTS=M32``).
      - killed
    * - M11
      - csr
-     - ``rtl/csr/wts_csr_stat.v:580``
+     - ``rtl/csr/wts_csr_stat.v:703``
      - ``read_window <= decode_window;``
      - ``read_window <= ~decode_window;``
      - data
@@ -356,7 +356,7 @@ MUTANTS=M32``).
      - killed
    * - M12
      - csr
-     - ``rtl/csr/wts_csr_stat.v:114``
+     - ``rtl/csr/wts_csr_stat.v:135``
      - ``drop_q <= bm_drop;``
      - ``drop_q <= ~bm_drop;``
      - control

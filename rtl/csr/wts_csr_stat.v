@@ -108,8 +108,8 @@ module wts_csr_stat (
   // Register the event inputs
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_valid_q   <= 1'b0;
-      tx_valid_q   <= 1'b0;
+      rx_valid_q <= 1'b0;
+      tx_valid_q <= 1'b0;
       drop_frame_q <= 1'b0;
       drop_queue_q <= {NUM_PORTS{1'b0}};
       psfp_valid_q <= 1'b0;
@@ -130,8 +130,8 @@ module wts_csr_stat (
   end
 
   always @(posedge clk) begin
-    rx_q   <= rx_stat;
-    tx_q   <= tx_stat;
+    rx_q <= rx_stat;
+    tx_q <= tx_stat;
     drop_q <= bm_drop;
     psfp_q <= psfp_stat;
     frer_q <= frer_stat;
