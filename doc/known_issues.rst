@@ -141,6 +141,9 @@ Weaknesses
 - ``TX_OVERRUN`` is counted in ``wts_csr`` and tested at unit level
   (``csr_unit``), but ``wts_top`` ties its event inputs to zero until
   ``wts_tas`` reports overruns, so the counter stays 0 in the switch.
+- ``LATENT_RESET`` is checked event by event against the model in the unit
+  recovery tests (``hdr_frer_latent`` and the other ``hdr_frer`` tests), but
+  no top-level test reads the counter yet.
 - While a stream identification or MAC table command waits, the management
   slot takes one header slot in 16, so the header slots carry at most 15/32
   headers per cycle, and it adds up to 2 cycles to the header slot wait of a

@@ -625,6 +625,20 @@ test fails for another reason, or passes, fails the run.
      - ``tas_gcl``
      - ``a_report_only_later``
      - fired
+   * - C07
+     - ``rtl/csr/wts_csr_counter.v``
+     - ``assign issue_event = sweep_done && !fifo_empty && !read_valid;``
+     - ``assign issue_event = sweep_done && !fifo_empty;``
+     - ``csr_unit``
+     - ``a_read_holds_event``
+     - fired
+   * - C08
+     - ``rtl/frer/wts_frer_rcv_alg.v``
+     - ``event_latent_reset = 1'b1;``
+     - ``event_latent_reset = 1'b0;``
+     - ``hdr_frer_latent``
+     - ``a_latent_reset_event``
+     - fired
 
 C01 leaves a late number unmarked in the vector history, so its next copy
 passes as well. C02 makes match recovery pass every repeat. Both break the
@@ -636,5 +650,8 @@ lead time, which runs ahead of the distributed time, and C05 reports the next
 unread event of a class in place of its held close once the class has opened
 again. Both let the guard band see a close later than the true one. C06
 holds every close found 1 ns early, so the report of a class moves back
-from the event it reads to the close it holds. The results are those of one
+from the event it reads to the close it holds. C07 lets a counter engine
+issue an event in the cycle of a management read, so the event reads the
+counter that the read asked for. C08 drops the latent error reset event.
+The results are those of one
 run of ``make checker-faults``.
