@@ -560,12 +560,14 @@ port in the cycle it reaches the engine, so it never waits for the event
 pipeline and reads take the same time at any event load. The event due in
 that cycle waits in the FIFO and is issued in the next free cycle. An engine
 therefore issues one event per cycle except in a cycle taken by a read of one
-of its own counters, and it catches up in every cycle without an event. No
-event is lost as long as the sources of an engine leave, for every read of
-one of its counters, one cycle without an event to that engine before eight
-such reads are outstanding. Because the slave executes one access at a time,
-an engine serves at most one read per access, and a master that waits for
-each response reads an engine at most once in 8 cycles (``csr_unit``).
+of its own counters, and it catches up in every cycle without an event. The
+FIFO holds the difference, so no event is lost as long as, over every run of
+consecutive cycles, the events for an engine exceed the cycles of the run
+without a read of that engine by at most 7. Sources that leave one cycle
+without an event for every read of the engine meet this rule. Because the
+slave executes one access at a time, an engine serves at most one read per
+access, and a master that waits for each response reads an engine at most
+once in 8 cycles (``csr_unit``).
 
 Each update writes the whole 64-bit value in one RAM write, so a read returns
 a value the counter has held, never one with a carry half applied. The value
