@@ -172,14 +172,6 @@ module wts_top (
   wire [WTS_TBL_STATUS_W-1:0] fdb_tbl_status;
   wire fdb_init_done;
   wire fdb_learn_fail;
-  wire tas_overrun_valid;
-  wire [WTS_PORT_W-1:0] tas_overrun_port;
-  wire [WTS_TC_W-1:0] tas_overrun_class;
-
-  // Tie off transmission overruns until wts_tas reports them
-  assign tas_overrun_valid = 1'b0;
-  assign tas_overrun_port  = {WTS_PORT_W{1'b0}};
-  assign tas_overrun_class = {WTS_TC_W{1'b0}};
   // psfp
   wire psfp_reg_ack;
   wire [WTS_AXI_DATA_W-1:0] psfp_reg_rdata;
@@ -258,6 +250,9 @@ module wts_top (
   wire tas_init_done;
   wire tas_irq_change;
   wire tas_irq_error;
+  wire tas_overrun_valid;
+  wire [WTS_PORT_W-1:0] tas_overrun_port;
+  wire [WTS_TC_W-1:0] tas_overrun_class;
   // pre
   wire [NUM_PORTS * WTS_NUM_TC-1:0] pre_tc_pmac;
   wire [NUM_PORTS-1:0] pre_active;
@@ -888,5 +883,10 @@ module wts_top (
       .csr_sched_cell_reserve(csr_sched_cell_reserve),
       .csr_sched_desc_reserve(csr_sched_desc_reserve)
   );
+
+  // Tie off transmission overruns until wts_tas reports them
+  assign tas_overrun_valid = 1'b0;
+  assign tas_overrun_port  = {WTS_PORT_W{1'b0}};
+  assign tas_overrun_class = {WTS_TC_W{1'b0}};
 
 endmodule
