@@ -151,7 +151,10 @@ context reading, releasing, holding or finishing a copy, and
 ``tx_stream_busy`` low. The opened copies of the frame are loaded in one
 cycle, the first cycle after the commit in which no cut-through dequeue
 uses the writer lookup (within 4 cycles of the commit, else nothing is
-opened), so they all wait for the first beat, and copies with the same edit
+opened). A copy that ``qm_deq_valid`` brings on either stream of its port
+while the opening waits is not opened, because after a class map change its
+dequeue can come on the other stream, where nothing would abort it. The
+opened copies all wait for the first beat, and copies with the same edit
 bits read every beat together. An opened context is held like an express
 prefetch: ``bm_pf_hold`` of its stream rises in the next cycle, and the
 context reads the frame as its writer stores it, up to ``WTS_TX_CREDITS``

@@ -383,6 +383,7 @@ module wts_bm_read (
       .deq_ct(deq_ct),
       .deq_desc_stream(qm_deq_desc[WTS_DESC_STREAM_LSB+:WTS_STREAM_W]),
       .deq_head(deq_head),
+      .deq_port(deq_port),
       .pre_tc_pmac(pre_tc_pmac),
       .port_rst(port_rst),
       .tx_stream_busy(tx_stream_busy),

@@ -19,6 +19,7 @@ module wts_bm_read_open (
     deq_ct,
     deq_desc_stream,
     deq_head,
+    deq_port,
     pre_tc_pmac,
     port_rst,
     tx_stream_busy,
@@ -77,6 +78,7 @@ module wts_bm_read_open (
   input wire deq_ct;
   input wire [WTS_STREAM_W-1:0] deq_desc_stream;
   input wire [CELL_W-1:0] deq_head;
+  input wire [WTS_PORT_W-1:0] deq_port;
   input wire [NUM_PORTS * WTS_NUM_TC-1:0] pre_tc_pmac;
   input wire [NUM_PORTS-1:0] port_rst;
   input wire [NUM_STREAMS-1:0] tx_stream_busy;
@@ -139,6 +141,18 @@ module wts_bm_read_open (
     end
   end
 
+  // Drop the copy of a port that is dequeued while the opening waits. On a
+  // class map change it may leave on the other stream of its port, and a copy
+  // opened after its own dequeue would be held until the next dequeue there.
+  wire op_deq_own = op_valid && qm_deq_valid && deq_ct && (deq_head == op_head);
+  reg [NUM_PORTS-1:0] op_deq_mask;
+
+  always @(*) begin
+    for (p = 0; p < NUM_PORTS; p = p + 1) begin
+      op_deq_mask[p] = op_deq_own && (deq_port == p[WTS_PORT_W-1:0]);
+    end
+  end
+
   always @(posedge clk) begin
     if (open_valid) begin
       op_stream <= open_stream;
@@ -151,6 +165,8 @@ module wts_bm_read_open (
       op_rtag_insert <= open_rtag_insert;
       op_copies <= open_copies;
       op_pool <= open_pool;
+    end else begin
+      op_mask <= op_mask & ~op_deq_mask;
     end
   end
 

@@ -96,8 +96,15 @@ module tb_wts_bm;
   logic [13:0] bm_used_count;
   logic [13:0] bm_inflight_count;
 
-  // No express prefetch in this bench. Cut-through copies are opened ahead
-  // of their dequeue and held.
+  // Cut-through copies are opened ahead of their dequeue and held. Express
+  // prefetches are driven by the prefetch test only.
+  /* verilator lint_off PROCASSINIT */
+  logic qm_pf_valid = 1'b0;
+  logic [WTS_DESC_W-1:0] qm_pf_desc = '0;
+  logic [NUM_PORTS-1:0] tas_pf_valid = '0;
+  logic [NUM_PORTS*WTS_TC_W-1:0] tas_pf_tc = '0;
+  logic [NUM_PORTS-1:0] tas_pf_release = '0;
+  /* verilator lint_on PROCASSINIT */
   wire [NS-1:0] bm_pf_hold;
   wire [NS-1:0] bm_pf_discard;
   wire [NUM_PORTS-1:0] bm_pf_busy;
@@ -121,12 +128,12 @@ module tb_wts_bm;
       .qm_deq_stream(qm_deq_stream),
       .qm_deq_drop(qm_deq_drop),
       .qm_deq_desc(qm_deq_desc),
-      .qm_pf_valid(1'b0),
-      .qm_pf_desc('0),
+      .qm_pf_valid(qm_pf_valid),
+      .qm_pf_desc(qm_pf_desc),
       .qm_queue_busy(qm_queue_busy),
-      .tas_pf_valid('0),
-      .tas_pf_tc('0),
-      .tas_pf_release('0),
+      .tas_pf_valid(tas_pf_valid),
+      .tas_pf_tc(tas_pf_tc),
+      .tas_pf_release(tas_pf_release),
       .tx_credit(tx_credit),
       .tx_stream_busy(tx_stream_busy),
       .pre_tc_pmac(pre_tc_pmac),
@@ -463,6 +470,11 @@ module tb_wts_bm;
   logic deq_pipe_drop[3];
   logic deq_pipe_valid[3];
   int deq_rr = 0;
+  // The class the selection requests on a port, or -1 for the highest
+  int deq_only_tc[NUM_PORTS] = '{default: -1};
+  // Cycles from the choice of a dequeue to its output, 1 to 3. The buffer
+  // manager does not bound the time from an enqueue to its dequeue.
+  int deq_latency = 3;
   int enq_cycle[$];
   bit enq_ct[$];
   /* verilator lint_on PROCASSINIT */
@@ -480,7 +492,7 @@ module tb_wts_bm;
 
   // Egress stream of a class
   function automatic int class_stream(int p, int tc);
-    return 2 * p + ((tc >= 4) ? 0 : 1);
+    return 2 * p + int'(deq_map[p][tc]);
   endfunction
 
   // Classes 0 to 3 on the preemptable stream, as the model dequeues them.
@@ -488,8 +500,22 @@ module tb_wts_bm;
   // unless a test turns that off.
   bit open_enable = 1'b1;
 
+  // A test may change the map that bm sees and, apart from it, the one the
+  // model dequeues with, as the selection takes a change only on an idle port
+  /* verilator lint_off MULTIDRIVENPROC */
+  logic [WTS_NUM_TC-1:0] pre_map[NUM_PORTS];
+  logic [WTS_NUM_TC-1:0] deq_map[NUM_PORTS];
+  /* verilator lint_on MULTIDRIVENPROC */
+
+  initial begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pre_map[p] = 8'h0F;
+      deq_map[p] = 8'h0F;
+    end
+  end
+
   always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) pre_tc_pmac[p*WTS_NUM_TC+:WTS_NUM_TC] = 8'h0F;
+    for (int p = 0; p < NUM_PORTS; p++) pre_tc_pmac[p*WTS_NUM_TC+:WTS_NUM_TC] = pre_map[p];
   end
 
   always @(negedge clk) begin
@@ -497,10 +523,10 @@ module tb_wts_bm;
   end
 
   always @(negedge clk) begin
-    qm_deq_valid  <= deq_pipe_valid[2];
-    qm_deq_stream <= deq_pipe_stream[2];
-    qm_deq_drop   <= deq_pipe_drop[2];
-    qm_deq_desc   <= deq_pipe_desc[2];
+    qm_deq_valid  <= deq_pipe_valid[deq_latency-1];
+    qm_deq_stream <= deq_pipe_stream[deq_latency-1];
+    qm_deq_drop   <= deq_pipe_drop[deq_latency-1];
+    qm_deq_desc   <= deq_pipe_desc[deq_latency-1];
     for (int i = 2; i > 0; i--) begin
       deq_pipe_valid[i]  = deq_pipe_valid[i-1];
       deq_pipe_stream[i] = deq_pipe_stream[i-1];
@@ -517,6 +543,7 @@ module tb_wts_bm;
         if (!deq_enable && !csr_port_rst[p]) continue;
         if (deq_held[p] && !csr_port_rst[p]) continue;
         for (int tc = WTS_NUM_TC - 1; tc >= 0; tc--) begin
+          if (deq_only_tc[p] >= 0 && tc != deq_only_tc[p]) continue;
           if (found < 0 && queues[p*WTS_NUM_TC+tc].size() > 0 && (csr_port_rst[p] || class_stream(
                   p, tc
               ) == s)) begin
@@ -564,6 +591,7 @@ module tb_wts_bm;
   // egress FIFO keeps them. A discard drops the frame and returns them.
   int held_credits[NS];
   bit rx_held[NS];
+  bit rx_superseded[NS];
   int rx_held_last_id[NS];
   bit rx_mid[NS];
   logic [NS-1:0] hold_q;
@@ -606,7 +634,7 @@ module tb_wts_bm;
       if (rst_n && bm_pf_discard[s]) begin
         held_discards++;
         check(bm_pf_hold[s], $sformatf("stream %0d discard with the hold up", s));
-        if (rx_held[s] && rx_frame[s] != null) begin
+        if (rx_held[s] && rx_frame[s] != null && !rx_superseded[s]) begin
           automatic Frame f = rx_frame[s];
           automatic int p = s / 2;
           automatic int tc = csr_port_pcp_map[p*24+3*f.prio+:3];
@@ -617,8 +645,10 @@ module tb_wts_bm;
           last_read_id[p][f.stream][tc] = rx_held_last_id[s];
           if (f.ct_expect) ct_copies--;
         end
+        if (rx_superseded[s] && rx_frame[s] != null && rx_frame[s].ct_expect) ct_copies--;
         rx_frame[s] = null;
         rx_held[s] = 1'b0;
+        rx_superseded[s] = 1'b0;
         rx_mid[s] = 1'b0;
       end else if (rst_n && !bm_pf_hold[s]) begin
         rx_held[s] = 1'b0;
@@ -663,6 +693,13 @@ module tb_wts_bm;
                     f.ct_expect
                 )
                 ));
+          // After a class map change the copy can be dequeued on the other
+          // stream of its port while a held copy of it waits there to be
+          // discarded
+          if (rx_held[s^1] && rx_frame[s^1] == f) begin
+            rx_superseded[s^1] = 1'b1;
+            last_read_id[p][f.stream][tc] = rx_held_last_id[s^1];
+          end
           rx_held_last_id[s] = last_read_id[p][f.stream][tc];
           check(f.id > last_read_id[p][f.stream][tc], $sformatf(
                 "frame %0d after frame %0d of stream %0d in queue %0d",
@@ -1514,6 +1551,264 @@ module tb_wts_bm;
     check_ledger();
   endtask
 
+  // Random class map changes. bm sees each at once, and the model dequeues
+  // with it from the first cycle in which neither stream of the port holds a
+  // beat or a context, as the selection takes a change only on an idle port.
+  /* verilator lint_off PROCASSINIT */
+  bit map_flip_on = 1'b0;
+  int map_flips = 0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    if (map_flip_on && $urandom_range(0, 19) == 0) begin
+      automatic int p = $urandom_range(0, NUM_PORTS - 1);
+      automatic int tc = $urandom_range(0, WTS_NUM_TC - 1);
+      pre_map[p][tc] = !pre_map[p][tc];
+      map_flips++;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (deq_map[p] != pre_map[p] && bm_rd_ctx_free[2*p+:2] == 2'b11 && outstanding[2*p] == 0 &&
+          outstanding[2*p+1] == 0 && !rx_mid[2*p] && !rx_mid[2*p+1] &&
+          deq_pipe_idle(p)) begin
+        deq_map[p] = pre_map[p];
+      end
+    end
+  end
+
+  function automatic bit deq_pipe_idle(int p);
+    for (int i = 0; i < 3; i++) begin
+      if (deq_pipe_valid[i] && int'(deq_pipe_stream[i]) / 2 == p) return 1'b0;
+    end
+    return !(qm_deq_valid && int'(qm_deq_stream) / 2 == p);
+  endfunction
+
+  // Class 5 of port 1 moves to the other stream at every offset from the
+  // decision of a cut-through copy to past its dequeue, with the selection
+  // taking the new map 0 to 6 cycles after bm. No frame follows, so nothing
+  // else can release a held copy. The copy must leave, and every hold,
+  // context and cell be given back, within CT_MAP_BOUND cycles of its end
+  // record.
+  localparam int CT_MAP_BOUND = 120;
+
+  task automatic test_ct_map();
+    Frame f;
+    int   worst = 0;
+    int   cases = 0;
+    int   held_before;
+    int   held_cases = 0;
+    ct_setup(3);
+    uniform_edits = 1'b1;
+    beat_percent = 100;
+    decide_min = 1;
+    decide_max = 1;
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int lag = 0; lag <= 6; lag += 3) begin
+        for (int offset = 0; offset <= 16; offset++) begin
+          automatic int waited = 0;
+          pre_map[1][5] = 1'(dir);
+          deq_map[1][5] = 1'(dir);
+          wait_cycles(8);
+          held_before = held_frames;
+          send_one(0, 300, 4'b0010, 5, 1'b1, 1'b1, $sformatf(
+                   "class 5 from stream %0d, change at %0d, lag %0d", dir, offset, lag), f);
+          fork
+            begin
+              while (cycle < f.dec_cycle + offset) @(posedge clk);
+              pre_map[1][5] = 1'(!dir);
+            end
+            begin
+              while (cycle < f.dec_cycle + offset + lag) @(posedge clk);
+              deq_map[1][5] = 1'(!dir);
+            end
+          join
+          while (!f.ended) @(posedge clk);
+          while (!(f.delivered[1] && bm_pf_hold[3:2] == 2'b00 && bm_rd_ctx_free == '1 &&
+                   bm_free_count == NUM_CELLS) && waited < 2000) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (held_frames != held_before) held_cases++;
+          check(waited <= CT_MAP_BOUND, $sformatf(
+                "stream %0d, change at %0d, lag %0d: idle %0d cycles after the end record, bound %0d",
+                dir, offset, lag, waited, CT_MAP_BOUND));
+          if (waited > worst) worst = waited;
+          cases++;
+        end
+      end
+    end
+    $display("[%0d] ct map: %0d cases, %0d with a held copy, worst %0d cycles from end record to idle",
+             cycle, cases, held_cases, worst);
+    check(held_cases > 0, "copies held ahead of their dequeue");
+
+    // Random multicast cut-through traffic under random map changes, with
+    // dequeues one cycle after they are chosen
+    fixed_dest = -1;
+    fixed_stream = -1;
+    fixed_prio = -1;
+    while (deq_pipe_valid[0] || deq_pipe_valid[1] || deq_pipe_valid[2]) @(negedge clk);
+    deq_latency = 1;
+    ct_percent = 100;
+    multicast_percent = 100;
+    beat_percent = 60;
+    start_percent = 30;
+    min_len = 64;
+    max_len = 700;
+    uniform_edits = 1'b0;
+    held_before = held_frames;
+    map_flip_on = 1'b1;
+    run_traffic(300, 400000);
+    map_flip_on = 1'b0;
+    begin
+      automatic int waited = 0;
+      automatic bit idle = 1'b0;
+      while (!idle && waited < 2000) begin
+        idle = bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS;
+        foreach (frames[i]) if (!frames[i].ended) idle = 1'b0;
+        @(posedge clk);
+        waited++;
+      end
+      $display("[%0d] ct map: %0d map changes, %0d copies held, idle %0d cycles after the traffic",
+               cycle, map_flips, held_frames - held_before, waited);
+      check(idle, $sformatf("every held copy left after the traffic stopped, %b still held",
+                            bm_pf_hold));
+    end
+    deq_latency = 3;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pre_map[p] = 8'h0F;
+      deq_map[p] = 8'h0F;
+    end
+    fixed_dest = -1;
+    fixed_stream = -1;
+    fixed_prio = -1;
+    check_ledger();
+  endtask
+
+  // An express prefetch of class A on port 1 is held, and after a dwell of 0
+  // to 8 cycles its choice falls. The dequeue follows 1 to 3 cycles after it
+  // is chosen. At offset 0 the release of class A comes
+  // with the fall, as when the gate of A opens. At offsets 2 to 10 the choice
+  // rises with class B in the cycle after the fall and the release of class
+  // B follows, before or after the prefetch of B is loaded. The released class
+  // is then dequeued, and the other class after it. Every copy must leave
+  // exactly once, every held frame be released or discarded once, and the
+  // buffer be idle afterwards.
+  task automatic pf_drive(int port, bit valid, int tc, bit rel);
+    tas_pf_valid[port] = valid;
+    tas_pf_tc[port*WTS_TC_W+:WTS_TC_W] = WTS_TC_W'(tc);
+    tas_pf_release[port] = rel;
+  endtask
+
+  // Serve the prefetch read of the choice, as the queue manager does, in a
+  // cycle without a dequeue
+  /* verilator lint_off PROCASSINIT */
+  bit pf_served = 1'b0;
+  logic pf_choice_q = 1'b0;
+  logic [WTS_TC_W-1:0] pf_choice_tc_q = '0;
+  logic pf_busy_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk) begin
+    pf_choice_q <= tas_pf_valid[1];
+    pf_choice_tc_q <= tas_pf_tc[WTS_TC_W+:WTS_TC_W];
+    pf_busy_q <= bm_pf_busy[1];
+  end
+
+  always @(negedge clk) begin
+    automatic int q = WTS_NUM_TC + int'(pf_choice_tc_q);
+    qm_pf_valid <= 1'b0;
+    if (!pf_choice_q) begin
+      pf_served = 1'b0;
+    end else if (!pf_served && !pf_busy_q && queues[q].size() != 0 && !deq_pipe_valid[0] &&
+                 !deq_pipe_valid[1] && !deq_pipe_valid[2] && !qm_deq_valid) begin
+      qm_pf_valid <= 1'b1;
+      qm_pf_desc  <= queues[q][0];
+      pf_served = 1'b1;
+    end
+  end
+
+  task automatic test_pf_window();
+    Frame fa;
+    Frame fb;
+    int cases = 0;
+    int before_held;
+    int before_discards;
+    int releases_taken = 0;
+    int held_at_release = 0;
+    beat_percent = 100;
+    decide_min = 1;
+    decide_max = 1;
+    for (int latency = 1; latency <= 3; latency++) begin
+    deq_latency = latency;
+    for (int dwell = 0; dwell <= 8; dwell += 2) begin
+      for (int k = 0; k <= 10; k++) begin
+        automatic int ca = 6;
+        automatic int cb = 5;
+        automatic int released;
+        automatic int waited = 0;
+        if (k == 1) continue;
+        deq_held[1] = 1'b1;
+        send_one(0, 400, 4'b0010, ca, 1'b0, 1'b0, $sformatf("class %0d, dwell %0d, offset %0d", ca,
+                 dwell, k), fa);
+        send_one(4, 300, 4'b0010, cb, 1'b0, 1'b0, $sformatf("class %0d", cb), fb);
+        while (queues[1*WTS_NUM_TC+ca].size() == 0 || queues[1*WTS_NUM_TC+cb].size() == 0)
+          @(posedge clk);
+        before_held = held_frames;
+        before_discards = held_discards;
+
+        // Choose class A and wait for its prefetch
+        @(negedge clk);
+        pf_drive(1, 1'b1, ca, 1'b0);
+        while (!bm_pf_hold[2] && waited < 200) begin
+          @(negedge clk);
+          waited++;
+        end
+        check(bm_pf_hold[2], $sformatf("dwell %0d, offset %0d: class %0d prefetched", dwell, k, ca));
+        repeat (dwell) @(negedge clk);
+
+        // Drop the choice, with the release of A at offset 0
+        pf_drive(1, 1'b0, ca, k == 0);
+        released = ca;
+        if (k != 0) begin
+          @(negedge clk);
+          pf_drive(1, 1'b1, cb, 1'b0);
+          repeat (k - 2) @(negedge clk);
+          @(negedge clk);
+          pf_drive(1, 1'b0, cb, 1'b1);
+          released = cb;
+        end
+        if (bm_pf_hold[2]) held_at_release++;
+
+        // The request of the released class is granted and dequeued
+        @(negedge clk);
+        pf_drive(1, 1'b0, cb, 1'b0);
+        deq_only_tc[1] = released;
+        deq_held[1] = 1'b0;
+        waited = 0;
+        while (queues[1*WTS_NUM_TC+released].size() != 0 && waited < 200) begin
+          @(negedge clk);
+          waited++;
+        end
+        releases_taken++;
+        deq_only_tc[1] = -1;
+        drain(5000);
+        check(fa.delivered[1] && fb.delivered[1] && bm_pf_hold == '0, $sformatf(
+              "dwell %0d, offset %0d: both copies delivered once, holds %b", dwell, k, bm_pf_hold));
+        check(bm_free_count == NUM_CELLS && bm_rd_ctx_free == '1, $sformatf(
+              "dwell %0d, offset %0d: buffer idle, free %0d", dwell, k, bm_free_count));
+        cases++;
+      end
+    end
+    end
+    deq_latency = 3;
+    $display("[%0d] pf window: %0d cases, %0d held at their release, %0d held frames, %0d discarded",
+             cycle, cases, held_at_release, held_frames, held_discards);
+    check(held_at_release > 0 && held_discards > 0, "prefetches held at their release and discarded");
+    fixed_dest = -1;
+    fixed_stream = -1;
+    fixed_prio = -1;
+    check_ledger();
+  endtask
+
   // A stored copy was enqueued after the given cycle
   function automatic bit stored_after(int since);
     foreach (enq_cycle[i]) if (!enq_ct[i] && enq_cycle[i] > since) return 1'b1;
@@ -1744,6 +2039,13 @@ module tb_wts_bm;
       end
       "ct_abort": begin
         test_ct_abort();
+        report_ct();
+      end
+      "pf_window": begin
+        test_pf_window();
+      end
+      "ct_map": begin
+        test_ct_map();
         report_ct();
       end
       "ct_cut": begin

@@ -6,7 +6,8 @@ BM_RTL := rtl/common/wts_ram_1r1w.v rtl/common/wts_fifo.v rtl/common/wts_fifo_ra
   rtl/bm/wts_bm.v
 BM_CHECKERS := dv/checkers/wts_fifo_chk.sv dv/checkers/wts_fifo_ram_chk.sv \
   dv/checkers/wts_ram_1r1w_chk.sv dv/checkers/wts_rr_arb_chk.sv dv/checkers/wts_bm_chk.sv \
-  dv/checkers/wts_bm_admit_chk.sv dv/checkers/wts_bm_free_chk.sv
+  dv/checkers/wts_bm_admit_chk.sv dv/checkers/wts_bm_free_chk.sv \
+  dv/checkers/wts_bm_open_chk.sv
 BM_SRCS := $(BM_RTL) $(BM_CHECKERS) dv/unit/bm/tb_wts_bm.sv
 
 # The shared include files declare every field of the design and each module
@@ -151,3 +152,21 @@ bm_ct_abort_SRCS := $(BM_SRCS)
 bm_ct_abort_FLAGS := $(BM_LAYOUT_FLAGS)
 bm_ct_abort_BUILD := bm_layout
 bm_ct_abort_ARGS := +seed=23 +test=ct_abort
+
+# Class map changes at every offset around the open and the dequeue of a
+# cut-through copy, with no traffic after it
+WTS_TESTS += bm_ct_map
+bm_ct_map_TOP := tb_wts_bm
+bm_ct_map_SRCS := $(BM_SRCS)
+bm_ct_map_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_ct_map_BUILD := bm_layout
+bm_ct_map_ARGS := +seed=24 +test=ct_map
+
+# An express prefetch whose choice changes around its release, at every
+# offset, before the dequeue
+WTS_TESTS += bm_pf_window
+bm_pf_window_TOP := tb_wts_bm
+bm_pf_window_SRCS := $(BM_SRCS)
+bm_pf_window_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_pf_window_BUILD := bm_layout
+bm_pf_window_ARGS := +seed=25 +test=pf_window
