@@ -9,7 +9,9 @@ S1 to S5 were found later, without a review, by working the gate target, the
 guard-band invariant and the special cases of scheduled transmission in the
 requirements through the design. The cases V1 to V4 were found by reading
 the RTL of the shared reads, the opened cut-through copies and the head
-cache line by line against the specification. The table keeps every
+cache line by line against the specification. The cases E1 to E4 were found
+by reasoning about the egress path for faults that would hang a port or
+keep a copy for good. The table keeps every
 finding with its failing case, its severity, the fix and the test or run
 that covers it. A test named here as not written yet is listed in
 ``doc/known_issues.rst`` as well.
@@ -298,3 +300,66 @@ that covers it. A test named here as not written yet is listed in
      - The stream does not count a held frame at the FIFO head.
      - ``tx_held_reset`` (a held frame in a port reset on every port) failed
        with one discard event per held frame before the fix and passes.
+   * - E1
+     - A cut-through copy is opened in the cycle after its own copy was
+       dequeued on the other stream of its port, after a class map change.
+       No dequeue of its stream aborts it, so it stays held until the next
+       dequeue there, which never comes if the traffic stops.
+     - high
+     - The opening forgets the copy of every port that is dequeued while it
+       waits. The opening ends at most 5 cycles after the decision and the
+       first dequeue of a copy comes at least 7 cycles after it, so the case
+       cannot occur with the present queue manager, and the check keeps it so
+       whatever that latency. ``wts_bm_open_chk`` asserts it.
+     - ``bm_ct_map`` (a cut-through copy to port 1 whose class moves to the
+       other stream at every offset from 0 to 16 cycles after its decision,
+       the selection following 0, 3 or 6 cycles later, both directions, no
+       traffic after it, then 300 multicast cut-through frames under random
+       map changes with dequeues 1 cycle after they are chosen) passed
+       before and after the change. Every copy leaves and the buffer is idle
+       within 14 cycles of the end record, against a bound of 120.
+   * - E2
+     - An express prefetch is released after its choice changed but before
+       its dequeue, and is counted twice in a window of about 2 cycles.
+     - medium
+     - None needed. A choice cannot change without a fall of
+       ``tas_pf_valid``, which aborts the held prefetch in that cycle unless
+       the release comes with it, so a release only ever meets a prefetch of
+       its own class. A prefetch descriptor is loaded only while the choice
+       still names its class.
+     - ``bm_pf_window`` (a held prefetch of class 6 whose choice falls after
+       a dwell of 0 to 8 cycles, released with the fall or followed by a
+       choice of class 5 released 2 to 10 cycles after the fall, before or
+       after its prefetch is loaded, with the dequeue 1 to 3 cycles after the
+       request) passes: every copy leaves once, every held frame is released
+       or discarded once and the buffer is idle after every case.
+   * - E3
+     - ``CLASS_MAX_SDU`` of a class is lowered below the length of a queued
+       stored frame while the gate of the class is closed. The frame is
+       discarded only when the gate opens, and until then it holds its queue
+       and is counted nowhere as an overrun.
+     - high
+     - A stored head above ``CLASS_MAX_SDU`` is discarded at the head of its
+       queue whatever its gate, shaper, guard band and start list, and
+       ``wts_tas`` reports each such discard as a transmission overrun of its
+       port and class on ``tas_overrun_valid``. A cut-through head is never
+       discarded by length.
+     - ``egress_overrun`` (frames of 1,000 bytes at the head of an express
+       and a preemptable class behind closed gates, ``CLASS_MAX_SDU`` lowered
+       to 500) discarded both 7,466 cycles after the change, when the gates
+       opened, before the fix, and 2 and 3 cycles after it now, with one
+       overrun event per class and the 100-byte frames behind them sent when
+       their gates open.
+   * - E4
+     - The verify status or ``PORT_PREEMPT`` changes the class map while a
+       preemptable frame is suspended. The selectors take a new map only on
+       an idle port, so both stop, and an express frame whose gate opens
+       waits for the suspended frame to end.
+     - high
+     - Only a stream that loses a class drains. The moving classes wait, the
+       other classes and the express prefetch go on, and the new map is taken
+       once every losing stream is idle.
+     - ``egress_map_change`` (both kinds of change 300 ns before class 7
+       opens, with a 1,500-cycle preemptable frame on the MAC) measured the
+       express start 539 cycles after the opening before the fix and 3
+       cycles after it now, against a bound of 4.

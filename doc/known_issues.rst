@@ -108,7 +108,15 @@ Weaknesses
   cycle. A preemptable frame whose gate has closed holds up the preemptable
   stream in the same way. A late express frame that no longer fits anywhere
   in a list installed after its decision waits until ``GATE_ENABLE`` is
-  cleared.
+  cleared. A head above ``CLASS_MAX_SDU`` is discarded even while such a frame
+  waits (``egress_overrun``), but the waiting frame itself is not.
+- The selection does not know the longest window of a class in the running
+  list. A stored express head that is not above ``CLASS_MAX_SDU`` but longer
+  than every window of its class never fits and holds its queue until
+  ``GATE_ENABLE`` is cleared, so ``CLASS_MAX_SDU`` must be set to what the
+  list allows for the head to be discarded and counted in ``TX_OVERRUN``. A
+  cut-through head with ``CLASS_MAX_SDU`` of 0 is planned at 1,996 bytes and
+  waits in the same way under a list whose windows are all shorter.
 - The start control lets a preemptable frame start on the gate state two
   cycles before its first word is valid, so such a frame can start up to two
   cycles after its gate closed.
@@ -120,9 +128,10 @@ Weaknesses
   64 bytes smaller than the bytes still to go out, so a following frame can
   be planned too early, miss its latest start and wait (counted in
   ``LATE_FRAMES``). This is found by reasoning and has not been measured.
-- A class map change (verify status or ``PORT_PREEMPT``) while a preemptable
-  frame is suspended stops both selectors of the port until that frame has
-  ended, because the map is only taken on an idle port.
+- A class that a map change moves to the other stream, and every class of a
+  stream that loses one, waits until the losing stream has ended its frames,
+  so after preemption stops the preemptable classes wait for a suspended
+  frame to end. Express classes that stay express go on (``egress_map_change``).
 - ``wts_guard_band_chk`` does not judge an express frame that started before
   a time step, while the gates are held after one, or while ``gate_state``
   differs from the test's gate model (a list switched off by a register
@@ -197,11 +206,6 @@ Weaknesses
   to 30 % of the queued copies. Liveness is not judged from a change request
   until 1,000 ns after the change time, so switchovers are not checked for
   starvation, and the test reports ``LATE_FRAMES`` without failing on it.
-- By reasoning, not shown by a test: an express prefetch released after its
-  choice changed but before its dequeue may be counted twice in a window of
-  about 2 cycles, and a copy opened in the cycle after its own copy was
-  dequeued on the port's other stream (a class map change) stays held until
-  the next dequeue on that stream.
 - The prefetch descriptor ``qm_pf_desc`` of ``wts_qm`` still passes a
   96-to-1 multiplexer indexed by the prefetch grant. It has about 1.3 ns of
   margin at layout size (``make synth-qm``) and is not timed at full size.

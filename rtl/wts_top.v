@@ -261,6 +261,12 @@ module wts_top (
   wire [2 * NUM_PORTS-1:0] tx_stream_busy;
   wire [2 * NUM_PORTS-1:0] tx_frame_start;
   wire [2 * NUM_PORTS-1:0] tas_start_ok;
+  // The overrun events have no counter in this build
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire tas_overrun_valid;
+  wire [WTS_PORT_W-1:0] tas_overrun_port;
+  wire [WTS_TC_W-1:0] tas_overrun_class;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_PORTS-1:0] tx_port_quiesced;
   wire tx_stat_valid;
   wire [WTS_TXS_W-1:0] tx_stat;
@@ -663,6 +669,9 @@ module wts_top (
       .tas_pf_tc(tas_pf_tc),
       .tas_pf_release(tas_pf_release),
       .tas_start_ok(tas_start_ok),
+      .tas_overrun_valid(tas_overrun_valid),
+      .tas_overrun_port(tas_overrun_port),
+      .tas_overrun_class(tas_overrun_class),
       .tas_init_done(tas_init_done),
       .tas_irq_change(tas_irq_change),
       .tas_irq_error(tas_irq_error)

@@ -31,7 +31,8 @@ Mode changes
 
 A change of the enable, of the verify status or of the preemptable classes
 changes ``pre_tc_pmac`` one cycle later. The transmission selection applies
-the new map only at a frame boundary of the whole port (see the section of
+the new map once every stream that loses a class has ended its frames, and
+meanwhile serves the classes that stay where they are (see the section of
 ``wts_tas``), so no frame is ever split across the two streams and no class
 is served by both selectors at once. A frame already granted keeps the
 stream it was granted on until its last word, even when preemption stops
@@ -76,8 +77,9 @@ is granted after the gate closed waits in the same way.
 The hold request keeps following the list with its advances while a frame is
 suspended. A change of the verify status between frames changes
 ``pre_tc_pmac`` as described under Mode changes, and the selectors take the
-new map when the port is next idle. A frame that is in flight at that moment
-keeps its stream, and the port does not count as idle until it has ended.
+new map when the preemptable stream, which loses its classes when preemption
+stops, is next idle. The suspended frame keeps its stream, and the stream
+does not count as idle until it has ended. Express classes go on meanwhile.
 
 .. list-table::
    :header-rows: 1

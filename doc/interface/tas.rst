@@ -21,23 +21,60 @@ hold:
 
 - its head is valid (``qm_head_valid``);
 - its gate is open;
-- it belongs to ``s`` in the port's class map (1 = preemptable stream);
-- its shaper allows it, or its head is dropped for its maximum SDU;
+- it belongs to ``s`` in the port's class map (1 = preemptable stream) and
+  is not moving to the other stream (see Class map changes);
+- its shaper allows it;
 - on the express stream, its head fits before its gate closes behind the
-  express bytes that the MAC has not taken yet (see Guard band), or its head
-  is dropped for its maximum SDU.
+  express bytes that the MAC has not taken yet (see Guard band);
+- the start list of ``s`` holds fewer than 7 frames and, on the express
+  stream, no frame waits for room again (see Start control).
 
-The candidate with the highest class wins. A stored copy (``qm_head_ct`` = 0)
-whose length is above a non-zero ``CLASS_MAX_SDU`` is requested with
-``tas_deq_drop = 1`` and is discarded without being sent. A cut-through copy
-is never dropped here.
+The candidate with the highest class wins.
+
+A stored head (``qm_head_ct`` = 0) whose length is above a non-zero
+``CLASS_MAX_SDU`` of its class can never be sent, so it is discarded at the
+head of its queue. Such a head is a candidate of its stream whenever it is
+valid, belongs to the stream and is not moving, whatever its gate, its shaper, the guard
+band and the start list, and it is requested with ``tas_deq_drop = 1``. Its
+queue therefore never waits on it, and the frames behind it are selected as
+usual. The buffer manager releases its cells as for a flush and reports a
+``QUEUE_MAX_SDU`` copy drop. This covers a ``CLASS_MAX_SDU`` lowered after the
+frame was enqueued, and you should lower ``CLASS_MAX_SDU`` together with a new
+list whose windows are too short for longer frames of the class.
+
+A cut-through head has no length at selection and is never discarded here.
+Its frame was cut through because ``CLASS_MAX_SDU`` allowed the longest frame
+of its ingress port, so it can only be above a ``CLASS_MAX_SDU`` that was
+lowered after its decision. The guard band plans it with the present
+``CLASS_MAX_SDU`` (see Guard band), so a lowered value lets it start sooner and
+never holds its queue.
+
+Each discard for length is reported once as a transmission overrun of its
+port and class (IEEE 802.1Q, TransmissionOverrun of the queueMaxSDU table),
+two cycles after its grant, unless the port is in reset in the cycle after
+the grant (the buffer manager then counts the drop as ``PORT_FLUSH``). One
+dequeue is granted per cycle, so at most one event leaves in a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Width
+     - Meaning
+   * - ``tas_overrun_valid``
+     - 1
+     - One-cycle pulse, a head was discarded for its length
+   * - ``tas_overrun_port``
+     - 4
+     - Egress port of the discarded head
+   * - ``tas_overrun_class``
+     - 3
+     - Traffic class of the discarded head
 
 A selector raises a request for stream ``s`` when the stream has no request
 pending and is not waiting after a grant, ``bm_rd_ctx_free[s]`` is high, the
-port is not in reset, ``PORT_CTRL.TX_EN`` is set, no class map change is
-pending, the start list of the stream (see Start control) holds fewer than 7
-frames, on the express stream no frame waits for room again, and a candidate
-exists. The request is registered, so a request in
+port is not in reset, ``PORT_CTRL.TX_EN`` is set, the stream loses no class
+to a pending class map change and a candidate exists. The request is registered, so a request in
 cycle ``c`` reflects the heads, gates, credits and contexts of cycle
 ``c - 1``. It stays high with the same class and drop flag until
 ``qm_deq_grant[s]``, and it is never withdrawn.
@@ -241,7 +278,7 @@ per port.
 
 A class is a prefetch candidate when its head is valid and stored
 (``qm_head_ct`` = 0), it is not dropped for its maximum SDU, it belongs to
-the express stream, and its gate is open in the coming gate state. The coming
+the express stream and is not moving, and its gate is open in the coming gate state. The coming
 gate state is that of the first event in the lookahead window, together with
 the gates of an event that has left the window in the last 8 cycles, which
 has not reached ``tas_gate_state`` yet. The highest candidate is the choice.
@@ -250,8 +287,8 @@ exists, its gate is closed on ``tas_gate_state``, the guard band applies and
 the window holds an event, the express stream has no candidate, no request
 and no wait after a grant, ``bm_rd_ctx_free`` of the express stream is high,
 ``tx_stream_busy`` of the express stream is low, the port is not in reset,
-``PORT_CTRL.TX_EN`` is set and no class map change is pending. When the
-choice moves to another class, ``tas_pf_valid`` is low for one cycle before it
+``PORT_CTRL.TX_EN`` is set and the express stream loses no class to a
+pending class map change. When the choice moves to another class, ``tas_pf_valid`` is low for one cycle before it
 shows the new class, so every change of the choice is seen as a fall of
 ``tas_pf_valid``. The head of a queue can only change through a grant, which
 makes the head invalid for two cycles and thus also drops the choice.
@@ -300,15 +337,24 @@ value.
 Class map changes
 ^^^^^^^^^^^^^^^^^
 
-The selectors use their own copy of ``pre_tc_pmac``. The copy takes the value
-of ``pre_tc_pmac`` at the end of every cycle in which the port is idle, which
-means that neither stream has a request pending, waits after a grant or
-waits for its read, both ``bm_rd_ctx_free`` bits of the port are high and
-both ``tx_stream_busy`` bits are low. While the copy differs from
-``pre_tc_pmac``, neither selector of the port raises a new request, so the
-port drains its frames in flight and the new map applies from the first
-request after that. No frame is split across the streams, and a class is
-never in flight on both streams.
+The selectors use their own copy of ``pre_tc_pmac``. When ``pre_tc_pmac``
+differs from the copy, the classes whose bit differs are moving, and a stream
+loses a class when a moving class belongs to it in the copy. A stream is idle
+when it has no request pending, does not wait after a grant or for its read,
+its ``bm_rd_ctx_free`` bit is high and its ``tx_stream_busy`` bit is low.
+While a change is pending:
+
+- a stream that loses a class raises no new request;
+- no stream selects a moving class, and no moving class is a prefetch
+  candidate;
+- a stream that loses no class goes on selecting its other classes, and the
+  express prefetch goes on when the express stream loses no class.
+
+The copy takes the value of ``pre_tc_pmac`` at the end of every cycle in
+which each stream that loses a class is idle. A class is therefore never in
+flight on both streams, no frame is split across the streams, and an express
+frame waits for no preemptable frame when preemption is switched off (every
+class moves to the express stream) or a class moves to the express stream.
 
 Credit-based shapers
 ^^^^^^^^^^^^^^^^^^^^
@@ -712,6 +758,15 @@ Verification
      - An express frame whose first word is ready after its latest start time
        waits for the next opening of its class, starts there and is counted
        once in ``LATE_FRAMES``
+   * - ``egress_overrun``
+     - Stored heads of an express and a preemptable class behind closed
+       gates are discarded within 12 cycles of a lower ``CLASS_MAX_SDU``,
+       each gives one overrun event of its class, and the frames behind them
+       start when their gates open
+   * - ``egress_map_change``
+     - A class map change through ``PORT_PREEMPT`` and through the verify
+       status just before class 7 opens, while a preemptable frame is on the
+       MAC, leaves the express frame within 4 cycles of the opening
    * - ``dv/formal/tas`` (``make formal``)
      - At 4 entries, the operational bank changes only at a switchover and
        the copy-back never overwrites an admin entry written after it

@@ -12,10 +12,13 @@ module wts_tas_sel_chk (
     input logic [1:0] deq_drop,
     input logic [7:0] sel_oversize,
     input logic [7:0] sel_map_q,
-    input logic sel_port_idle,
+    input logic [7:0] sel_moved,
+    input logic sel_map_ready,
     input logic pf_valid,
     input logic [2:0] pf_tc,
-    input logic pf_release
+    input logic pf_release,
+    input logic overrun_valid,
+    input logic [2:0] overrun_tc
 );
 
   default clocking @(posedge clk);
@@ -75,10 +78,44 @@ module wts_tas_sel_chk (
   assert property (pf_release |-> $rose(deq_req[0]) && deq_tc[2:0] == $past(pf_tc))
   else $error("wts_tas_sel: release without the request of the prefetched class");
 
-  // Class map changes only on an idle port
+  // Every overrun event follows a grant that discards for length, with its class
+  logic [1:0] drop_grant_q1;
+  logic [1:0] drop_grant_q2;
+  logic [5:0] drop_tc_q1;
+  logic [5:0] drop_tc_q2;
+  logic port_rst_q1;
+
+  always_ff @(posedge clk) begin
+    drop_grant_q1 <= deq_grant & deq_drop;
+    drop_grant_q2 <= drop_grant_q1;
+    drop_tc_q1 <= deq_tc;
+    drop_tc_q2 <= drop_tc_q1;
+    port_rst_q1 <= port_rst;
+  end
+
+  a_overrun_after_drop :
+  assert property (overrun_valid |-> (drop_grant_q2[0] && overrun_tc == drop_tc_q2[2:0]) ||
+                   (drop_grant_q2[1] && overrun_tc == drop_tc_q2[5:3]))
+  else $error("wts_tas_sel: overrun event of class %0d without its discard", overrun_tc);
+
+  a_drop_reported :
+  assert property (|drop_grant_q2 && !port_rst_q1 |-> overrun_valid)
+  else $error("wts_tas_sel: discard for length not reported");
+
+  // Class map changes only when the streams that lose a class are idle
   a_map_change_idle :
-  assert property (sel_map_q != $past(sel_map_q) |-> $past(sel_port_idle))
-  else $error("wts_tas_sel: class map changed while the port was busy");
+  assert property (sel_map_q != $past(sel_map_q) |-> $past(sel_map_ready))
+  else $error("wts_tas_sel: class map changed while a losing stream was busy");
+
+  logic [7:0] moved_q;
+
+  always_ff @(posedge clk) moved_q <= sel_moved;
+
+  for (genvar s = 0; s < 2; s++) begin : g_moved
+    a_request_not_moved :
+    assert property ($rose(deq_req[s]) |-> !moved_q[deq_tc[s*3+:3]])
+    else $error("wts_tas_sel: stream %0d requests class %0d before its move", s, deq_tc[s*3+:3]);
+  end
 
 endmodule
 
@@ -94,8 +131,11 @@ bind wts_tas_sel wts_tas_sel_chk u_wts_tas_sel_chk (
     .deq_drop(deq_drop),
     .sel_oversize(sel_oversize),
     .sel_map_q(sel_map_q),
-    .sel_port_idle(sel_port_idle),
+    .sel_moved(sel_moved),
+    .sel_map_ready(sel_map_ready),
     .pf_valid(pf_valid),
     .pf_tc(pf_tc),
-    .pf_release(pf_release)
+    .pf_release(pf_release),
+    .overrun_valid(overrun_valid),
+    .overrun_tc(overrun_tc)
 );

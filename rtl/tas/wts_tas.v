@@ -49,6 +49,9 @@ module wts_tas (
     tas_pf_tc,
     tas_pf_release,
     tas_start_ok,
+    tas_overrun_valid,
+    tas_overrun_port,
+    tas_overrun_class,
     tas_init_done,
     tas_irq_change,
     tas_irq_error
@@ -114,6 +117,9 @@ module wts_tas (
   output wire [NUM_PORTS * WTS_TC_W-1:0] tas_pf_tc;
   output wire [NUM_PORTS-1:0] tas_pf_release;
   output wire [2 * NUM_PORTS-1:0] tas_start_ok;
+  output reg tas_overrun_valid;
+  output reg [WTS_PORT_W-1:0] tas_overrun_port;
+  output reg [WTS_TC_W-1:0] tas_overrun_class;
   output wire tas_init_done;
   output wire tas_irq_change;
   output wire tas_irq_error;
@@ -125,6 +131,8 @@ module wts_tas (
   localparam [PF_KEEP_W-1:0] PF_KEEP = 4'd8;
 
   wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_gate_open;
+  wire [NUM_PORTS-1:0] tas_sel_overrun_valid;
+  wire [NUM_PORTS*WTS_TC_W-1:0] tas_sel_overrun_tc;
   wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_shaper_ok;
   wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_backlog;
   wire [NUM_PORTS-1:0] tas_charge_valid;
@@ -237,7 +245,9 @@ module wts_tas (
           .push_tc(tas_push_tc[2*p*WTS_TC_W+:2*WTS_TC_W]),
           .push_len(tas_push_len[p*WTS_LEN_W+:WTS_LEN_W]),
           .push_bounded(tas_push_bounded[p]),
-          .push_slack(tas_push_slack[p*WTS_TAS_ROOM_W+:WTS_TAS_ROOM_W])
+          .push_slack(tas_push_slack[p*WTS_TAS_ROOM_W+:WTS_TAS_ROOM_W]),
+          .overrun_valid(tas_sel_overrun_valid[p]),
+          .overrun_tc(tas_sel_overrun_tc[p*WTS_TC_W+:WTS_TC_W])
       );
 
       wts_tas_start u_start (
@@ -282,6 +292,22 @@ module wts_tas (
       );
     end
   endgenerate
+
+  // Merge the discards for length of all ports. One dequeue is granted per
+  // cycle, so at most one port reports in a cycle.
+  integer overrun_port;
+
+  always @(*) begin
+    tas_overrun_valid = |tas_sel_overrun_valid;
+    tas_overrun_port  = {WTS_PORT_W{1'b0}};
+    tas_overrun_class = {WTS_TC_W{1'b0}};
+    for (overrun_port = NUM_PORTS - 1; overrun_port >= 0; overrun_port = overrun_port - 1) begin
+      if (tas_sel_overrun_valid[overrun_port]) begin
+        tas_overrun_port  = overrun_port[WTS_PORT_W-1:0];
+        tas_overrun_class = tas_sel_overrun_tc[overrun_port*WTS_TC_W+:WTS_TC_W];
+      end
+    end
+  end
 
   // Lead time as one ordered number, registered once for every port
   reg [WTS_TAS_TIME_W-1:0] tas_lead_q;

@@ -38,7 +38,9 @@ module wts_tas_sel (
     push_tc,
     push_len,
     push_bounded,
-    push_slack
+    push_slack,
+    overrun_valid,
+    overrun_tc
 );
 
   `include "wts_defs.vh"
@@ -84,8 +86,10 @@ module wts_tas_sel (
   output wire [WTS_LEN_W-1:0] push_len;
   output wire push_bounded;
   output wire [WTS_TAS_ROOM_W-1:0] push_slack;
+  output wire overrun_valid;
+  output wire [WTS_TC_W-1:0] overrun_tc;
 
-  // Class map in use, changed only while the port is idle
+  // Class map in use
   reg [WTS_NUM_TC-1:0] sel_map_q;
 
   // Request and dequeue bookkeeping per stream
@@ -110,6 +114,7 @@ module wts_tas_sel (
   reg [WTS_NUM_TC-1:0] sel_fits_queued;
   reg [WTS_TAS_PEND_W-1:0] sel_need;
   reg [NUM_SEL-1:0] sel_start_ok;
+  reg [NUM_SEL*WTS_NUM_TC-1:0] sel_eligible;
   reg [NUM_SEL*WTS_NUM_TC-1:0] sel_candidate;
   reg [NUM_SEL*WTS_TC_W-1:0] sel_winner_tc;
   reg [NUM_SEL-1:0] sel_any;
@@ -158,8 +163,22 @@ module wts_tas_sel (
     sel_start_ok[1] = !start_full[1];
   end
 
-  wire sel_map_pending = (sel_map_q != class_pmac);
-  wire sel_port_idle = !(|sel_busy) && (&ctx_free) && !(|stream_busy);
+  // A map change moves classes between the streams. A stream that loses a
+  // class drains and takes no new frame, the moved classes wait on both, and
+  // the other classes go on. The new map is taken once every losing stream is
+  // idle, so a class is never in flight on both streams.
+  wire [WTS_NUM_TC-1:0] sel_moved = sel_map_q ^ class_pmac;
+  reg [NUM_SEL-1:0] sel_loses;
+  reg [NUM_SEL-1:0] sel_stream_idle;
+
+  always @(*) begin
+    for (s = 0; s < NUM_SEL; s = s + 1) begin
+      sel_loses[s] = |(sel_moved & (s[0] ? sel_map_q : ~sel_map_q));
+      sel_stream_idle[s] = !sel_busy[s] && ctx_free[s] && !stream_busy[s];
+    end
+  end
+
+  wire sel_map_ready = &(~sel_loses | sel_stream_idle);
 
   // Pick the highest candidate class of each stream
   always @(*) begin
@@ -167,18 +186,25 @@ module wts_tas_sel (
       sel_busy[s] = sel_req_q[s] || sel_hold_q[s] || sel_wait_read_q[s];
       sel_winner_tc[s*WTS_TC_W+:WTS_TC_W] = {WTS_TC_W{1'b0}};
       for (tc = 0; tc < WTS_NUM_TC; tc = tc + 1) begin
-        sel_candidate[s*WTS_NUM_TC+tc] = head_valid[tc] && gate_open[tc] &&
-            (sel_map_q[tc] == s[0]) && (sel_oversize[tc] || (shaper_ok[tc] &&
+        // A head above its class maximum SDU is discarded at once, whatever
+        // its gate, its shaper and the frames waiting in the start list,
+        // because it would otherwise hold its queue for as long as these last
+        sel_eligible[s*WTS_NUM_TC+tc] = head_valid[tc] && (sel_map_q[tc] == s[0]) &&
+            !sel_moved[tc] && (sel_oversize[tc] || (gate_open[tc] && shaper_ok[tc] &&
             (s[0] || sel_fits_queued[tc])));
+        sel_candidate[s*WTS_NUM_TC+tc] = sel_eligible[s*WTS_NUM_TC+tc] &&
+            (sel_oversize[tc] || sel_start_ok[s]);
         if (sel_candidate[s*WTS_NUM_TC+tc]) begin
           sel_winner_tc[s*WTS_TC_W+:WTS_TC_W] = tc[WTS_TC_W-1:0];
         end
       end
       sel_any[s] = |sel_candidate[s*WTS_NUM_TC+:WTS_NUM_TC];
       sel_start[s] = sel_any[s] && !sel_busy[s] && ctx_free[s] && !port_rst && tx_en &&
-          !sel_map_pending && sel_start_ok[s];
+          !sel_loses[s];
     end
   end
+
+  wire sel_express_eligible = |sel_eligible[0+:WTS_NUM_TC];
 
   // Raise requests and follow each grant until bm has taken it
   always @(posedge clk or negedge rst_n) begin
@@ -190,7 +216,7 @@ module wts_tas_sel (
       sel_hold_count_q <= {NUM_SEL * WTS_TAS_HOLD_COUNT_W{1'b0}};
       sel_charge_valid_q <= 1'b0;
     end else begin
-      if (sel_port_idle) begin
+      if (sel_map_ready) begin
         sel_map_q <= class_pmac;
       end
 
@@ -251,6 +277,35 @@ module wts_tas_sel (
     end
   end
 
+  // Report each discard for length once its dequeue is out, unless the port
+  // has entered reset by then, which makes it a flush
+  reg sel_overrun_pend_q;
+  reg [WTS_TC_W-1:0] sel_overrun_pend_tc_q;
+  reg sel_overrun_valid_q;
+  reg [WTS_TC_W-1:0] sel_overrun_tc_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sel_overrun_pend_q <= 1'b0;
+      sel_overrun_pend_tc_q <= {WTS_TC_W{1'b0}};
+      sel_overrun_valid_q <= 1'b0;
+      sel_overrun_tc_q <= {WTS_TC_W{1'b0}};
+    end else begin
+      sel_overrun_pend_q <= 1'b0;
+      for (s = NUM_SEL - 1; s >= 0; s = s - 1) begin
+        if (deq_grant[s] && sel_drop_q[s]) begin
+          sel_overrun_pend_q <= 1'b1;
+          sel_overrun_pend_tc_q <= sel_tc_q[s*WTS_TC_W+:WTS_TC_W];
+        end
+      end
+      sel_overrun_valid_q <= sel_overrun_pend_q && !port_rst;
+      sel_overrun_tc_q <= sel_overrun_pend_tc_q;
+    end
+  end
+
+  assign overrun_valid = sel_overrun_valid_q;
+  assign overrun_tc = sel_overrun_tc_q;
+
   // Keep a granted class backlogged while its next head loads
   always @(*) begin
     sel_backlog = head_valid;
@@ -272,15 +327,16 @@ module wts_tas_sel (
     pf_winner_tc = {WTS_TC_W{1'b0}};
     for (tc = 0; tc < WTS_NUM_TC; tc = tc + 1) begin
       pf_candidate[tc] = head_valid[tc] && !head_ct[tc] && !sel_oversize[tc] && next_gates[tc] &&
-          !sel_map_q[tc];
+          !sel_map_q[tc] && !sel_moved[tc];
       if (pf_candidate[tc]) begin
         pf_winner_tc = tc[WTS_TC_W-1:0];
       end
     end
   end
 
-  wire pf_ok = (|pf_candidate) && !gate_open[pf_winner_tc] && pf_allowed && !sel_any[0] &&
-      !sel_busy[0] && ctx_free[0] && !stream_busy[0] && !port_rst && tx_en && !sel_map_pending;
+  wire pf_ok = (|pf_candidate) && !gate_open[pf_winner_tc] && pf_allowed &&
+      !sel_express_eligible && !sel_busy[0] && ctx_free[0] && !stream_busy[0] && !port_rst &&
+      tx_en && !sel_loses[0];
 
   // A new class takes one cycle without a choice, so the buffer manager sees every change
   always @(posedge clk or negedge rst_n) begin

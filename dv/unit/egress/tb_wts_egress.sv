@@ -103,6 +103,9 @@ module tb_wts_egress;
   wire [NUM_PORTS-1:0] pre_active;
   wire [NUM_PORTS-1:0] mac_hold_req;
   wire [NUM_STREAMS-1:0] tas_start_ok;
+  wire tas_overrun_valid;
+  wire [WTS_PORT_W-1:0] tas_overrun_port;
+  wire [WTS_TC_W-1:0] tas_overrun_class;
   logic [NUM_STREAMS-1:0] tx_frame_start;
   logic [NUM_PORTS-1:0] mac_e_accept;
   logic [NUM_PORTS-1:0] mac_e_last;
@@ -188,6 +191,9 @@ module tb_wts_egress;
       .tas_pf_tc(tas_pf_tc),
       .tas_pf_release(tas_pf_release),
       .tas_start_ok(tas_start_ok),
+      .tas_overrun_valid(tas_overrun_valid),
+      .tas_overrun_port(tas_overrun_port),
+      .tas_overrun_class(tas_overrun_class),
       .tas_init_done(tas_init_done),
       .tas_irq_change(tas_irq_change),
       .tas_irq_error(tas_irq_error)
@@ -230,6 +236,12 @@ module tb_wts_egress;
   logic [NUM_PORTS-1:0] rst_prev;
   logic [NUM_PORTS-1:0] active_model;
   logic [NUM_PORTS-1:0] hold_model;
+  // Class map of the selectors, taken from the preemption map once every
+  // stream that loses a class is idle
+  logic [WTS_NUM_TC-1:0] sel_map_model[NUM_PORTS];
+  logic [WTS_NUM_TC-1:0] sel_map_prev[NUM_PORTS];
+  int sel_grant_cycle[NUM_STREAMS];
+  bit wait_read_model[NUM_STREAMS];
   int flush_quiet[NUM_PORTS];
 
   // Shaper model
@@ -251,7 +263,6 @@ module tb_wts_egress;
   bit awaiting[NUM_STREAMS];
   bit hold_ctx[NUM_STREAMS];
   int inflight_tc[NUM_STREAMS];
-  logic [WTS_NUM_TC-1:0] inflight_map[NUM_STREAMS];
   int tx_hold_max;
   int walk_extra_max;
   int tx_fixed;
@@ -378,6 +389,14 @@ module tb_wts_egress;
     rst_prev = '0;
     active_model = '0;
     hold_model = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      sel_map_model[p] = '0;
+      sel_map_prev[p]  = '0;
+    end
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      sel_grant_cycle[s] = -100;
+      wait_read_model[s] = 0;
+    end
   endtask
 
   // Check requests, grants, outputs and heads against the model each cycle
@@ -417,11 +436,15 @@ module tb_wts_egress;
           automatic int p = s / 2;
           automatic int tc = int'(tas_deq_tc[s*WTS_TC_W+:WTS_TC_W]);
           automatic int best = -1;
+          automatic logic [WTS_NUM_TC-1:0] moved = sel_map_prev[p] ^
+              pmac_prev[p*WTS_NUM_TC+:WTS_NUM_TC];
           count_requests++;
+          check((moved & (s[0] ? sel_map_prev[p] : ~sel_map_prev[p])) == '0, $sformatf(
+                "stream %0d requests while it loses a class", s));
           for (int h = 0; h < WTS_NUM_TC; h++) begin
             automatic int q = queue_of(p, h);
             automatic bit shaper_ok = (slope_of(q) == 0) || credit_prev[q] >= 0;
-            automatic bit eligible = visible_prev[q] && pmac_prev[q] == s[0];
+            automatic bit eligible = visible_prev[q] && sel_map_prev[p][h] == s[0] && !moved[h];
             if (eligible && (shaper_ok || oversize(model_queue[q][0], q))) best = h;
           end
           if (!lists_on) begin
@@ -435,8 +458,9 @@ module tb_wts_egress;
           end
           for (int o = 2 * p; o < 2 * p + 2; o++) begin
             if (inflight[o]) begin
-              check(inflight_map[o] == pmac_prev[p*WTS_NUM_TC+:WTS_NUM_TC], $sformatf(
-                    "port %0d class map changed with a frame in flight", p));
+              check(sel_map_prev[p][inflight_tc[o]] == o[0], $sformatf(
+                    "port %0d class %0d moved with a frame in flight on stream %0d", p,
+                    inflight_tc[o], o));
             end
           end
         end
@@ -561,7 +585,6 @@ module tb_wts_egress;
               inflight[s] = 1;
               awaiting[s] = 1;
               inflight_tc[s] = tc;
-              inflight_map[s] = pmac_prev[p*WTS_NUM_TC+:WTS_NUM_TC];
               if (s[0]) count_pmac++;
               if (slope_of(q) != 0) begin
                 charge_pending_cycle[q] = cycle + 3;
@@ -626,6 +649,29 @@ module tb_wts_egress;
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (csr_port_rst[p]) flush_quiet[p] = GRANT_TO_DEQ + 2;
         else if (flush_quiet[p] != 0) flush_quiet[p]--;
+      end
+
+      // Selector map for the next cycle
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        automatic logic [WTS_NUM_TC-1:0] moved = sel_map_model[p] ^
+            pmac_model[p*WTS_NUM_TC+:WTS_NUM_TC];
+        automatic bit ready = 1;
+        for (int o = 2 * p; o < 2 * p + 2; o++) begin
+          automatic bit loses = (moved & (o[0] ? sel_map_model[p] : ~sel_map_model[p])) != '0;
+          automatic int since = cycle - sel_grant_cycle[o];
+          automatic bit busy = tas_deq_req[o] || (since >= 1 && since <= 3) || wait_read_model[o];
+          if (loses && (busy || !bm_rd_ctx_free[o] || tx_stream_busy[o])) ready = 0;
+        end
+        sel_map_prev[p] = sel_map_model[p];
+        if (ready) sel_map_model[p] = pmac_model[p*WTS_NUM_TC+:WTS_NUM_TC];
+      end
+      for (int o = 0; o < NUM_STREAMS; o++) begin
+        if (qm_deq_grant[o]) begin
+          sel_grant_cycle[o] = cycle;
+          wait_read_model[o] = !tas_deq_drop[o] && !csr_port_rst[o/2];
+        end else if (!bm_rd_ctx_free[o] || csr_port_rst[o/2]) begin
+          wait_read_model[o] = 0;
+        end
       end
 
       visible_prev = visible_now;
@@ -1447,6 +1493,201 @@ module tb_wts_egress;
     drain("preemptable gate");
   endtask
 
+  // Frames of classes 5 (express) and 2 (preemptable) wait on port 0 behind
+  // their closed gates. The maximum SDU of both classes is then lowered below
+  // the first frame of each queue. That frame must be discarded within
+  // OVERRUN_BOUND cycles, whatever its gate, and counted once as an overrun
+  // of its class, and the frames behind it must start when their gate opens.
+  localparam int OVERRUN_CLOSED = 20000;
+  localparam int OVERRUN_OPEN = 3000;
+  localparam int OVERRUN_BOUND = 12;
+  localparam int OVERRUN_BEHIND = 2;
+
+  int overrun_events[$];
+  int overrun_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && tas_overrun_valid) begin
+      overrun_events.push_back(int'(tas_overrun_port) * WTS_NUM_TC + int'(tas_overrun_class));
+      overrun_cycles.push_back(cycle);
+    end
+  end
+
+  task automatic overrun_case();
+    automatic longint base;
+    automatic int lower_cycle;
+    automatic int drop_cycle[2] = '{-1, -1};
+    automatic int open_cycle = -1;
+    automatic int sent[2] = '{0, 0};
+    automatic int first_start[2] = '{-1, -1};
+    automatic int waited = 0;
+    automatic int classes[2] = '{5, 2};
+    csr_port_speed[0+:WTS_SPEED_W] = WTS_SPEED_2G5;
+    csr_port_preempt_en[0] = 1'b1;
+    csr_port_preempt_class[7:0] = 8'h04;
+    mac_verify_status[1:0] = WTS_VERIFY_SUCCEEDED;
+    ct_percent = 0;
+    time_on = 1;
+    run(20);
+    base = ((lead_ns + 40000) / (OVERRUN_CLOSED + OVERRUN_OPEN) + 1) *
+        (OVERRUN_CLOSED + OVERRUN_OPEN);
+    write_gate_entry(0, 0, 8'hDB, OVERRUN_CLOSED);
+    write_gate_entry(0, 1, 8'hFF, OVERRUN_OPEN);
+    reg_write(0, int'(WTS_TAS_REG_ADMIN_LIST_LEN), 2);
+    reg_write(0, int'(WTS_TAS_REG_ADMIN_CYCLE_TIME), OVERRUN_CLOSED + OVERRUN_OPEN);
+    reg_write(0, int'(WTS_TAS_REG_ADMIN_BASE_NS), int'(base % 1000000000));
+    reg_write(0, int'(WTS_TAS_REG_ADMIN_BASE_SEC_LO), int'(base / 1000000000));
+    lists_on = 1;
+    reg_write(0, int'(WTS_TAS_REG_GATE_CTRL), 3);
+    while (time_hist[WTS_PTP_LEAD] < base + OVERRUN_CLOSED + OVERRUN_OPEN + 500) run(1);
+    check(!tas_gate_state[5] && !tas_gate_state[2], "classes 5 and 2 closed");
+
+    // Queue one long frame and short ones behind it in both classes
+    overrun_events.delete();
+    overrun_cycles.delete();
+    foreach (classes[i]) begin
+      enqueue_now(0, classes[i], 1000);
+      for (int k = 0; k < OVERRUN_BEHIND; k++) enqueue_now(0, classes[i], 100);
+    end
+    run(10);
+    check(overrun_events.size() == 0, "no overrun before the maximum SDU is lowered");
+
+    // Lower the maximum SDU of both classes below the first frames
+    @(negedge clk);
+    foreach (classes[i]) csr_class_max_sdu[queue_of(0, classes[i])*WTS_LEN_W+:WTS_LEN_W] = 500;
+    lower_cycle = cycle;
+    while ((sent[0] < OVERRUN_BEHIND || sent[1] < OVERRUN_BEHIND) && waited < 40000) begin
+      @(posedge clk);
+      waited++;
+      if (open_cycle < 0 && tas_gate_state[5]) open_cycle = cycle;
+      if (qm_deq_valid && qm_deq_stream < 2) begin
+        automatic int s = int'(qm_deq_stream);
+        if (qm_deq_drop) begin
+          check(drop_cycle[s] < 0, $sformatf("stream %0d discards one frame", s));
+          check(int'(qm_deq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W]) == 1000, $sformatf(
+                "stream %0d discards the long frame", s));
+          drop_cycle[s] = cycle;
+        end else begin
+          check(int'(qm_deq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W]) == 100, $sformatf(
+                "stream %0d sends a short frame", s));
+          check(open_cycle >= 0, $sformatf("stream %0d sends with its gate open", s));
+          if (first_start[s] < 0) first_start[s] = cycle;
+          sent[s]++;
+        end
+      end
+    end
+    foreach (classes[i]) begin
+      $display("egress: class %0d discards its long frame %0d cycles after the lower, sends after %0d",
+               classes[i], drop_cycle[i] - lower_cycle, first_start[i] - open_cycle);
+      check(drop_cycle[i] >= 0 && drop_cycle[i] - lower_cycle <= OVERRUN_BOUND, $sformatf(
+            "class %0d long frame discarded %0d cycles after the maximum SDU fell, bound %0d",
+            classes[i],
+            drop_cycle[i] - lower_cycle,
+            OVERRUN_BOUND
+            ));
+      check(sent[i] == OVERRUN_BEHIND, $sformatf(
+            "class %0d sends %0d of %0d frames behind the discarded one", classes[i], sent[i],
+            OVERRUN_BEHIND));
+    end
+    check(open_cycle >= 0 && first_start[0] >= open_cycle && first_start[1] >= open_cycle,
+          "frames behind start once the gates open");
+    run(10);
+    $display("egress: %0d overrun events", overrun_events.size());
+    check(overrun_events.size() == 2, $sformatf("%0d overrun events, expected 2",
+                                                overrun_events.size()));
+    foreach (overrun_events[i]) begin
+      check(overrun_events[i] == queue_of(0, 5) || overrun_events[i] == queue_of(0, 2), $sformatf(
+            "overrun event of port %0d class %0d", overrun_events[i] / WTS_NUM_TC,
+            overrun_events[i] % WTS_NUM_TC));
+      check(i == 0 || overrun_events[i] != overrun_events[0], "one event per class");
+    end
+    reg_write(0, int'(WTS_TAS_REG_GATE_CTRL), 0);
+    run(20);
+    lists_on = 0;
+    csr_class_max_sdu = '0;
+    csr_port_preempt_en = '0;
+    drain("overrun");
+  endtask
+
+  // Port 0 sends preemptable frames of class 0 while class 7 waits for its
+  // gate, and its class map changes shortly before class 7 opens, once through
+  // PORT_PREEMPT (class 3 moves to the express stream) and once through the
+  // verify status (preemption stops, every class is express). The express
+  // frame must still start within EXPRESS_BOUND cycles of the opening.
+  localparam int MAP_CHANGE_BEFORE = 300;
+
+  task automatic map_change_case(int kind, output int latency);
+    automatic longint base;
+    automatic int open_cycle = -1;
+    automatic int grant_cycle = -1;
+    automatic int release_cycle = -1;
+    automatic int pf_cycle = -1;
+    automatic int waited = 0;
+    automatic int start;
+    automatic string how = (kind == 0) ? "PORT_PREEMPT" : "the verify status";
+    csr_port_preempt_en[0] = 1'b1;
+    csr_port_preempt_class[7:0] = 8'h7F;
+    mac_verify_status[1:0] = WTS_VERIFY_SUCCEEDED;
+    csr_port_speed[0+:WTS_SPEED_W] = WTS_SPEED_2G5;
+    ct_percent = 0;
+    time_on = 1;
+    run(20);
+    base = ((lead_ns + 40000) / (2 * GATE_INTERVAL) + 1) * (2 * GATE_INTERVAL);
+    write_gate_entry(0, 0, 8'h7F, GATE_INTERVAL);
+    write_gate_entry(0, 1, 8'hFF, GATE_INTERVAL);
+    reg_write(0, int'(WTS_TAS_REG_ADMIN_LIST_LEN), 2);
+    reg_write(0, int'(WTS_TAS_REG_ADMIN_CYCLE_TIME), 2 * GATE_INTERVAL);
+    reg_write(0, int'(WTS_TAS_REG_ADMIN_BASE_NS), int'(base % 1000000000));
+    reg_write(0, int'(WTS_TAS_REG_ADMIN_BASE_SEC_LO), int'(base / 1000000000));
+    lists_on = 1;
+    reg_write(0, int'(WTS_TAS_REG_GATE_CTRL), 3);
+
+    // A preemptable frame is on the MAC across the opening
+    tx_fixed = 1500;
+    while (time_hist[WTS_PTP_LEAD] < base + 200) run(1);
+    enqueue_now(0, 0, 1500);
+    enqueue_now(0, 0, 1500);
+    while (time_hist[WTS_PTP_LEAD] < base + GATE_INTERVAL / 2) run(1);
+    pf_seen_cycle[queue_of(0, 7)] = -1;
+    enqueue_now(0, 7, 200);
+    while (time_hist[WTS_PTP_LEAD] < base + GATE_INTERVAL - MAP_CHANGE_BEFORE) run(1);
+    @(negedge clk);
+    if (kind == 0) csr_port_preempt_class[3] = 1'b0;
+    else mac_verify_status[1:0] = WTS_VERIFY_ACTIVE;
+
+    while (grant_cycle < 0 && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+      if (open_cycle < 0 && time_hist[WTS_PTP_LEAD] >= base && tas_gate_state[7]) begin
+        open_cycle = cycle;
+        pf_cycle   = pf_seen_cycle[queue_of(0, 7)];
+      end
+      if (release_cycle < 0 && open_cycle >= 0 && tas_pf_release[0]) release_cycle = cycle;
+      if (open_cycle >= 0 && qm_deq_grant[0]) grant_cycle = cycle;
+    end
+    if (release_cycle >= 0) start = release_cycle + RELEASE_PATH;
+    else start = grant_cycle + EXPRESS_PATH;
+    latency = start - open_cycle;
+    $display("egress: map change by %s, prefetch %0d, open %0d, release %0d, grant %0d, express start %0d cycles after",
+             how, pf_cycle, open_cycle,
+             release_cycle, grant_cycle, latency);
+    check(grant_cycle >= 0, "express frame granted");
+    check(latency <= EXPRESS_BOUND, $sformatf(
+          "express start %0d cycles after its gate opened under a class map change, bound %0d",
+          latency,
+          EXPRESS_BOUND
+          ));
+    reg_write(0, int'(WTS_TAS_REG_GATE_CTRL), 0);
+    run(20);
+    lists_on = 0;
+    tx_fixed = 0;
+    drain("class map change");
+    csr_port_preempt_en = '0;
+    mac_verify_status = '0;
+    csr_port_preempt_class = '0;
+    run(20);
+  endtask
+
   task automatic apply_reset(bit mid_traffic);
     automatic int saved = enq_percent;
     enq_percent  = 0;
@@ -1563,6 +1804,16 @@ module tb_wts_egress;
     end else if ($test$plusargs("pmac_gate_test")) begin
       $display("egress: preemptable frames granted before their gate closes");
       pmac_gate();
+    end else if ($test$plusargs("map_change_test")) begin
+      automatic int latency[2];
+      $display("egress: class map changes while a preemptable frame is on the MAC");
+      map_change_case(0, latency[0]);
+      map_change_case(1, latency[1]);
+      $display("egress: express start %0d and %0d cycles after the opening", latency[0],
+               latency[1]);
+    end else if ($test$plusargs("overrun_test")) begin
+      $display("egress: frames above a lowered maximum SDU behind closed gates");
+      overrun_case();
     end else if ($test$plusargs("late_test")) begin
       $display("egress: express frame ready after its latest start time");
       late_start();

@@ -59,3 +59,19 @@ egress_pmac_gate_TOP := tb_wts_egress
 egress_pmac_gate_SRCS := $(EGRESS_SRCS)
 egress_pmac_gate_BUILD := egress_queues
 egress_pmac_gate_ARGS := +seed=7 +pmac_gate_test
+
+# Frames above a lowered maximum SDU are discarded behind closed gates and
+# counted as overruns, on both streams
+WTS_TESTS += egress_overrun
+egress_overrun_TOP := tb_wts_egress
+egress_overrun_SRCS := $(EGRESS_SRCS)
+egress_overrun_BUILD := egress_queues
+egress_overrun_ARGS := +seed=8 +overrun_test
+
+# The class map changes while a preemptable frame is on the MAC, just before
+# an express gate opens
+WTS_TESTS += egress_map_change
+egress_map_change_TOP := tb_wts_egress
+egress_map_change_SRCS := $(EGRESS_SRCS)
+egress_map_change_BUILD := egress_queues
+egress_map_change_ARGS := +seed=9 +map_change_test

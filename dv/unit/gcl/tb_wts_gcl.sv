@@ -86,6 +86,9 @@ module tb_wts_gcl;
   wire tas_irq_change;
   wire tas_irq_error;
   wire [NUM_STREAMS-1:0] tas_start_ok;
+  wire tas_overrun_valid;
+  wire [WTS_PORT_W-1:0] tas_overrun_port;
+  wire [WTS_TC_W-1:0] tas_overrun_class;
 
   // Queue heads, port settings and the preemption control behind tas
   logic [NUM_QUEUES-1:0] head_valid;
@@ -162,6 +165,9 @@ module tb_wts_gcl;
       .tas_pf_tc(tas_pf_tc),
       .tas_pf_release(tas_pf_release),
       .tas_start_ok(tas_start_ok),
+      .tas_overrun_valid(tas_overrun_valid),
+      .tas_overrun_port(tas_overrun_port),
+      .tas_overrun_class(tas_overrun_class),
       .tas_init_done(tas_init_done),
       .tas_irq_change(tas_irq_change),
       .tas_irq_error(tas_irq_error)
