@@ -74,10 +74,10 @@ dequeue is granted per cycle, so at most one event leaves in a cycle.
 A selector raises a request for stream ``s`` when the stream has no request
 pending and is not waiting after a grant, ``bm_rd_ctx_free[s]`` is high, the
 port is not in reset, ``PORT_CTRL.TX_EN`` is set, the stream loses no class
-to a pending class map change and a candidate exists. The request is registered, so a request in
-cycle ``c`` reflects the heads, gates, credits and contexts of cycle
-``c - 1``. It stays high with the same class and drop flag until
-``qm_deq_grant[s]``, and it is never withdrawn.
+to a pending class map change and a candidate exists. The request is
+registered, so a request in cycle ``c`` reflects the heads, gates, credits
+and contexts of cycle ``c - 1``. It stays high with the same class and drop
+flag until ``qm_deq_grant[s]``, and it is never withdrawn.
 
 After a grant in cycle ``t`` the selector decides nothing for that stream
 before cycle ``t + 4``, so its next request comes in cycle ``t + 5`` at the
@@ -284,12 +284,13 @@ the gates of an event that has left the window in the last 8 cycles, which
 has not reached ``tas_gate_state`` yet. The highest candidate is the choice.
 ``tas_pf_valid`` is set in cycle ``c + 1`` when in cycle ``c`` the choice
 exists, its gate is closed on ``tas_gate_state``, the guard band applies and
-the window holds an event, the express stream has no candidate, no request
-and no wait after a grant, ``bm_rd_ctx_free`` of the express stream is high,
-``tx_stream_busy`` of the express stream is low, the port is not in reset,
-``PORT_CTRL.TX_EN`` is set and the express stream loses no class to a
-pending class map change. When the choice moves to another class, ``tas_pf_valid`` is low for one cycle before it
-shows the new class, so every change of the choice is seen as a fall of
+the window holds an event, the express stream has no candidate (whatever
+its start list), no request and no wait after a grant, ``bm_rd_ctx_free``
+of the express stream is high, ``tx_stream_busy`` of the express stream is
+low, the port is not in reset, ``PORT_CTRL.TX_EN`` is set and the express
+stream loses no class to a pending class map change. When the choice moves
+to another class, ``tas_pf_valid`` is low for one cycle before it shows the
+new class, so every change of the choice is seen as a fall of
 ``tas_pf_valid``. The head of a queue can only change through a grant, which
 makes the head invalid for two cycles and thus also drops the choice.
 
