@@ -590,7 +590,11 @@ module tb_wts_gcl;
       automatic bit fit = fits_model(p, tc, now, len);
       automatic int sdu = int'(class_max_sdu[q*WTS_LEN_W+:WTS_LEN_W]);
       automatic bit oversize = !head_ct[q] && sdu != 0 && int'(head_len[q*WTS_LEN_W+:WTS_LEN_W]) > sdu;
-      if (!gate[p][tc]) continue;
+      // A head above its maximum SDU is discarded whatever its gate
+      if (!gate[p][tc]) begin
+        if (head_valid[q] && oversize) best = tc;
+        continue;
+      end
       if (guard_checking && cycle >= settle_at[p]) begin
         check(probe_fits[q] == fit, $sformatf(
               "port %0d class %0d length %0d fits %0b, model %0b (time %0d)", p, tc, len,
