@@ -192,9 +192,11 @@ module tb_wts_gcl;
   // Guard band result and express bytes not yet taken of every express selector
   logic [NUM_QUEUES-1:0] probe_fits;
   int probe_pending[NUM_PORTS];
+  logic [NUM_PORTS-1:0] probe_start_blocked;
   for (genvar gp = 0; gp < NUM_PORTS; gp++) begin : g_probe
     assign probe_fits[gp*WTS_NUM_TC+:WTS_NUM_TC] = u_tas.g_port[gp].u_sel.sel_fits;
     assign probe_pending[gp] = int'(u_tas.g_port[gp].u_start.reserve_q) - EDIT_MAX;
+    assign probe_start_blocked[gp] = u_tas.tas_start_full[2*gp] || u_tas.tas_start_waiting[gp];
   end
 
   // Transmit model: a granted frame starts as soon as the start control allows
@@ -605,7 +607,9 @@ module tb_wts_gcl;
       end
       fits_prev[q] = fit;
       len_prev[q] = len;
-      if (head_valid[q] && (oversize || fits_model(p, tc, now, len + EDIT_MAX + probe_pending[p])))
+      // Only a discard passes a full start list or a frame waiting for room
+      if (head_valid[q] && (oversize || (!probe_start_blocked[p] &&
+                                         fits_model(p, tc, now, len + EDIT_MAX + probe_pending[p]))))
         best = tc;
     end
 
