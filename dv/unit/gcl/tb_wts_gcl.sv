@@ -86,6 +86,9 @@ module tb_wts_gcl;
   wire tas_irq_change;
   wire tas_irq_error;
   wire [NUM_STREAMS-1:0] tas_start_ok;
+  wire tas_overrun_valid;
+  wire [WTS_PORT_W-1:0] tas_overrun_port;
+  wire [WTS_TC_W-1:0] tas_overrun_class;
 
   // Queue heads, port settings and the preemption control behind tas
   logic [NUM_QUEUES-1:0] head_valid;
@@ -162,6 +165,9 @@ module tb_wts_gcl;
       .tas_pf_tc(tas_pf_tc),
       .tas_pf_release(tas_pf_release),
       .tas_start_ok(tas_start_ok),
+      .tas_overrun_valid(tas_overrun_valid),
+      .tas_overrun_port(tas_overrun_port),
+      .tas_overrun_class(tas_overrun_class),
       .tas_init_done(tas_init_done),
       .tas_irq_change(tas_irq_change),
       .tas_irq_error(tas_irq_error)
@@ -186,9 +192,11 @@ module tb_wts_gcl;
   // Guard band result and express bytes not yet taken of every express selector
   logic [NUM_QUEUES-1:0] probe_fits;
   int probe_pending[NUM_PORTS];
+  logic [NUM_PORTS-1:0] probe_start_blocked;
   for (genvar gp = 0; gp < NUM_PORTS; gp++) begin : g_probe
     assign probe_fits[gp*WTS_NUM_TC+:WTS_NUM_TC] = u_tas.g_port[gp].u_sel.sel_fits;
     assign probe_pending[gp] = int'(u_tas.g_port[gp].u_start.reserve_q) - EDIT_MAX;
+    assign probe_start_blocked[gp] = u_tas.tas_start_full[2*gp] || u_tas.tas_start_waiting[gp];
   end
 
   // Transmit model: a granted frame starts as soon as the start control allows
@@ -584,7 +592,11 @@ module tb_wts_gcl;
       automatic bit fit = fits_model(p, tc, now, len);
       automatic int sdu = int'(class_max_sdu[q*WTS_LEN_W+:WTS_LEN_W]);
       automatic bit oversize = !head_ct[q] && sdu != 0 && int'(head_len[q*WTS_LEN_W+:WTS_LEN_W]) > sdu;
-      if (!gate[p][tc]) continue;
+      // A head above its maximum SDU is discarded whatever its gate
+      if (!gate[p][tc]) begin
+        if (head_valid[q] && oversize) best = tc;
+        continue;
+      end
       if (guard_checking && cycle >= settle_at[p]) begin
         check(probe_fits[q] == fit, $sformatf(
               "port %0d class %0d length %0d fits %0b, model %0b (time %0d)", p, tc, len,
@@ -595,7 +607,9 @@ module tb_wts_gcl;
       end
       fits_prev[q] = fit;
       len_prev[q] = len;
-      if (head_valid[q] && (oversize || fits_model(p, tc, now, len + EDIT_MAX + probe_pending[p])))
+      // Only a discard passes a full start list or a frame waiting for room
+      if (head_valid[q] && (oversize || (!probe_start_blocked[p] &&
+                                         fits_model(p, tc, now, len + EDIT_MAX + probe_pending[p]))))
         best = tc;
     end
 
