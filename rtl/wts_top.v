@@ -264,12 +264,6 @@ module wts_top (
   wire [2 * NUM_PORTS-1:0] tx_stream_busy;
   wire [2 * NUM_PORTS-1:0] tx_frame_start;
   wire [2 * NUM_PORTS-1:0] tas_start_ok;
-  // The overrun events have no counter in this build
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire tas_overrun_valid;
-  wire [WTS_PORT_W-1:0] tas_overrun_port;
-  wire [WTS_TC_W-1:0] tas_overrun_class;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_PORTS-1:0] tx_port_quiesced;
   wire tx_stat_valid;
   wire [WTS_TXS_W-1:0] tx_stat;
@@ -892,10 +886,5 @@ module wts_top (
       .csr_sched_cell_reserve(csr_sched_cell_reserve),
       .csr_sched_desc_reserve(csr_sched_desc_reserve)
   );
-
-  // Tie off transmission overruns until wts_tas reports them
-  assign tas_overrun_valid = 1'b0;
-  assign tas_overrun_port  = {WTS_PORT_W{1'b0}};
-  assign tas_overrun_class = {WTS_TC_W{1'b0}};
 
 endmodule
