@@ -96,12 +96,10 @@ bind wts_rx_stream wts_rx_stream_chk u_wts_rx_stream_chk (
     .wr_grant(wr_grant),
     .wr_req(wr_req),
     .bq_uncommitted(bq_uncommitted),
-    .stamp_valid(stamp_valid),
+    .stamp_valid(stamp_valid || stamp_resid_valid),
     .stamp_clash((hold_valid[0] && hold_hdr[0] && hold_hdr_row[0][1:0] == {hq_wr[0], 1'b1})
         || (hold_valid[1] && hold_hdr[1] && hold_hdr_row[1][1:0] == {hq_wr[0], 1'b1})
         || (hold_valid[2] && hold_hdr[2] && hold_hdr_row[2][1:0] == {hq_wr[0], 1'b1})
-        || (e1_valid && e1_push && e1_hdr_beat && e1_hdr_slot[0] == hq_wr[0])
-        || (e2_valid && e2_push && e2_hdr_beat && e2_hdr_slot[0] == hq_wr[0])
         || (frm_active && frm_committed && !frm_discard && frm_stored == 11'd32
             && frm_pack_words == 2'd3 && frm_hdr_slot[0] == hq_wr[0]))
 );

@@ -6,6 +6,7 @@ module wts_rx_write_chk #(
     input logic clk,
     input logic rst_n,
     input logic [NUM_STREAMS-1:0] wr_req,
+    input logic [NUM_STREAMS-1:0] wr_urgent,
     input logic [NUM_STREAMS-1:0] wr_grant,
     input logic beat_ram_wr_en,
     input logic hdr_ram_wr_en
@@ -19,9 +20,14 @@ module wts_rx_write_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (wr_grant & ~wr_req) == '0);
   a_work_conserving :
   assert property (@(posedge clk) disable iff (!rst_n) wr_req != '0 |-> wr_grant != '0);
+  a_urgent_requests :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_urgent & ~wr_req) == '0);
+  a_urgent_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_urgent != '0 |-> (wr_grant & wr_urgent) != '0);
   a_express_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (wr_req & EXPRESS) != '0 |-> (wr_grant & ~EXPRESS) == '0);
+      wr_urgent == '0 && (wr_req & EXPRESS) != '0 |-> (wr_grant & ~EXPRESS) == '0);
   a_write_with_grant :
   assert property (@(posedge clk) disable iff (!rst_n) beat_ram_wr_en == (wr_grant != '0));
   a_header_write_with_beat :
@@ -35,6 +41,7 @@ bind wts_rx_write wts_rx_write_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .wr_req(wr_req),
+    .wr_urgent(wr_urgent),
     .wr_grant(wr_grant),
     .beat_ram_wr_en(beat_ram_wr_en),
     .hdr_ram_wr_en(hdr_ram_wr_en)

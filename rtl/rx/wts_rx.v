@@ -162,6 +162,7 @@ module wts_rx (
   wire [NUM_STREAMS-1:0] beat_head_held;
   wire [NUM_STREAMS*WTS_BEAT_W-1:0] beat_held;
   wire [NUM_STREAMS-1:0] wr_req;
+  wire [NUM_STREAMS-1:0] wr_urgent;
   wire [NUM_STREAMS*WTS_BEAT_W-1:0] wr_beat;
   wire [NUM_STREAMS*WTS_RX_BEAT_SLOT_W-1:0] wr_slot;
   wire [NUM_STREAMS-1:0] wr_hdr;
@@ -220,6 +221,7 @@ module wts_rx (
           .beat_head_held(beat_head_held[s]),
           .beat_held(beat_held[s*WTS_BEAT_W+:WTS_BEAT_W]),
           .wr_req(wr_req[s]),
+          .wr_urgent(wr_urgent[s]),
           .wr_beat(wr_beat[s*WTS_BEAT_W+:WTS_BEAT_W]),
           .wr_slot(wr_slot[s*WTS_RX_BEAT_SLOT_W+:WTS_RX_BEAT_SLOT_W]),
           .wr_hdr(wr_hdr[s]),
@@ -261,6 +263,7 @@ module wts_rx (
       .clk(clk),
       .rst_n(rst_n),
       .wr_req(wr_req),
+      .wr_urgent(wr_urgent),
       .wr_beat(wr_beat),
       .wr_slot(wr_slot),
       .wr_hdr(wr_hdr),

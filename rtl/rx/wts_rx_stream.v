@@ -29,6 +29,7 @@ module wts_rx_stream (
     beat_head_held,
     beat_held,
     wr_req,
+    wr_urgent,
     wr_beat,
     wr_slot,
     wr_hdr,
@@ -98,6 +99,7 @@ module wts_rx_stream (
   output wire beat_head_held;
   output wire [WTS_BEAT_W-1:0] beat_held;
   output wire wr_req;
+  output wire wr_urgent;
   output wire [WTS_BEAT_W-1:0] wr_beat;
   output wire [WTS_RX_BEAT_SLOT_W-1:0] wr_slot;
   output wire wr_hdr;
@@ -183,7 +185,8 @@ module wts_rx_stream (
   reg strobe_seen;
 
   // Timestamps by header slot parity
-  reg [WTS_RX_STAMP_W-1:0] stamp_hold[0:1];
+  reg [WTS_TIME_W-1:0] stamp_hold_ts[0:1];
+  reg [WTS_RESID_W-1:0] stamp_hold_resid[0:1];
 
   // Header entries
   reg [HDR_PTR_W-1:0] hq_wr;
@@ -210,6 +213,8 @@ module wts_rx_stream (
   reg [WTS_BEAT_W-1:0] hold_beat[0:WTS_RX_HOLD_DEPTH-1];
   reg [BEAT_PTR_W-1:0] hold_slot[0:WTS_RX_HOLD_DEPTH-1];
   reg [WTS_RX_HOLD_DEPTH-1:0] hold_hdr;
+  reg [WTS_RX_HOLD_DEPTH-1:0] hold_ready;
+  reg [WTS_RX_HOLD_DEPTH-1:0] hold_err;
   reg [WTS_RX_HDR_ROW_W-1:0] hold_hdr_row[0:WTS_RX_HOLD_DEPTH-1];
   reg [HOLD_PTR_W-1:0] hold_wr;
   reg [HOLD_PTR_W-1:0] hold_rd;
@@ -222,15 +227,14 @@ module wts_rx_stream (
   reg e1_record;
   reg e1_stat;
   reg e1_down;
-  reg [WTS_BEAT_DATA_W-1:0] e1_beat;
+  reg e1_late;
   reg [BYTES_W-1:0] e1_bytes;
   reg e1_first;
+  reg [HOLD_PTR_W-1:0] e1_hold_index;
   reg [WTS_LEN_W-1:0] e1_len;
   reg [WTS_RX_FLAG_W-1:0] e1_flags;
   reg e1_runt;
   reg [END_PTR_W-1:0] e1_end_index;
-  reg e1_hdr_beat;
-  reg [HDR_PTR_W-1:0] e1_hdr_slot;
   reg [31:0] e1_crc;
   reg [WORD_W-1:0] e1_tail;
   reg [3:0] e1_tail_count;
@@ -241,15 +245,11 @@ module wts_rx_stream (
   reg e2_record;
   reg e2_stat;
   reg e2_down;
-  reg [WTS_BEAT_DATA_W-1:0] e2_beat;
-  reg [BYTES_W-1:0] e2_bytes;
-  reg e2_first;
+  reg [HOLD_PTR_W-1:0] e2_hold_index;
   reg [WTS_LEN_W-1:0] e2_len;
   reg [WTS_RX_FLAG_W-1:0] e2_flags;
   reg e2_runt;
   reg [END_PTR_W-1:0] e2_end_index;
-  reg e2_hdr_beat;
-  reg [HDR_PTR_W-1:0] e2_hdr_slot;
   reg [31:0] e2_crc;
   reg [31:0] e2_tail;
   reg [2:0] e2_tail_count;
@@ -426,6 +426,7 @@ module wts_rx_stream (
       || (word_first && !strobe_seen && !in_sof_s1);
   wire [WTS_SUBCYCLE_W-1:0] stamp_offset = in_sof_s1 ? in_offset_s1 : {WTS_SUBCYCLE_W{1'b0}};
   wire stamp_valid;
+  wire stamp_resid_valid;
   wire [WTS_TIME_W-1:0] stamp_ts;
   wire [WTS_RESID_W-1:0] stamp_ts_resid;
 
@@ -439,6 +440,7 @@ module wts_rx_stream (
       .stamp_time(ptp_time_d3),
       .stamp_resid(ptp_resid_d3),
       .stamp_valid(stamp_valid),
+      .stamp_resid_valid(stamp_resid_valid),
       .stamp_ts(stamp_ts),
       .stamp_ts_resid(stamp_ts_resid)
   );
@@ -448,8 +450,11 @@ module wts_rx_stream (
   // when the stamp completes, and the other parity still serves the previous
   // frame until its beat 1 is written.
   always @(posedge clk) begin
+    if (stamp_resid_valid) begin
+      stamp_hold_resid[hq_wr[0]] <= stamp_ts_resid;
+    end
     if (stamp_valid) begin
-      stamp_hold[hq_wr[0]] <= {stamp_ts_resid, stamp_ts};
+      stamp_hold_ts[hq_wr[0]] <= stamp_ts;
     end
   end
 
@@ -516,6 +521,7 @@ module wts_rx_stream (
   wire e0_first = overflow_cut ? !frm_any_beat : !(frm_any_beat || push_mid);
   wire e0_hdr_beat = (overflow_cut || !push_mid) ? (frm_stored == 11'd32) : (frm_stored == 11'd0);
   wire [HDR_PTR_W-1:0] e0_hdr_slot = commit_now ? hq_wr : frm_hdr_slot;
+  wire end_split = end_full && !overflow_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -534,15 +540,14 @@ module wts_rx_stream (
     e1_record <= e0_record;
     e1_stat <= e0_stat;
     e1_down <= e0_down;
-    e1_beat <= overflow_cut ? full_beat_data : end_beat;
+    e1_late <= end_split;
     e1_bytes <= e0_bytes;
     e1_first <= e0_first;
+    e1_hold_index <= hold_wr;
     e1_len <= e0_len;
     e1_flags <= e0_flags;
     e1_runt <= e0_runt;
     e1_end_index <= commit_now ? ea_wr : frm_end_index;
-    e1_hdr_beat <= e0_hdr_beat;
-    e1_hdr_slot <= e0_hdr_slot;
     e1_crc <= crc_base;
     e1_tail <= in_data_s1;
     e1_tail_count <= word_bytes;
@@ -552,15 +557,11 @@ module wts_rx_stream (
     e2_record <= e1_record;
     e2_stat <= e1_stat;
     e2_down <= e1_down;
-    e2_beat <= e1_beat;
-    e2_bytes <= e1_bytes;
-    e2_first <= e1_first;
+    e2_hold_index <= e1_late ? hold_wr : e1_hold_index;
     e2_len <= e1_len;
     e2_flags <= e1_flags;
     e2_runt <= e1_runt;
     e2_end_index <= e1_end_index;
-    e2_hdr_beat <= e1_hdr_beat;
-    e2_hdr_slot <= e1_hdr_slot;
     e2_crc <= crc_half(e1_crc, e1_tail[31:0], (e1_tail_count > 4'd4) ? 3'd4 : e1_tail_count[2:0]);
     e2_tail <= e1_tail[63:32];
     e2_tail_count <= (e1_tail_count > 4'd4) ? e1_tail_count[2:0] - 3'd4 : 3'd0;
@@ -584,25 +585,38 @@ module wts_rx_stream (
     end
   end
 
-  // Push beats into the held entries and the beat region
-  wire push_end = e2_valid && e2_push;
+  // Push beats into the held entries and the beat region. The closing beat
+  // is pushed when the frame ends and may be written once the FCS check has
+  // set its error flag. After a full beat in the same cycle it follows one
+  // cycle later, holding only the tail word.
+  wire push_end_now = e0_push && !end_split;
+  wire push_end_late = e1_valid && e1_push && e1_late;
+  wire push_end = push_end_now || push_end_late;
+  wire mark_end = e2_valid && e2_push;
   wire bq_push = push_mid || push_end;
   wire [BEAT_COUNT_W-1:0] bq_rewind = (overflow_drop || runt_now || (abort_now && !frm_discard && !frm_committed))
       ? bq_uncommitted : {BEAT_COUNT_W{1'b0}};
-  wire [BYTES_W-1:0] push_bytes = push_end ? e2_bytes : 6'd32;
+  wire push_first = push_end_late ? e1_first : push_end_now ? e0_first : !frm_any_beat;
   reg [WTS_BEAT_W-1:0] push_beat;
   always @(*) begin
     push_beat = {WTS_BEAT_W{1'b0}};
-    push_beat[WTS_BEAT_DATA_LSB+:WTS_BEAT_DATA_W] = push_end ? e2_beat : full_beat_data;
-    push_beat[WTS_BEAT_FIRST_LSB] = push_end ? e2_first : !frm_any_beat;
+    if (push_end_late) begin
+      push_beat[WTS_BEAT_DATA_LSB+:WORD_W] = e1_tail;
+    end else if (push_end_now && !overflow_cut) begin
+      push_beat[WTS_BEAT_DATA_LSB+:WTS_BEAT_DATA_W] = end_beat;
+    end else begin
+      push_beat[WTS_BEAT_DATA_LSB+:WTS_BEAT_DATA_W] = full_beat_data;
+    end
+    push_beat[WTS_BEAT_FIRST_LSB] = push_first;
     push_beat[WTS_BEAT_LAST_LSB] = push_end;
-    push_beat[WTS_BEAT_BYTES_LSB+:WTS_BEAT_BYTES_W] = push_bytes;
-    push_beat[WTS_BEAT_ERR_LSB] = push_end && e2_err;
+    push_beat[WTS_BEAT_BYTES_LSB+:WTS_BEAT_BYTES_W] = push_end_late ? e1_bytes
+        : push_end_now ? e0_bytes : 6'd32;
   end
 
   // Beats 0 and 1 also go to the header region
-  wire push_hdr = push_end ? e2_hdr_beat : (frm_stored == 11'd0 || frm_stored == 11'd32);
-  wire [WTS_RX_HDR_ROW_W-1:0] push_hdr_row = push_end ? {e2_hdr_slot, 1'b1}
+  wire push_hdr = push_end_late ? 1'b0 : push_end_now ? e0_hdr_beat
+      : (frm_stored == 11'd0 || frm_stored == 11'd32);
+  wire [WTS_RX_HDR_ROW_W-1:0] push_hdr_row = push_end_now ? {e0_hdr_slot, 1'b1}
       : (frm_stored == 11'd0) ? {hq_wr, 1'b0} : {frm_hdr_slot, 1'b1};
 
   // Drop the uncommitted beat from the held entries unless it is written now
@@ -628,13 +642,21 @@ module wts_rx_stream (
       bq_uncommitted <= {BEAT_COUNT_W{1'b0}};
       bq_first <= {WTS_RX_BEAT_DEPTH{1'b0}};
       hold_hdr <= {WTS_RX_HOLD_DEPTH{1'b0}};
+      hold_ready <= {WTS_RX_HOLD_DEPTH{1'b0}};
+      hold_err <= {WTS_RX_HOLD_DEPTH{1'b0}};
       hold_wr <= {HOLD_PTR_W{1'b0}};
       hold_rd <= {HOLD_PTR_W{1'b0}};
       hold_count <= {HOLD_COUNT_W{1'b0}};
     end else begin
       if (bq_push) begin
-        bq_first[bq_wr]   <= push_end ? e2_first : !frm_any_beat;
+        bq_first[bq_wr] <= push_first;
         hold_hdr[hold_wr] <= push_hdr;
+        hold_ready[hold_wr] <= !push_end;
+        hold_err[hold_wr] <= 1'b0;
+      end
+      if (mark_end) begin
+        hold_ready[e2_hold_index] <= 1'b1;
+        hold_err[e2_hold_index]   <= e2_err;
       end
       bq_wr <= bq_wr + {{(BEAT_PTR_W - 1) {1'b0}}, bq_push} - bq_rewind[BEAT_PTR_W-1:0];
       if (beat_pop) begin
@@ -714,12 +736,17 @@ module wts_rx_stream (
   end
 
   // Write requests
-  assign wr_req = (hold_count != {HOLD_COUNT_W{1'b0}});
-  assign wr_beat = hold_beat[hold_rd];
+  reg [WTS_BEAT_W-1:0] wr_beat_entry;
+  reg [WTS_BEAT_W-1:0] held_beat_entry;
+  assign wr_req = (hold_count != {HOLD_COUNT_W{1'b0}}) && hold_ready[hold_rd];
+  assign wr_urgent = (hold_count >= HOLD_DEPTH - 1'b1);
+  assign wr_beat = wr_beat_entry;
   assign wr_slot = hold_slot[hold_rd];
   assign wr_hdr = hold_hdr[hold_rd];
   assign wr_hdr_row = hold_hdr_row[hold_rd];
-  assign wr_stamp = stamp_hold[hold_hdr_row[hold_rd][1]];
+  assign wr_stamp = {
+    stamp_hold_resid[hold_hdr_row[hold_rd][1]], stamp_hold_ts[hold_hdr_row[hold_rd][1]]
+  };
 
   // Beat requests; a head beat not yet written comes from its held entry
   wire [BEAT_COUNT_W-1:0] bq_issuable = bq_count - bq_uncommitted;
@@ -727,12 +754,21 @@ module wts_rx_stream (
   wire [HOLD_PTR_W:0] held_sum = {1'b0, hold_rd} + {1'b0, held_offset};
   wire [HOLD_PTR_W-1:0] held_index = (held_sum > {1'b0, HOLD_LAST})
       ? held_sum[HOLD_PTR_W-1:0] - WTS_RX_HOLD_DEPTH[HOLD_PTR_W-1:0] : held_sum[HOLD_PTR_W-1:0];
-  assign beat_req = (bq_issuable != {BEAT_COUNT_W{1'b0}});
+  wire head_waits = beat_head_held && !hold_ready[held_index];
+  assign beat_req = (bq_issuable != {BEAT_COUNT_W{1'b0}}) && !head_waits;
   assign beat_urgent = beat_req && (bq_first[bq_rd] || bq_count >= BEAT_URGENT);
   assign beat_head_first = bq_first[bq_rd];
   assign beat_head_slot = bq_rd;
   assign beat_head_held = ({{(BEAT_COUNT_W - HOLD_COUNT_W) {1'b0}}, hold_count} >= bq_count);
-  assign beat_held = hold_beat[held_index];
+  assign beat_held = held_beat_entry;
+
+  // Add the error flag that the FCS check sets after the push
+  always @(*) begin
+    wr_beat_entry = hold_beat[hold_rd];
+    wr_beat_entry[WTS_BEAT_ERR_LSB] = hold_err[hold_rd];
+    held_beat_entry = hold_beat[held_index];
+    held_beat_entry[WTS_BEAT_ERR_LSB] = hold_err[held_index];
+  end
 
   // Find beats 0 and 1 of the oldest header that are not written yet
   reg beat0_in_hold;
@@ -756,8 +792,6 @@ module wts_rx_stream (
     end
   end
 
-  wire beat1_in_e2 = e2_valid && e2_push && e2_hdr_beat && (e2_hdr_slot == hq_rd);
-  wire beat1_in_e1 = e1_valid && e1_push && e1_hdr_beat && (e1_hdr_slot == hq_rd);
   wire beat1_in_pack = frm_active && frm_committed && !frm_discard && (frm_stored == 11'd32)
       && (frm_pack_words == 2'd3) && (frm_hdr_slot == hq_rd);
 
@@ -765,12 +799,9 @@ module wts_rx_stream (
   assign hdr_slot = hq_rd;
   assign hdr_beat0_held = beat0_in_hold;
   assign hdr_beat0 = beat0_hold_data;
-  assign hdr_beat1_held = beat1_in_hold || beat1_in_e2 || beat1_in_e1 || beat1_in_pack;
-  assign hdr_beat1 = beat1_in_hold ? beat1_hold_data
-      : beat1_in_e2 ? e2_beat
-      : beat1_in_e1 ? e1_beat
-      : {frm_prev, frm_pack[3*WORD_W-1:0]};
-  assign hdr_stamp = stamp_hold[hq_rd[0]];
+  assign hdr_beat1_held = beat1_in_hold || beat1_in_pack;
+  assign hdr_beat1 = beat1_in_hold ? beat1_hold_data : {frm_prev, frm_pack[3*WORD_W-1:0]};
+  assign hdr_stamp = {stamp_hold_resid[hq_rd[0]], stamp_hold_ts[hq_rd[0]]};
 
   assign end_req = (ea_count > {{(END_COUNT_W - HDR_COUNT_W) {1'b0}}, hq_count}) && ea_done[ea_rd];
   assign end_len = ea_len[ea_rd];

@@ -4,6 +4,7 @@ module wts_rx_write (
     clk,
     rst_n,
     wr_req,
+    wr_urgent,
     wr_beat,
     wr_slot,
     wr_hdr,
@@ -32,6 +33,7 @@ module wts_rx_write (
   input wire clk;
   input wire rst_n;
   input wire [NUM_STREAMS-1:0] wr_req;
+  input wire [NUM_STREAMS-1:0] wr_urgent;
   input wire [NUM_STREAMS*WTS_BEAT_W-1:0] wr_beat;
   input wire [NUM_STREAMS*WTS_RX_BEAT_SLOT_W-1:0] wr_slot;
   input wire [NUM_STREAMS-1:0] wr_hdr;
@@ -50,27 +52,43 @@ module wts_rx_write (
   wire [NUM_PORTS-1:0] preempt_req;
   wire [NUM_PORTS-1:0] express_grant;
   wire [NUM_PORTS-1:0] preempt_grant;
+  wire [NUM_STREAMS-1:0] urgent_grant;
   wire [PORT_INDEX_W-1:0] express_index;
   wire [PORT_INDEX_W-1:0] preempt_index;
+  wire [STREAM_INDEX_W-1:0] urgent_index;
+  wire any_urgent = |wr_urgent;
   wire any_express = |express_req;
   genvar g;
   generate
     for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_port
       assign express_req[g]  = wr_req[2*g];
       assign preempt_req[g]  = wr_req[2*g+1];
-      assign wr_grant[2*g]   = express_grant[g];
-      assign wr_grant[2*g+1] = !any_express && preempt_grant[g];
+      assign wr_grant[2*g]   = any_urgent ? urgent_grant[2*g] : express_grant[g];
+      assign wr_grant[2*g+1] = any_urgent ? urgent_grant[2*g+1] : !any_express && preempt_grant[g];
     end
   endgenerate
 
-  // Grant express streams first, round-robin within each group
+  // A stream with two beats held goes first, so that its next beat finds an
+  // entry. Otherwise express streams go ahead of preemptable ones, with
+  // round-robin at each level.
+  wts_rr_arb #(
+      .N(NUM_STREAMS)
+  ) u_urgent_arb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(wr_urgent),
+      .advance(any_urgent),
+      .grant(urgent_grant),
+      .grant_index(urgent_index)
+  );
+
   wts_rr_arb #(
       .N(NUM_PORTS)
   ) u_express_arb (
       .clk(clk),
       .rst_n(rst_n),
       .req(express_req),
-      .advance(any_express),
+      .advance(!any_urgent && any_express),
       .grant(express_grant),
       .grant_index(express_index)
   );
@@ -81,12 +99,13 @@ module wts_rx_write (
       .clk(clk),
       .rst_n(rst_n),
       .req(preempt_req),
-      .advance(!any_express),
+      .advance(!any_urgent && !any_express),
       .grant(preempt_grant),
       .grant_index(preempt_index)
   );
 
-  wire [STREAM_INDEX_W-1:0] grant_stream = any_express ? {express_index, 1'b0} : {preempt_index, 1'b1};
+  wire [STREAM_INDEX_W-1:0] grant_stream = any_urgent ? urgent_index
+      : any_express ? {express_index, 1'b0} : {preempt_index, 1'b1};
 
   // Select the granted beat
   reg [WTS_BEAT_W-1:0] beat_sel;

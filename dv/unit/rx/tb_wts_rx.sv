@@ -593,8 +593,10 @@ module tb_wts_rx;
     end
   end
 
+  // With preempt_port set, only that port's preemptable stream and the
+  // express streams of the other ports carry frames after the first
   task automatic write_arbitration(string name, int low, int middle, int fast, int fastest,
-                                   int frames);
+                                   int frames, int preempt_port = -1);
     int aligned_cycles = 0;
     $display("[%0d] write arbitration, %s: 24 streams complete beat 0 in one cycle", cycle, name);
     for (int p = 0; p < NUM_PORTS; p++) port_paused[p] = 1;
@@ -606,6 +608,7 @@ module tb_wts_rx;
       f.strobe_lead = 0;
       tx_queue[s].push_back(f);
       burst_left[s] = 5;
+      if (preempt_port >= 0 && (s % 2 == 1) != (s / 2 == preempt_port)) continue;
       for (int i = 0; i < frames; i++) begin
         automatic int r = $urandom % 4;
         tx_queue[s].push_back(make_frame(s, (r == 0) ? 65 : (r == 1) ? 64 : rand_range(66, 300),
@@ -816,6 +819,9 @@ module tb_wts_rx;
     check_drained("write arbitration, 1 Gb/s");
     write_arbitration("every port at 5 Gb/s", RATE_5G, RATE_5G, RATE_5G, RATE_5G, 6);
     check_drained("write arbitration, 5 Gb/s");
+    write_arbitration("preemptable 10 Gb/s stream under express load", RATE_2G5, RATE_2G5,
+                      RATE_10G, RATE_10G, 12, 11);
+    check_drained("write arbitration, preemptable under express load");
 
     $display("[%0d] header order checked in %0d contested slots, %0d management slots", cycle,
              arb_contested, mgmt_slots);
