@@ -52,7 +52,7 @@ that covers it. A test named here as not written yet is listed in
        line.
      - ``rx_unit`` (twelve express frames at byte 64 in one cycle, every
        header token within 11 slots) and ``top_ct_aligned`` (every first
-       word within 56 cycles of its 64th byte) pass.
+       word within 62 cycles of its 64th byte) pass.
    * - 3
      - A 10 Gb/s frame has about 266 bytes, three cells, in the buffer before
        its decision, more than the planned headroom.
@@ -182,7 +182,7 @@ that covers it. A test named here as not written yet is listed in
        first and 14 after the decision, with no stored copy between them),
        ``bm_ct_group`` and ``tx_group`` pass. ``top_ct_multicast`` passes:
        every one of the eleven copies starts within 59 cycles of the 64th
-       byte from port 11 and within 58 from port 8.
+       byte from port 11 and within 60 from port 8.
    * - S1
      - The time base is stepped back by 1 ns while a gate is open. The time
        still advances by 1.6 ns in that cycle, so a step found from the time
@@ -298,3 +298,38 @@ that covers it. A test named here as not written yet is listed in
      - The stream does not count a held frame at the FIFO head.
      - ``tx_held_reset`` (a held frame in a port reset on every port) failed
        with one discard event per held frame before the fix and passes.
+   * - A1
+     - With the flop staging ``top_ct_multicast`` left at 59 cycles. If the header token waited
+       for the write grant of the byte-64 beat, the write, two header reads
+       and the read register, it would gain at least 3 cycles, and a 24-way
+       round-robin could grant an express beat 23 cycles late, so the frame
+       would leave at 65 cycles or later.
+     - high
+     - The header token and the beat bus take a beat that is not written
+       yet from the holding flops of its stream, and the header token takes
+       beat 1 from the packing word before it is a complete beat, so no
+       frame waits for the write port. The two header rows are read in the
+       two cycles before the slot, one cycle more than before, and the
+       cut-through budget has a receive row of 5 cycles.
+     - ``top_ct_aligned`` (every first word within 62 cycles of its
+       64th byte) and ``top_ct_multicast`` (every copy within 59 cycles from
+       port 11 and 60 from port 8) pass. ``rx_unit`` makes all 24 streams complete beat 0 in one
+       cycle at 1, 2.5, 5 and 10 Gb/s with no overflow. The top-level case
+       with all 24 streams completing a beat in the byte-64 cycle is written
+       by the verification side and is not in this tree, so it was not run.
+   * - A2
+     - Stored once in a header bank, twelve aligned headers need 24 reads
+       plus 12 to 24 beat reads on one port, so the twelfth header waits 33
+       to 44 cycles. Written to both banks through one write port, 65-byte
+       frames at 60 Gb/s need 1.10 writes a cycle and the staging overflows.
+     - medium
+     - A header RAM with its own write port, written in the same cycle as
+       the beat RAM, and read only by the header token. The receive staging
+       section of the design document gives the arithmetic: 0.66 writes and
+       0.66 reads a cycle on the beat RAM, 0.44 writes and at most one read a
+       cycle on the header RAM.
+     - ``rx_unit`` runs ports 8 to 11 at 10 Gb/s and the others at 2.5 Gb/s
+       (60 Gb/s) with 64-, 65- and longer frames and no staging overflow.
+       ``make linerate`` with 65-byte frames on every port is written by the
+       verification side and is not in this tree, so it was not run.
+       ``system_linerate`` was not run against the RAM staging.

@@ -191,12 +191,12 @@ must change.
      - Worst slack
      - Worst slack, buffered
    * - ``wts_rx``
-     - ``make synth-units``
-     - 307,478
-     - 59,771
-     - 0
-     - 1,077
-     - 927
+     - ``make synth-rx``
+     - 187,255
+     - 26,169
+     - 12
+     - 1,062
+     - 920
    * - ``wts_ptp``
      - ``make synth-units``
      - 14,687
@@ -316,7 +316,65 @@ without wires, so placement will take part of the margin.
    * - ``wts_rx``
      - ``g_stream[*].u_stream.frm_active``
      - ``g_stream[*].u_stream.bq_count``
-     - 927
+     - 920
+
+Receive unit flops
+~~~~~~~~~~~~~~~~~~
+
+The table itemises the flops of ``wts_rx``. The layout column counts the
+flop cells of the ``make synth-rx`` netlist (8 streams) by the name of the
+register they hold. The full-size column (24 streams) takes three times the
+layout count of each per-stream group and counts the registers of the shared
+groups from the RTL at the full parameters, because the flow's synthesis of
+the full-size unit did not finish in the time available. Yosys merges flops
+of equal input across streams, such as the seconds stages of the timestamp
+adders, so a per-stream figure is an average.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Layout, 8 streams
+     - Full size, 24 streams
+   * - Beats waiting for the write port
+     - 8,736
+     - 26,208
+   * - Timestamp pipeline
+     - 4,348
+     - 13,044
+   * - Timestamps of committed frames
+     - 2,816
+     - 8,448
+   * - Input word, packing word, CRC and byte counts
+     - 3,736
+     - 11,208
+   * - End pipeline (FCS check)
+     - 1,784
+     - 5,352
+   * - End entries
+     - 1,104
+     - 3,312
+   * - Statistics records
+     - 1,232
+     - 3,696
+   * - Beat and header pointers
+     - 256
+     - 768
+   * - Header and beat outputs, arbiters
+     - 1,405
+     - 1,545
+   * - Port controls and time delays
+     - 752
+     - 1,120
+   * - Total
+     - 26,169
+     - 74,701
+
+The staging RAMs take 12 ``fakeregfile_128x64`` macros at layout size and
+24 at full size. The holding entries are the largest group. Yosys maps
+each stream's three entries as a memory of four words, so a quarter of that
+group is never written, and the packing word keeps a fourth word that holds
+no data.
 
 Full design
 ~~~~~~~~~~~

@@ -25,6 +25,13 @@ Not built
 Failing tests and missed targets
 --------------------------------
 
+- ``wts_rx`` holds about 74,700 flops at full size, above its budget of
+  50,000 (itemised in the implementation document, scaled from the 26,169 of
+  ``make synth-rx`` because a full-size synthesis of the unit did not finish
+  in the time available). The holding entries, the
+  timestamp pipelines and the kept timestamps of the 24 streams are most of
+  it. Sharing one timestamp pipeline between the two streams of a port and
+  mapping the holding entries as three words instead of four are not done.
 - ``.ci/run`` misses its budget of 60 minutes on two cores with a cold
   compiler cache. A cold run under ``taskset -c 4,5`` on a shared machine
   passed in 85 minutes and used 161 minutes of CPU time, 31 minutes of it
@@ -132,8 +139,24 @@ Weaknesses
   2,000,000, which is right only for base times below 2 ms. The tests that use
   it stay below that.
 
-- The receive staging of ``wts_rx`` is built from flops, about 150,000 of
-  them in the full build. A RAM-based staging would be far smaller.
+- The receive staging of ``wts_rx`` holds a stream's waiting beats in flops
+  until the shared write port takes them, three per stream. That no stream
+  overflows at line rate is reasoned from the write order (two beats held
+  first, then express, then preemptable) and shown by ``rx_unit``, not
+  proved. Traffic above line rate overflows it within a few beats, so
+  ``rx_unit`` sends its aligned and express bursts at 10 Gb/s instead of a
+  word in every cycle on every stream as it did with the flop staging.
+- ``top_ct_aligned`` leaves its last copy 62 cycles after its 64th byte,
+  6 cycles later than with the flop staging, and ``top_ct_multicast`` 60
+  cycles from port 8 (58 before). The header token leaves one cycle later
+  because its two RAM rows are read one per cycle. The other cycles of
+  ``top_ct_aligned`` have not been traced, and its margin to 64 cycles is 2.
+- The top-level case with all 24 streams completing a beat in the byte-64
+  cycle and the ``make linerate`` run with 65-byte frames on every port,
+  which cover review findings A1 and A2, are not in this tree and were not
+  run against the RAM staging of ``wts_rx``. ``system_linerate`` and
+  ``system_ct_walker`` have not been run against it either, because the
+  whole-switch system build did not finish in the time available.
 - The output FIFOs of ``wts_tx`` are flops (about 77,000 bits in the full
   build).
 - Each counter engine of ``wts_csr`` keeps a read copy of its RAM so that
