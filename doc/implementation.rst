@@ -321,54 +321,67 @@ without wires, so placement will take part of the margin.
 Receive unit flops
 ~~~~~~~~~~~~~~~~~~
 
-The table itemises the flops of ``wts_rx``. The layout column counts the
-flop cells of the ``make synth-rx`` netlist (8 streams) by the name of the
-register they hold. The full-size column (24 streams) takes three times the
-layout count of each per-stream group and counts the registers of the shared
-groups from the RTL at the full parameters, because the flow's synthesis of
-the full-size unit did not finish in the time available. Yosys merges flops
-of equal input across streams, such as the seconds stages of the timestamp
-adders, so a per-stream figure is an average.
+The first table itemises the flops of ``wts_rx`` at layout size (8 streams),
+counted on the ``make synth-rx`` netlist by the name of the register that
+each flop cell holds. Yosys merges flops of equal input across streams, such
+as the seconds stages of the timestamp adders, so a per-stream figure is an
+average.
 
 .. list-table::
    :header-rows: 1
 
-   * - Group
-     - Layout, 8 streams
-     - Full size, 24 streams
+   * - Group (``make synth-rx``, 8 streams)
+     - Flops
    * - Beats waiting for the write port
      - 8,736
-     - 26,208
    * - Timestamp pipeline
      - 4,348
-     - 13,044
    * - Timestamps of committed frames
      - 2,816
-     - 8,448
    * - Input word, packing word, CRC and byte counts
      - 3,736
-     - 11,208
    * - End pipeline (FCS check)
      - 1,784
-     - 5,352
    * - End entries
      - 1,104
-     - 3,312
    * - Statistics records
      - 1,232
-     - 3,696
    * - Beat and header pointers
      - 256
-     - 768
    * - Header and beat outputs, arbiters
      - 1,405
-     - 1,545
    * - Port controls and time delays
      - 752
-     - 1,120
    * - Total
      - 26,169
-     - 74,701
+
+The full-size count (24 streams) comes from Yosys alone, because the flow's
+synthesis of the full-size unit takes longer than the other runs allow on a
+shared machine. ``syn/rx_flops.ys`` reads the unit through ``read_slang``
+with the flow's defines and the full build's parameters, runs ``synth
+-noabc`` with the hierarchy kept and reports ``stat`` (about 11 minutes and
+1.8 GB). ABC does not
+change the flops, but the kept hierarchy stops the merging across streams,
+so this count is a little higher than a flattened one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module (Yosys ``synth -noabc``, 24 streams)
+     - Flops
+   * - ``wts_rx_stream``: holding entries, kept timestamps, input and packing
+       word, CRC, end pipeline, end entries, pointers
+     - 55,296
+   * - ``wts_rx_stamp`` and ``wts_ptp_time_add``: timestamp pipelines
+     - 18,264
+   * - ``wts_fifo``: statistics records
+     - 3,696
+   * - ``wts_rx_arb``, ``wts_rx_write``, arbiters and RAM wrappers
+     - 1,665
+   * - ``wts_rx``: port controls and time delays
+     - 1,120
+   * - Total
+     - 80,041
 
 The staging RAMs take 12 ``fakeregfile_128x64`` macros at layout size and
 24 at full size. The holding entries are the largest group. Yosys maps

@@ -25,10 +25,9 @@ Not built
 Failing tests and missed targets
 --------------------------------
 
-- ``wts_rx`` holds about 74,700 flops at full size, above its budget of
-  50,000 (itemised in the implementation document, scaled from the 26,169 of
-  ``make synth-rx`` because a full-size synthesis of the unit did not finish
-  in the time available). The holding entries, the
+- ``wts_rx`` holds 80,041 flops at full size (Yosys ``synth -noabc`` with
+  the hierarchy kept, itemised in the implementation document), above its
+  budget of 50,000. At layout size ``make synth-rx`` gives 26,169. The holding entries, the
   timestamp pipelines and the kept timestamps of the 24 streams are most of
   it. Sharing one timestamp pipeline between the two streams of a port and
   mapping the holding entries as three words instead of four are not done.
