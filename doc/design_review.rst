@@ -298,3 +298,22 @@ that covers it. A test named here as not written yet is listed in
      - The stream does not count a held frame at the FIFO head.
      - ``tx_held_reset`` (a held frame in a port reset on every port) failed
        with one discard event per held frame before the fix and passes.
+   * - A3
+     - The output FIFOs of ``wts_tx`` move into one RAM with one write port
+       per cycle. Shared reads fan out into it: in ``top_ct_multicast`` 5
+       held beats for 11 copies are 55 writes, so the eleventh copy's fourth
+       beat is written near cycle 92 rather than 51 and starts late or
+       underruns, and a stored broadcast's 88 writes make a 10 Gb/s stream
+       underrun inside its frame.
+     - high
+     - A beat store written once per output beat with a reader count per
+       entry, freed after the last reader. Each stream keeps a queue of slots
+       and stages its two oldest beats in flops, and a beat pushed to a
+       caught-up stream is staged at once. Two banks, each with one write and
+       one read per cycle, take the two entries of a cycle and grant reads by
+       urgency. TPID and one-step are applied after the read.
+     - ``top_ct_multicast`` and ``top_ct_mcast_stall``. The top-level test
+       of a stored broadcast while a 10 Gb/s stream runs with random 8-word
+       MAC bursts and no valid gap inside a frame is not written yet.
+       ``tx_store`` and ``tx_store_full`` check the reader counts against a
+       reader mask per entry.

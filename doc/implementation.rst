@@ -247,12 +247,12 @@ must change.
      - 1,974
      - 1,972
    * - ``wts_tx``
-     - ``make synth-units``
-     - 249,672
-     - 44,402
-     - 0
-     - 1,019
-     - 983
+     - ``make synth-tx``
+     - 168,197
+     - 25,483
+     - 10
+     - 700
+     - 678
    * - ``wts_csr``
      - ``make synth-units``
      - 113,466
@@ -286,7 +286,7 @@ Every unit meets 2,604 ps at layout size once its high-fanout nets are
 buffered. Before buffering, ``wts_prs``, ``wts_csr`` and ``wts_bm`` fail
 only on nets into macro pins, such as the write enable and address of the
 stream identification table in ``wts_prs``, which reach 112 and 56 macros.
-The layout build carries 697 macros in all, and ``wts_bm``, ``wts_csr`` and
+The layout build carries 707 macros in all, and ``wts_bm``, ``wts_csr`` and
 ``wts_prs`` hold more than 100 each. ``wts_tas`` has grown from 11,098 to
 47,514 flops since its previous measurement, which was made before the start
 control, the hold runs and the close tracker were added.
@@ -313,10 +313,86 @@ without wires, so placement will take part of the margin.
      - ``qm_deq_valid`` (input)
      - ``u_read.u_held`` held-copy state, ``u_read.ctx_ct``
      - 497
+   * - ``wts_tx``
+     - ``u_store.g_bank[*].u_bank.u_ram`` read data
+     - ``u_store.g_bank[*].u_bank.reader_count``
+     - 678
    * - ``wts_rx``
      - ``g_stream[*].u_stream.frm_active``
      - ``g_stream[*].u_stream.bq_count``
      - 927
+
+Flops of ``wts_tx``
+~~~~~~~~~~~~~~~~~~~
+
+At full size (12 ports, 24 streams) ``wts_tx`` holds 64,244 flops, against
+its budget of 50,000. The figure was measured with Yosys alone: the RTL of
+the unit read with ``read_slang -G NUM_PORTS=12 -D WTS_ASAP7_MACROS``, then
+``proc``, ``opt -fast``, ``memory -nomap``, ``memory_map`` and ``stat``, with
+the RAM macros as black boxes. No make target runs this count. The same
+count on the RTL with the per-stream output FIFOs in flops, by ``synth -run
+begin:fine`` and ``memory_map``, gave 119,886. The table splits the figure by
+a count of the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Per stream
+     - Full size
+   * - Beat stages, two entries of 269 bits
+     - 538
+     - 12,912
+   * - Queue slots, 12 of 14 bits (address, bank, first, last, credits)
+     - 168
+     - 4,032
+   * - Queue pointers, levels and landing state
+     - 27
+     - 648
+   * - Timestamp record queue, 4 records of 135 bits and a count
+     - 543
+     - 13,032
+   * - One-step correction pipeline and frozen value
+     - 252
+     - 6,048
+   * - Two-step strobe capture (time, addend, offset, flags)
+     - 163
+     - 3,912
+   * - Output word register and gearbox state
+     - 90
+     - 2,160
+   * - Credit, length and discard counters
+     - 24
+     - 576
+   * - Statistics queue, 4 records and pointers
+     - 58
+     - 1,392
+   * - Beat store: free maps, allocation choices and reader counts of two
+       banks of 288 entries, round-robin state
+     -
+     - 4,101
+   * - Edit pipeline: per-stream carry bank
+     -
+     - 6,144
+   * - Two-step FIFO, 16 entries of 225 bits
+     -
+     - 3,600
+   * - Residence lead delay
+     -
+     - 288
+   * - Edit pipeline stages, register window, statistics output and other
+       control, the rest of the measured figure
+     -
+     - 5,399
+
+The beat store itself is in RAM: two ``wts_ram_1r1w`` of 288 entries by 269
+bits, 15 ``fakeregfile_128x64`` macros each at full size and 5 each at
+layout size. At layout size (8 streams) ``make synth-tx`` counts 25,483
+flops, against 44,402 with the output FIFOs in flops. The largest parts
+left in flops are the timestamp record queues and the stages. Moving the
+waiting timestamp records into the beat store, so that a stream keeps only
+the record of its head frame, is the change that would bring the unit under
+its budget, and it is not made.
 
 Full design
 ~~~~~~~~~~~

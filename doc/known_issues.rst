@@ -37,8 +37,23 @@ Failing tests and missed targets
   length. ``system_counter_read`` checks the low-word snapshot while the
   high word is zero.
 
+- ``wts_tx`` holds 64,244 flops at full size, above its budget of 50,000
+  (see the flops of ``wts_tx`` in the implementation document). The output
+  beats are in the beat store, but the timestamp record queues (13,032) and
+  the beat stages (12,912) stay in flops.
+- The top-level test of a stored broadcast while a 10 Gb/s stream runs with
+  random 8-word MAC bursts and no valid gap inside a frame (design review
+  row A3) is not written yet.
+
 Weaknesses
 ----------
+
+- The two read ports of the ``wts_tx`` beat store serve every running frame
+  in time by reasoning and by the unit tests (``tx_ptp_back_to_back`` runs
+  eight streams with the MAC ready in every cycle), not by proof. A frame
+  asks for its third beat when its first has been sent, so more than four
+  frames that need a read from one bank within the same 4 cycles can
+  underrun. Reads of one entry for several streams are served by one read.
 
 - The free-list proof covers ``wts_bm_free`` alone, at 16 cells. The split of
   held cells into used and in flight and the reference counts of ``wts_bm``
@@ -134,8 +149,6 @@ Weaknesses
 
 - The receive staging of ``wts_rx`` is built from flops, about 150,000 of
   them in the full build. A RAM-based staging would be far smaller.
-- The output FIFOs of ``wts_tx`` are flops (about 77,000 bits in the full
-  build).
 - Each counter engine of ``wts_csr`` keeps a read copy of its RAM so that
   reads never wait for events, which doubles the counter RAMs to about
   1.4 Mbit in the full build.

@@ -1690,6 +1690,22 @@ point in the run under Results.
      - ``c_shared_read``
      - A beat goes to several streams (``bm_rd_mask``)
      - ``tx_group``, ``tx_group_ptp``, ``tx_group_full``
+   * - ``wts_tx_bank_chk``
+     - ``c_shared_read``
+     - One beat store read serves several streams
+     - ``tx_store``
+   * - ``wts_tx_bank_chk``
+     - ``c_shared_free``
+     - A read for several streams frees its entry
+     - ``tx_store``
+   * - ``wts_tx_stream_chk``
+     - ``c_drop_unfetched``
+     - An entry that was never staged is dropped at its read grant
+     - ``tx_held``
+   * - ``wts_tx_stream_chk``
+     - ``c_land_at_head``
+     - A beat read from the store lands at the head of the queue
+     - ``tx_edit``, ``tx_port_reset``, ``tx_held``
    * - ``wts_tx_edit_chk``
      - ``c_shared_beat``
      - Several streams keep one beat in the edit pipeline
