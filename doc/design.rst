@@ -261,7 +261,9 @@ goes straight into the stage when every older entry of the stream is staged
 and a stage slot is free, and only the other streams of the write count as
 its readers. Otherwise the stream fetches its oldest entry that is not
 staged as soon as a stage slot frees. Each bank grants one read per cycle by
-urgency, then round robin:
+urgency, then round robin, and the read serves every stream that asks for
+the same entry, so the members of a shared read that fell behind together
+take one read between them:
 
 .. list-table::
    :header-rows: 1

@@ -41,6 +41,10 @@ Failing tests and missed targets
   (see the flops of ``wts_tx`` in the implementation document). The output
   beats are in the beat store, but the timestamp record queues (13,032) and
   the beat stages (12,912) stay in flops.
+- The top-level and system tests have not been run on the beat store of
+  ``wts_tx``, only its unit tests, so the cut-through and express latencies
+  of ``top_ct_multicast``, ``top_ct_aligned`` and ``top_express_all_ports``
+  are not measured on it.
 - The top-level test of a stored broadcast while a 10 Gb/s stream runs with
   random 8-word MAC bursts and no valid gap inside a frame (design review
   row A3) is not written yet.

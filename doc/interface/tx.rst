@@ -180,7 +180,8 @@ at least at the egress rate, which the cut-through rule ensures.
 
 The beat store has two banks, each with one read per cycle, and grants the
 reads of running frames first, those with the fewest staged words ahead of
-the others. A running frame asks for its third beat when its first beat has
+the others. One read serves every stream that asks for the same beat. A
+running frame asks for its third beat when its first beat has
 been sent, so at one word per cycle the read has 4 cycles to be granted.
 
 If a word is still missing when the MAC could take it, the unit ends the frame
@@ -292,7 +293,8 @@ Latency
    * - Beat on ``bm_rd`` to queue entry written, and staged when the
        stream is idle
      - 3
-   * - Beat on ``bm_rd`` that meets the start rule to first word valid
+   * - Beat on ``bm_rd`` that meets the start rule, with the second output
+       beat staged, to first word valid
      - 4, or 2 when it meets the rule of beats not yet in the queue
    * - First cycle with ``bm_pf_hold`` low, for a held frame that meets the
        start rule, to first word valid
