@@ -39,8 +39,27 @@ Failing tests and missed targets
   attempts. Folding the system bench into the top-level bench, so that the
   whole switch is built once, is not done.
 
+- ``wts_tx`` holds 64,244 flops at full size, above its budget of 50,000
+  (see the flops of ``wts_tx`` in the implementation document). The output
+  beats are in the beat store, but the timestamp record queues (13,032) and
+  the beat stages (12,912) stay in flops.
+- The top-level and system tests have not been run on the beat store of
+  ``wts_tx``, only its unit tests, so the cut-through and express latencies
+  of ``top_ct_multicast``, ``top_ct_aligned`` and ``top_express_all_ports``
+  are not measured on it.
+- The top-level test of a stored broadcast while a 10 Gb/s stream runs with
+  random 8-word MAC bursts and no valid gap inside a frame (design review
+  row A3) is not written yet.
+
 Weaknesses
 ----------
+
+- The two read ports of the ``wts_tx`` beat store serve every running frame
+  in time by reasoning and by the unit tests (``tx_ptp_back_to_back`` runs
+  eight streams with the MAC ready in every cycle), not by proof. A frame
+  asks for its third beat when its first has been sent, so more than four
+  frames that need a read from one bank within the same 4 cycles can
+  underrun. Reads of one entry for several streams are served by one read.
 
 - The free-list proof covers ``wts_bm_free`` alone, at 16 cells. The split of
   held cells into used and in flight and the reference counts of ``wts_bm``
@@ -161,17 +180,12 @@ Weaknesses
   run against the RAM staging of ``wts_rx``. ``system_linerate`` and
   ``system_ct_walker`` have not been run against it either, because the
   whole-switch system build did not finish in the time available.
-- The output FIFOs of ``wts_tx`` are flops (about 77,000 bits in the full
-  build).
 - A counter read takes its engine's RAM port for one cycle, and the engine
   catches up only in a cycle without an event. Runts at line rate on every
   port reach 0.93 receive events per cycle, so a master that reads one
   receive counter engine back to back (one read in 8 cycles in ``csr_unit``)
   for more than about 150 cycles of such traffic overflows its event FIFO
   and loses counts. This is reasoned from the rates and is not run.
-- ``TX_OVERRUN`` is counted in ``wts_csr`` and tested at unit level
-  (``csr_unit``), but ``wts_top`` ties its event inputs to zero until
-  ``wts_tas`` reports overruns, so the counter stays 0 in the switch.
 - ``LATENT_RESET`` is checked event by event against the model in the unit
   recovery tests (``hdr_frer_latent`` and the other ``hdr_frer`` tests), but
   no top-level test reads the counter yet.
