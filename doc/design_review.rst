@@ -9,7 +9,9 @@ S1 to S5 were found later, without a review, by working the gate target, the
 guard-band invariant and the special cases of scheduled transmission in the
 requirements through the design. The cases V1 to V4 were found by reading
 the RTL of the shared reads, the opened cut-through copies and the head
-cache line by line against the specification. The table keeps every
+cache line by line against the specification. The cases A1 to A3 come from
+a review of the move of the receive staging and the output FIFOs into RAM.
+The table keeps every
 finding with its failing case, its severity, the fix and the test or run
 that covers it. A test named here as not written yet is listed in
 ``doc/known_issues.rst`` as well.
@@ -298,3 +300,41 @@ that covers it. A test named here as not written yet is listed in
      - The stream does not count a held frame at the FIFO head.
      - ``tx_held_reset`` (a held frame in a port reset on every port) failed
        with one discard event per held frame before the fix and passes.
+   * - A1
+     - The receive staging RAM adds latency to cut-through. Waiting for the
+       write grant of the byte-64 beat, the write, two header reads and the
+       read register add at least 3 cycles to the 59 cycles of
+       ``top_ct_multicast``, and a 24-way round robin can grant an express
+       beat 23 cycles late, so the frame leaves at 65 cycles or later.
+     - high
+     - The header token and the beat bus take words not yet written straight
+       from the holding flops, the write port grants express streams first,
+       and the cut-through budget gets a receive row.
+     - ``top_ct_aligned`` and ``top_ct_multicast``, and their siblings
+       ``top_ct_aligned_streams`` and ``top_ct_multicast_streams``, in which
+       a 64-byte preemptable frame on each of the twelve ports completes its
+       last beat in the byte-64 cycle of the aligned express frames, so all
+       24 streams stage a beat at once. Every cut-through copy within 64
+       cycles.
+   * - A2
+     - Header words stored apart from the beats break cut-through or line
+       rate. Written to both banks through one write port, 65-byte frames at
+       60 Gb/s need 1.10 writes a cycle and the staging overflows.
+     - medium
+     - A header RAM with its own write port, written in the same cycle as
+       the beat RAM.
+     - ``system_linerate_65`` (``make test``, 50,000 cycles) and ``make
+       linerate``: 65-byte frames at line rate on every port, on both
+       streams, with no ``RX_OVERFLOW`` count and no frame lost or reordered.
+   * - A3
+     - Shared reads fan out into one transmit write port. A stored
+       broadcast's 88 beat writes make a 10 Gb/s stream underrun inside its
+       frame, and the eleventh copy of a cut-through multicast starts late.
+     - high
+     - One shared beat RAM with a reader mask per entry, written once per
+       beat, with the read port granted by urgency.
+     - ``top_ct_multicast``, ``top_ct_mcast_stall`` and
+       ``top_stored_bcast_bursts``: stored broadcasts of up to 1,518 bytes
+       from a 2.5 Gb/s port while every 10 Gb/s port runs a stream, with
+       every MAC in the burst mode of the merge model. No valid gap inside a
+       frame, every frame delivered in order.

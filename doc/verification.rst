@@ -79,6 +79,13 @@ delayed by the wire time of the express frame plus 12 bytes for the mCRC of
 the fragment and the preamble of its continuation, so the two receive
 streams of the port present interleaved words.
 
+A test can also give each stream of a port its own time line, as a MAC with
+receive buffers may. The streams then ignore each other's frames, so an
+express and a preemptable frame can both present a word in the same cycle,
+for example the word with byte 64 on all 24 streams at once. While two frames
+overlap, the port then runs above its line rate, so a test keeps one of them
+to a minimum frame.
+
 Merge sublayer model
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -88,7 +95,16 @@ to 8. It charges the bytes of every accepted word, one token for 8 bytes, and
 costs only its bytes. ``tready`` is only raised while a token is left, so
 the model never accepts more than ``ceil(n * R / 24.576 Gb/s) + 8`` words in
 any ``n`` cycles. On top of that you can set a random stall rate or block a
-port. While preemption is active, express words go first and the
+port.
+
+In the burst mode a port's bucket charges one token per word and nothing
+per frame, so the MAC takes up to ``n * R / 24.576 Gb/s + 8`` words in any
+``n`` cycles, within one word of the bound of the transmit contract.
+The test sets the share of cycles in which the MAC starts a hold, which
+keeps ``tready`` low for a random time up to twice the time that fills the
+bucket, so a saved allowance of 8 words comes as a burst in mid-frame.
+
+While preemption is active, express words go first and the
 preemptable stream is held in mid-frame whenever the express stream is
 valid or has a frame open, and while ``mac_hold_req`` is high. Without
 preemption the frame on the wire finishes first. The verify status of each
@@ -289,8 +305,16 @@ and ``k * (P + 1)`` microseconds plus 1,500 cycles per test, for a period of
 ``P`` microseconds. A frame of a function with latent detection is kept 968
 cycles clear of such a window, and every test that surely comes before a
 frame is taken with the difference counter as the earlier frames left it.
-Before the counters are read, the test waits for the first test window after
-the last frame and for every timer to run out.
+The latent reset ``j`` of a reset period of ``Q`` units of 256 us lies
+between ``j * 256 * Q - 1`` and ``j * 256 * Q + 1`` microseconds plus 1,500
+cycles after the write, because the specification keeps its due times at
+whole periods. A frame is kept 968 cycles clear of a reset window as well.
+The model takes tests and resets in the order of their due times, a test
+first when both fall due together, and a reset clears the difference and
+counts a latent reset. Before the counters are read, the test waits for the
+first test window after the last frame and for every timer to run out, and
+then until no test or reset window of any function falls within the 8,000
+cycles that the readout takes.
 
 In the random Qci test a frame is placed only where its outcome is certain.
 Its header reaches the stream gate 2 to 36 cycles after byte 64, its octets
@@ -557,6 +581,18 @@ Test plan
        whose last is a 1,000-byte broadcast to eleven idle cut-through ports,
        every copy within 64 cycles, from port 11 and from port 8
      - Review case R4, cut-through target
+   * - ``top_ct_aligned_streams``
+     - The rounds of ``top_ct_aligned`` while a 64-byte preemptable frame on
+       every port, sent to a station of its own port, completes its last beat
+       in the same cycle, each stream on its own time line, so all 24
+       streams stage a beat at once. Every cut-through copy within 64 cycles
+       of byte 64, every frame delivered, and the worst figure printed
+     - Review case A1, cut-through target
+   * - ``top_ct_multicast_streams``
+     - The rounds of ``top_ct_multicast`` with the same preemptable frames
+       completing a beat in the byte-64 cycle on every port. Every copy of
+       the broadcast within 64 cycles, every frame delivered
+     - Review case A1, cut-through target
    * - ``top_ct_mcast_busy``
      - A 200-byte and a 1,000-byte cut-through multicast from port 11 to
        ports 0, 2, 4 and 10, which are idle, and to ports 1, 3 and 9, which
@@ -571,6 +607,14 @@ Test plan
      - Every other copy as long on the wire as its line rate allows (4
        cycles of slack) with no gap in valid, the stopped copy intact and
        ended after the release
+   * - ``top_stored_bcast_bursts``
+     - 120,000 cycles of stored broadcasts (1,518, 1,004, 260 and 64 bytes
+       on the wire) from port 0 at 2.5 Gb/s line rate while each 10 Gb/s
+       port sends 64- to 1,518-byte frames to the next at 70 % load, every
+       MAC in the burst mode with holds started in 4 % of the cycles. No
+       valid gap inside any frame on any stream, every frame delivered in
+       order, counters
+     - Review case A3, transmit contract
    * - ``top_ct_mcast_fcs``
      - A 1,000-byte cut-through multicast to five ports with a bad FCS, the
        same with a MAC error, and a broadcast to eleven ports with a bad FCS,
@@ -710,10 +754,11 @@ Test plan
        per stream with two of them wrapping. Vector recovery with histories
        2, 4, 8, 17 and 32, match recovery, two individual functions on
        member VLANs, reset timers with pauses beyond the timeout, latent
-       error tests on a healthy and a broken path, splitting of the recovered
-       streams to two or three ports with the R-TAG stripped on some. Every
-       frame against the model, and the eight counters of every function
-     - Recovery, reset timers, latent errors, splitting
+       error tests and latent resets (every 512 us and 256 us) on a healthy
+       and a broken path, splitting of the recovered streams to two or three
+       ports with the R-TAG stripped on some. Every frame against the model,
+       and the nine counters of every function
+     - Recovery, reset timers, latent errors and resets, splitting
    * - ``top_frer_wrap``
      - Duplicates across the wrap from 65,535 to 0 in vector (history 8) and
        match recovery, a reset timeout between the two copies of 65,535 and
@@ -721,6 +766,15 @@ Test plan
        old and new numbers after it. Every frame and every counter against
        the model
      - Special case: sequence wrap with duplicates across a reset timeout
+   * - ``top_frer_latent_reset``
+     - Three two-member streams, 60 numbers each about every 20 us, with one
+       member lost whole, so the difference grows by one per number. A
+       function with a 128 us test and a 256 us reset, one with the test and
+       no reset, and one with a reset but no test enabled. Every frame and
+       the nine counters of each function against the model, which must
+       give the first function at least three latent resets and no latent
+       error, and the second latent errors and no reset
+     - Latent error reset, ``LATENT_RESET``
    * - ``top_psfp_frer_random``
      - Two recovered streams behind stream filters with maximum SDU and
        latched blocking (unblocked by table writes), a PCP mask, two gates
@@ -890,6 +944,12 @@ Tests
      - No loss, no reordering, counters, both sets of line-rate figures, and
        the MAC busy share of each port with the lists at least 98% of the
        share without
+   * - ``system_linerate_65``
+     - Preemption on every port and 65-byte frames (69 bytes with the FCS,
+       three beats) back to back on every port, 40% of them on the
+       preemptable streams, for 50,000 cycles (200,000 in ``make linerate``)
+     - No ``RX_OVERFLOW`` count, no loss, no reordering, counters, the
+       line-rate figures
    * - ``system_cells``
      - Random unicast, static multicast, broadcast and unknown unicast with
        random egress stalls and three ports held at a time, then a per-port

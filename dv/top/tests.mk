@@ -60,6 +60,11 @@ TOP_TESTS += sched_steps:39:900000 sched_long_open:40:1500000 sched_pmac_close:4
 # Random lists and traffic against the gate model, the guard band and the exact next close
 TOP_TESTS += sched_random:46:1200000
 
+# Receive staging and output FIFOs: all 24 streams at one beat under cut-through, and stored
+# broadcasts against MACs that burst as the transmit contract allows. Latent error resets.
+TOP_TESTS += ct_aligned_streams:47:300000 ct_multicast_streams:48:300000
+TOP_TESTS += stored_bcast_bursts:49:1500000 frer_latent_reset:50:1500000
+
 define TOP_TEST_RULE
 WTS_TESTS += top_$(1)
 top_$(1)_TOP := tb_wts_top
@@ -89,3 +94,4 @@ top_psfp_frer_random_TIME_LIMIT := 1500
 top_sched_long_open_TIME_LIMIT := 1500
 top_sched_pmac_close_TIME_LIMIT := 1500
 top_sched_random_TIME_LIMIT := 1500
+top_frer_latent_reset_TIME_LIMIT := 1500

@@ -152,12 +152,24 @@ package wts_env_pkg;
   longint tx_hold_cycles[MAX_PORTS];
   int tx_preemptions[MAX_PORTS];
 
+  // Transmit MAC that takes words as fast as the transmit contract allows, with random
+  // holds so that a full allowance of 8 words comes as a burst in mid-frame
+  bit tx_contract_bursts[MAX_PORTS];
+  int tx_burst_hold_percent[MAX_PORTS];
+  // Longest run of words accepted in consecutive cycles, and holds started in mid-frame
+  int tx_longest_run[MAX_PORTS];
+  longint tx_holds_in_frame[MAX_PORTS];
+
   // rx ready is expected high while a port is in operation
   bit rx_expect_ready[MAX_PORTS];
   int rx_gap_cycles[MAX_STREAMS];
 
   // The two rx streams of a port share one wire, free from this time on (1/256 cycle)
   longint rx_wire_free[MAX_PORTS];
+
+  // A port whose MAC delivers each stream on its own time line, as a MAC with receive
+  // buffers may, so that both streams can present words in one cycle
+  bit rx_own_timelines[MAX_PORTS];
 
   // Cycle in which the next frame of a stream presents the word with byte 64, 0 for any
   longint rx_byte64_at[MAX_STREAMS];

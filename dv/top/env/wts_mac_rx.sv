@@ -139,7 +139,8 @@ module wts_mac_rx #(
         if (rx_byte64_at[STREAM] != 0) begin
           automatic int head_bytes = (bytes.size() < 64) ? bytes.size() : 64;
           start_time = rx_byte64_at[STREAM] * 256 - longint'($ceil(head_bytes * byte_time));
-          check(start_time >= now * 256 && (rx_wire_free[PORT] <= start_time || interrupts()),
+          check(start_time >= now * 256 && (rx_wire_free[PORT] <= start_time || interrupts() ||
+                                            rx_own_timelines[PORT]),
                 $sformatf(
                 "rx stream %0d: frame %0d cannot reach byte 64 in cycle %0d",
                 STREAM,
@@ -152,7 +153,10 @@ module wts_mac_rx #(
 
         // Take the wire of the port, so both streams together stay within the line rate.
         // An express frame may instead interrupt a preemptable frame past its first 64 bytes.
-        if (interrupts()) begin
+        // A stream on its own time line keeps only its own spacing.
+        if (rx_own_timelines[PORT]) begin
+          rx_wire_free[PORT] = 0;
+        end else if (interrupts()) begin
           automatic longint pause = longint'($ceil(
               (bytes.size() + WIRE_OVERHEAD + FRAGMENT_OVERHEAD) * byte_time));
           rx_pause_from[PORT].push_back(start_time);

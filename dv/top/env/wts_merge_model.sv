@@ -51,8 +51,10 @@ module wts_merge_model #(
   longint valid_since[2];
 
   real tokens;
+  real words;
   longint now;
   int stall_left;
+  int run;
 
   function automatic bit keep_ok(input logic [7:0] value, input logic is_last);
     if (value == 8'h00) return 0;
@@ -131,7 +133,11 @@ module wts_merge_model #(
     p_sof_offset = '0;
     verify_status = '0;
     tokens = 0.0;
+    words = 0.0;
     stall_left = 0;
+    run = 0;
+    tx_longest_run[PORT] = 0;
+    tx_holds_in_frame[PORT] = 0;
     now = 0;
     for (int s = 0; s < 2; s++) begin
       waiting[s] = 0;
@@ -178,6 +184,15 @@ module wts_merge_model #(
         if (valid[s] && ready[s]) begin
           tokens -= real'($countones(keep[s])) / 8.0;
           if (last[s]) tokens -= FRAME_OVERHEAD_WORDS;
+          words -= 1.0;
+        end
+
+        // Runs of words accepted back to back
+        if ((valid[EXPRESS] && ready[EXPRESS]) || (valid[PMAC] && ready[PMAC])) begin
+          run++;
+          if (run > tx_longest_run[PORT]) tx_longest_run[PORT] = run;
+        end else begin
+          run = 0;
         end
       end
       if (hold_req) tx_hold_cycles[PORT]++;
@@ -189,6 +204,10 @@ module wts_merge_model #(
       tokens += (real'(port_mbps[PORT]) / 1000.0) / CORE_GBPS;
       if (tokens > BUCKET_DEPTH) tokens = BUCKET_DEPTH;
 
+      // Fill the word allowance of the transmit contract, at most 8 words ahead
+      words += (real'(port_mbps[PORT]) / 1000.0) / CORE_GBPS;
+      if (words > BUCKET_DEPTH) words = BUCKET_DEPTH;
+
       // Start-of-frame strobes in the cycle after the first word
       e_sof = sof_due[EXPRESS];
       p_sof = sof_due[PMAC];
@@ -199,16 +218,23 @@ module wts_merge_model #(
       sof_due[EXPRESS] = 0;
       sof_due[PMAC] = 0;
 
-      // Random stalls of both streams
+      // Random stalls of both streams. A burst MAC holds long enough to save a full allowance.
       if (stall_left > 0) begin
         stall_left--;
+      end else if (tx_contract_bursts[PORT]) begin
+        if ($urandom_range(0, 99) < tx_burst_hold_percent[PORT]) begin
+          stall_left = $urandom_range(1, 2 * int'(BUCKET_DEPTH * CORE_GBPS * 1000.0 /
+                                                  real'(port_mbps[PORT])));
+          if (tx_open[2*PORT] || tx_open[2*PORT+1]) tx_holds_in_frame[PORT]++;
+        end
       end else if (tx_stall_percent[PORT] > 0 && $urandom_range(
               0, 99
           ) < tx_stall_percent[PORT]) begin
         stall_left = $urandom_range(0, 12);
       end
 
-      if (!rst_n || tx_blocked[PORT] || stall_left > 0 || tokens < 1.0) begin
+      if (!rst_n || tx_blocked[PORT] || stall_left > 0 ||
+          (tx_contract_bursts[PORT] ? words < 1.0 : tokens < 1.0)) begin
         e_tready = 1'b0;
         p_tready = 1'b0;
       end else if (tx_preempt_active[PORT]) begin

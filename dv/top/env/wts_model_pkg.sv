@@ -209,6 +209,7 @@ package wts_model_pkg;
     longint recovery_tagless[256];
     longint recovery_resets[256];
     longint recovery_latent[256];
+    longint recovery_latent_resets[256];
     // Recovery timers and latent error state, times in cycles
     longint recovery_timeout_us[256];
     bit recovery_latent_en[256];
@@ -219,6 +220,10 @@ package wts_model_pkg;
     int recovery_diff[256];
     longint latent_low[256];
     longint latent_high[256];
+    // Latent resets, due at whole reset periods after the write
+    longint recovery_reset_us[256];
+    longint recovery_written[256];
+    longint latent_reset_due[256];
     // Set by a test for the next frame, which then exceeds the octet limit of its gate
     bit octets_exceeded;
     // Cycle at which the next recovery frame reaches its function, set by timed tests
@@ -277,6 +282,7 @@ package wts_model_pkg;
         recovery_tagless[i] = 0;
         recovery_resets[i] = 0;
         recovery_latent[i] = 0;
+        recovery_latent_resets[i] = 0;
         recovery_timers(i, 0, 0, 1, 0, 0, 0);
       end
       recovery_at = 0;
@@ -438,7 +444,7 @@ package wts_model_pkg;
     // Timers and latent test periods after a table write at a cycle
     function void recovery_timers(input int index, input longint timeout_us, input bit latent_en,
                                   input int paths, input int limit, input longint period_us,
-                                  input longint written);
+                                  input longint written, input longint reset_periods = 0);
       recovery_timeout_us[index] = timeout_us;
       recovery_latent_en[index] = latent_en;
       recovery_paths[index] = paths;
@@ -448,19 +454,47 @@ package wts_model_pkg;
       recovery_diff[index] = 0;
       latent_low[index] = written + (period_us - 1) * RECOVERY_TICK_CYCLES;
       latent_high[index] = written + (period_us + 1) * RECOVERY_TICK_CYCLES + LATENT_SCAN_SLACK;
+      recovery_written[index] = written;
+      recovery_reset_us[index] = reset_periods * 256;
+      latent_reset_due[index] = reset_periods * 256;
     endfunction
 
-    // Take every latent test that surely came before a cycle. A test compares
-    // the magnitude of the difference and leaves it as it is.
+    // Window of cycles in which the next latent reset is carried out
+    function longint reset_low(input int index);
+      return recovery_written[index] + (latent_reset_due[index] - 1) * RECOVERY_TICK_CYCLES;
+    endfunction
+
+    function longint reset_high(input int index);
+      return recovery_written[index] + (latent_reset_due[index] + 1) * RECOVERY_TICK_CYCLES +
+          LATENT_SCAN_SLACK;
+    endfunction
+
+    function bit resets_on(input int index);
+      return recovery_latent_en[index] && recovery_reset_us[index] != 0;
+    endfunction
+
+    // Take every latent test and reset that surely came before a cycle. A test compares
+    // the magnitude of the difference and leaves it as it is, a reset clears it. Tests
+    // and resets go in the order of their due times, a test first when both fall due
+    // together.
     function void latent_catch_up(input int index, input longint at);
-      if (!recovery_latent_en[index] || recovery_period_us[index] == 0) return;
-      while (latent_high[index] < at) begin
-        if (recovery_diff[index] > recovery_limit[index] ||
-            -recovery_diff[index] > recovery_limit[index])
-          recovery_latent[index]++;
-        latent_low[index] += (recovery_period_us[index] - 1) * RECOVERY_TICK_CYCLES;
-        latent_high[index] += (recovery_period_us[index] + 1) * RECOVERY_TICK_CYCLES +
-            LATENT_SCAN_SLACK;
+      bit testing = recovery_latent_en[index] && recovery_period_us[index] != 0;
+      forever begin
+        bit test_first = testing && (!resets_on(index) || latent_low[index] <= reset_low(index));
+        if (test_first ? latent_high[index] >= at : !resets_on(index) || reset_high(index) >= at)
+          break;
+        if (test_first) begin
+          if (recovery_diff[index] > recovery_limit[index] ||
+              -recovery_diff[index] > recovery_limit[index])
+            recovery_latent[index]++;
+          latent_low[index] += (recovery_period_us[index] - 1) * RECOVERY_TICK_CYCLES;
+          latent_high[index] += (recovery_period_us[index] + 1) * RECOVERY_TICK_CYCLES +
+              LATENT_SCAN_SLACK;
+        end else begin
+          recovery_diff[index] = 0;
+          recovery_latent_resets[index]++;
+          latent_reset_due[index] += recovery_reset_us[index];
+        end
       end
     endfunction
 
@@ -469,6 +503,9 @@ package wts_model_pkg;
       latent_catch_up(index, at);
       if (recovery_latent_en[index] && recovery_period_us[index] != 0 &&
           at >= latent_low[index] - TIMER_SLACK && at <= latent_high[index] + TIMER_SLACK)
+        return 1;
+      if (resets_on(index) && at >= reset_low(index) - TIMER_SLACK &&
+          at <= reset_high(index) + TIMER_SLACK)
         return 1;
       return timer_doubt(index, at);
     endfunction

@@ -5,7 +5,7 @@
 # of the traffic phase, for example make linerate LINERATE_CYCLES=1000000.
 
 LINERATE_CYCLES ?= 200000
-LINERATE_VARIANTS := linerate linerate_pmac linerate_gcl
+LINERATE_VARIANTS := linerate linerate_pmac linerate_gcl linerate_65
 
 linerate_args = $(filter +test=% +seed=%,$(system_$(1)_ARGS)) +run_cycles=$(LINERATE_CYCLES) \
   +max_cycles=$(shell echo $$(( 2 * $(LINERATE_CYCLES) + 1000000 )))

@@ -462,12 +462,14 @@ module tb_wts_system;
   `include "system_ct_walker.svh"
   `include "system_mgmt_bound.svh"
   `include "system_gate_lists.svh"
+  `include "system_storage.svh"
 
   task automatic run_test(input string name);
     case (name)
       "linerate": test_linerate(0);
       "linerate_pmac": test_linerate(1);
       "linerate_gcl": test_linerate(0, 1);
+      "linerate_65": test_linerate_65();
       "cells": test_cells();
       "core_reset": test_core_reset();
       "port_reset": test_port_reset();

@@ -38,6 +38,8 @@ $(eval $(call SYSTEM_TEST,linerate_pmac,+seed=12 +run_cycles=$(SYSTEM_LINERATE_C
 $(eval $(call SYSTEM_TEST,linerate_gcl,+seed=13 +run_cycles=200000 +max_cycles=2500000))
 # Two runs, without and with gate lists, take about six minutes on a loaded machine
 system_linerate_gcl_TIME_LIMIT := 1500
+# Line rate with 65-byte frames on every stream, the worst case of the receive staging
+$(eval $(call SYSTEM_TEST,linerate_65,+seed=14 +run_cycles=50000 +max_cycles=1000000))
 $(eval $(call SYSTEM_TEST,cells,+seed=21 +max_cycles=1500000))
 $(eval $(call SYSTEM_TEST,core_reset,+seed=31 +max_cycles=1000000))
 $(eval $(call SYSTEM_TEST,port_reset,+seed=32 +max_cycles=1000000))

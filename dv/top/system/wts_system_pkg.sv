@@ -345,6 +345,8 @@ package wts_system_pkg;
     int burst_left;
     int bursts;
     int burst_percent;
+    // Set by a test whose frames all have one length on the wire
+    static int fixed_length = 0;
 
     function new(input int percent = 4);
       burst_left = 0;
@@ -354,6 +356,7 @@ package wts_system_pkg;
 
     function int next();
       int pick;
+      if (fixed_length != 0) return fixed_length;
       if (burst_left > 0) begin
         burst_left--;
         return BYTES_MIN;

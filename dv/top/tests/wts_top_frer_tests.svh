@@ -29,9 +29,11 @@
       };
     endtask
 
-    // Recovery entry with its reset timer and latent error test, without a latent reset
+    // Recovery entry with its reset timer, latent error test and latent reset, whose period
+    // counts units of 256 us
     task recovery_full(input int index, input bit match, input int hist_len, input int timeout_us,
-                       input bit latent_en, input int paths, input int limit, input int period_us);
+                       input bit latent_en, input int paths, input int limit, input int period_us,
+                       input int reset_periods = 0);
       logic [127:0] data = '0;
       data[WTS_RCV_T_EN_LSB] = 1'b1;
       data[WTS_RCV_T_MATCH_LSB] = match;
@@ -41,6 +43,7 @@
       data[WTS_RCV_T_TIMEOUT_LSB+:20] = 20'(timeout_us);
       data[WTS_RCV_T_LIMIT_LSB+:12] = 12'(limit);
       data[WTS_RCV_T_TEST_PERIOD_LSB+:20] = 20'(period_us);
+      data[WTS_RCV_T_RESET_PERIOD_LSB+:12] = 12'(reset_periods);
       table_expect_ok(WTS_TBL_RECOVERY, WTS_TBL_OP_WRITE, index, data, $sformatf(
                       "recovery %0d write", index));
       model.recoveries[index] = '{
@@ -52,7 +55,8 @@
           seq: 0,
           history: 0
       };
-      model.recovery_timers(index, timeout_us, latent_en, paths, limit, period_us, cycle);
+      model.recovery_timers(index, timeout_us, latent_en, paths, limit, period_us, cycle,
+                            reset_periods);
     endtask
 
     // R-TAG frame whose payload is marked with its stream and number, so copies are equal
@@ -175,11 +179,14 @@
                   "recovery %0d RESET", index));
       expect_stat(base + 20'(8 * WTS_FRER_LATENT_ERROR), model.recovery_latent[index], $sformatf(
                   "recovery %0d LATENT_ERROR", index));
+      expect_stat(base + 20'(8 * FRER_LATENT_RESET), model.recovery_latent_resets[index],
+                  $sformatf("recovery %0d LATENT_RESET", index));
       note($sformatf(
-           "recovery %0d: %0d passed, %0d discarded, %0d out of order, %0d rogue, %0d lost, %0d resets, %0d latent errors",
+           "recovery %0d: %0d passed, %0d discarded, %0d out of order, %0d rogue, %0d lost, %0d resets, %0d latent errors, %0d latent resets",
            index, model.recovery_passed[index], model.recovery_discarded[index],
            model.recovery_ooo[index], model.recovery_rogue[index], model.recovery_lost[index],
-           model.recovery_resets[index], model.recovery_latent[index]));
+           model.recovery_resets[index], model.recovery_latent[index],
+           model.recovery_latent_resets[index]));
     endtask
 
     // Wait until every latent test and timer of the functions has surely run, after which
@@ -193,10 +200,30 @@
           while (cycle < model.latent_high[index] + 200) @(tick);
           model.latent_catch_up(index, cycle);
         end
+
         expiry = model.timer_expiry(index);
         while (cycle < expiry) @(tick);
         model.timer_settle(index, cycle);
       end
+
+      // Wait out every latent test or reset that could fall due while the counters are read
+      for (int attempt = 0; attempt < 50; attempt++) begin
+        longint clear_at = cycle;
+        foreach (indexes[i]) begin
+          int index = indexes[i];
+          model.latent_catch_up(index, cycle);
+          if (model.recovery_latent_en[index] && model.recovery_period_us[index] != 0 &&
+              cycle + SETTLE_READ_CYCLES >= model.latent_low[index] &&
+              model.latent_high[index] + 200 > clear_at)
+            clear_at = model.latent_high[index] + 200;
+          if (model.resets_on(index) && cycle + SETTLE_READ_CYCLES >= model.reset_low(index) &&
+              model.reset_high(index) + 200 > clear_at)
+            clear_at = model.reset_high(index) + 200;
+        end
+        if (clear_at == cycle) return;
+        while (cycle < clear_at) @(tick);
+      end
+      check(0, "recovery counters: no time clear of latent tests and resets to read them");
     endtask
 
     // Offer the streams in a random interleaving, each with its own pauses
@@ -316,12 +343,12 @@
       end
       recovery_full(0, 0, 2, 30, 0, 2, 0, 0);
       recovery_full(1, 0, 4, 30, 0, 3, 0, 0);
-      recovery_full(2, 0, 17, 0, 1, 2, 8, 200);
+      recovery_full(2, 0, 17, 0, 1, 2, 8, 200, 2);
       recovery_full(3, 0, 32, 40, 0, 3, 0, 0);
       recovery_full(4, 1, 2, 0, 0, 2, 0, 0);
       recovery_full(5, 0, 4, 0, 0, 1, 0, 0);
       recovery_full(6, 0, 8, 0, 0, 1, 0, 0);
-      recovery_full(7, 0, 8, 0, 1, 2, 4, 100);
+      recovery_full(7, 0, 8, 0, 1, 2, 4, 100, 1);
 
       frer_last_end = cycle;
       frer_run(streams, "member streams");

@@ -13,6 +13,9 @@ package wts_top_tests_pkg;
   localparam bit [47:0] BROADCAST = 48'hFFFF_FFFF_FFFF;
   localparam int LEARN_SPACING = 120;
   localparam int CUT_THROUGH_BUDGET = 64;
+  // Recovery counter kind of the latent error resets, and the cycles a counter readout takes
+  localparam int FRER_LATENT_RESET = 9;
+  localparam longint SETTLE_READ_CYCLES = 8000;
   // Cycles from an express class becoming eligible to its first word, the express target
   localparam int EXPRESS_BUDGET = 4;
   localparam bit [47:0] GPTP_PEER = 48'h0180_C200_000E;
@@ -1025,6 +1028,8 @@ package wts_top_tests_pkg;
     `include "wts_top_schedule_tests.svh"
     `include "wts_top_sched_random_tests.svh"
     `include "wts_top_frer_tests.svh"
+    `include "wts_top_frer_latent_tests.svh"
+    `include "wts_top_storage_tests.svh"
 
     task run_test(input string name);
       case (name)
@@ -1072,6 +1077,10 @@ package wts_top_tests_pkg;
         "sched_random": test_sched_random();
         "frer_random": test_frer_random();
         "frer_wrap": test_frer_wrap();
+        "frer_latent_reset": test_frer_latent_reset();
+        "ct_aligned_streams": test_ct_aligned_streams();
+        "ct_multicast_streams": test_ct_multicast_streams();
+        "stored_bcast_bursts": test_stored_bcast_bursts();
         "psfp_frer_random": test_psfp_frer_random();
         "split_recovery": test_split_recovery();
         default: check(0, {"unknown test ", name});
