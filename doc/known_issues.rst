@@ -32,6 +32,22 @@ Failing tests and missed targets
   of the verification document). This is the best figure after two
   attempts. Folding the system bench into the top-level bench, so that the
   whole switch is built once, is not done.
+- ``LATENT_RESET``, kind 9 of the recovery counters at 0x70000 + 0x80 * i +
+  0x48, is not counted by the RTL yet, and its address answers SLVERR. Every
+  test that compares the recovery counters reads it, so ``top_frer_random``,
+  ``top_frer_wrap``, ``top_psfp_frer_random``, ``top_split_recovery`` and
+  ``top_frer_latent_reset`` fail on that counter alone. In
+  ``top_frer_random`` every other counter, ``LATENT_ERROR`` included,
+  matches the model with latent resets every 512 us and 256 us.
+- ``top_ct_aligned_streams`` and ``top_ct_multicast_streams`` have not been
+  run with their present stimulus (a 64-byte preemptable frame on every port
+  completing its last beat in the byte-64 cycle). An earlier version sent
+  300- and 1,000-byte preemptable frames, which ran both streams of every
+  port at line rate together, 120 Gb/s in all, and its copies were cut by
+  staging overflows and reached 80 cycles. That load is beyond the ports'
+  line rate, so it is no case of the specification.
+- ``system_linerate_65`` and its run in ``make linerate`` have not been run,
+  because the system build did not finish on the shared machine.
 - The read of a 64-bit counter across a carry into its high word is not
   checked, because no counter reaches 2^32 in a simulation of practical
   length. ``system_counter_read`` checks the low-word snapshot while the

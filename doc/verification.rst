@@ -827,6 +827,36 @@ takes a little less time on the wire than its line rate gives.
      - All 21 copies of the three frames started before their ingress ended
        and ended with the error marker
 
+Storage change results
+~~~~~~~~~~~~~~~~~~~~~~
+
+These tests guard the move of the receive staging and the output FIFOs into
+RAM. They were run on the RTL before that move, with ``make test`` or with
+``scripts/run_test`` on the same full build and the seeds in
+``dv/top/tests.mk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Measured
+   * - ``top_stored_bcast_bursts``
+     - Pass
+     - 2,890 frames delivered in order with no valid gap: 140 broadcasts of
+       11 copies and 333 to 342 frames on each 10 Gb/s stream in 120,000
+       cycles of traffic
+   * - ``top_frer_random``
+     - Fail (``LATENT_RESET`` only)
+     - The eight counters of every function match the model with latent
+       resets running, among them 5 latent errors against 4 latent resets
+       on the broken path and 2 against 2 on the lossy one.
+       ``LATENT_RESET`` answers SLVERR
+   * - ``top_ct_aligned_streams``, ``top_ct_multicast_streams``,
+       ``system_linerate_65``
+     - Not run
+     - Their present versions have not been run (see the known issues)
+
 Tests not written yet
 ---------------------
 
