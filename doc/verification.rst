@@ -852,6 +852,20 @@ RAM. They were run on the RTL before that move, with ``make test`` or with
        resets running, among them 5 latent errors against 4 latent resets
        on the broken path and 2 against 2 on the lossy one.
        ``LATENT_RESET`` answers SLVERR
+   * - ``top_frer_latent_reset``
+     - Fail (``LATENT_RESET`` only)
+     - Run with 60 numbers per stream. The function with a 256 us reset had
+       no latent error (5 latent resets in the model), the one without a
+       reset had 9, both as the model gives. ``LATENT_RESET`` answers
+       SLVERR
+   * - ``top_frer_wrap``, ``top_psfp_frer_random``, ``top_split_recovery``
+     - Fail (``LATENT_RESET`` only)
+     - Every other counter matches the model. ``LATENT_RESET`` answers
+       SLVERR
+   * - ``top_ct_aligned``, ``top_ct_multicast``, ``top_ct_mcast_stall``
+     - Pass
+     - With the changed MAC models. First words at most 56, 59 and 39
+       cycles after byte 64
    * - ``top_ct_aligned_streams``, ``top_ct_multicast_streams``,
        ``system_linerate_65``
      - Not run
