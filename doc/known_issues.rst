@@ -47,7 +47,10 @@ Failing tests and missed targets
   staging overflows and reached 80 cycles. That load is beyond the ports'
   line rate, so it is no case of the specification.
 - ``system_linerate_65`` and its run in ``make linerate`` have not been run,
-  because the system build did not finish on the shared machine.
+  because the system build did not finish on the shared machine. The
+  present versions of ``top_frer_latent_reset`` (40 numbers per stream) and
+  ``top_stored_bcast_bursts`` (with its MAC burst figures) have not been run
+  either. Their earlier versions ran as the verification document gives.
 - The read of a 64-bit counter across a carry into its high word is not
   checked, because no counter reaches 2^32 in a simulation of practical
   length. ``system_counter_read`` checks the low-word snapshot while the

@@ -854,7 +854,8 @@ RAM. They were run on the RTL before that move, with ``make test`` or with
        ``LATENT_RESET`` answers SLVERR
    * - ``top_frer_latent_reset``
      - Fail (``LATENT_RESET`` only)
-     - Run with 60 numbers per stream. The function with a 256 us reset had
+     - Run with 60 numbers per stream (the present version sends 40 and has
+       not been run). The function with a 256 us reset had
        no latent error (5 latent resets in the model), the one without a
        reset had 9, both as the model gives. ``LATENT_RESET`` answers
        SLVERR
