@@ -11,7 +11,9 @@ requirements through the design. The cases V1 to V4 were found by reading
 the RTL of the shared reads, the opened cut-through copies and the head
 cache line by line against the specification. The cases E1 to E4 were found
 by reasoning about the egress path for faults that would hang a port or
-keep a copy for good. The table keeps every
+keep a copy for good. The cases A1 to A5 come from a review of the move of
+the receive staging, the output FIFOs and the held times into RAM and
+offsets. The table keeps every
 finding with its failing case, its severity, the fix and the test or run
 that covers it. A test named here as not written yet is listed in
 ``doc/known_issues.rst`` as well.
@@ -364,56 +366,40 @@ that covers it. A test named here as not written yet is listed in
        express start 539 cycles after the opening before the fix and 3
        cycles after it now, against a bound of 4.
    * - A1
-     - With the flop staging ``top_ct_multicast`` left at 59 cycles. If the header token waited
-       for the write grant of the byte-64 beat, the write, two header reads
-       and the read register, it would gain at least 3 cycles, and a 24-way
-       round-robin could grant an express beat 23 cycles late, so the frame
-       would leave at 65 cycles or later.
+     - The receive staging RAM adds latency to cut-through. Waiting for the
+       write grant of the byte-64 beat, the write, two header reads and the
+       read register add at least 3 cycles to the 59 cycles of
+       ``top_ct_multicast``, and a 24-way round robin can grant an express
+       beat 23 cycles late, so the frame leaves at 65 cycles or later.
      - high
-     - The header token and the beat bus take a beat that is not written
-       yet from the holding flops of its stream, and the header token takes
-       beat 1 from the packing word before it is a complete beat, so no
-       frame waits for the write port. The two header rows are read in the
-       two cycles before the slot, one cycle more than before, and the
-       cut-through budget has a receive row of 5 cycles.
-     - ``top_ct_aligned`` (every first word within 62 cycles of its
-       64th byte) and ``top_ct_multicast`` (every copy within 59 cycles from
-       port 11 and 60 from port 8) pass. ``rx_unit`` makes all 24 streams complete beat 0 in one
-       cycle at 1, 2.5, 5 and 10 Gb/s with no overflow. The top-level case
-       with all 24 streams completing a beat in the byte-64 cycle is written
-       by the verification side and is not in this tree, so it was not run.
+     - The header token and the beat bus take words not yet written straight
+       from the holding flops, the write port grants express streams first,
+       and the cut-through budget gets a receive row.
+     - ``top_ct_aligned`` and ``top_ct_multicast``, and their siblings
+       ``top_ct_aligned_streams`` and ``top_ct_multicast_streams``, in which
+       a 64-byte preemptable frame on each of the twelve ports completes its
+       last beat in the byte-64 cycle of the aligned express frames, so all
+       24 streams stage a beat at once. Every cut-through copy within 64
+       cycles.
    * - A2
-     - Stored once in a header bank, twelve aligned headers need 24 reads
-       plus 12 to 24 beat reads on one port, so the twelfth header waits 33
-       to 44 cycles. Written to both banks through one write port, 65-byte
-       frames at 60 Gb/s need 1.10 writes a cycle and the staging overflows.
+     - Header words stored apart from the beats break cut-through or line
+       rate. Written to both banks through one write port, 65-byte frames at
+       60 Gb/s need 1.10 writes a cycle and the staging overflows.
      - medium
      - A header RAM with its own write port, written in the same cycle as
-       the beat RAM, and read only by the header token. The receive staging
-       section of the design document gives the arithmetic: 0.66 writes and
-       0.66 reads a cycle on the beat RAM, 0.44 writes and at most one read a
-       cycle on the header RAM.
-     - ``rx_unit`` runs ports 8 to 11 at 10 Gb/s and the others at 2.5 Gb/s
-       (60 Gb/s) with 64-, 65- and longer frames and no staging overflow.
-       ``make linerate`` with 65-byte frames on every port is written by the
-       verification side and is not in this tree, so it was not run.
-       ``system_linerate`` was not run against the RAM staging.
+       the beat RAM.
+     - ``system_linerate_65`` (``make test``, 50,000 cycles) and ``make
+       linerate``: 65-byte frames at line rate on every port, on both
+       streams, with no ``RX_OVERFLOW`` count and no frame lost or reordered.
    * - A3
-     - The output FIFOs of ``wts_tx`` move into one RAM with one write port
-       per cycle. Shared reads fan out into it: in ``top_ct_multicast`` 5
-       held beats for 11 copies are 55 writes, so the eleventh copy's fourth
-       beat is written near cycle 92 rather than 51 and starts late or
-       underruns, and a stored broadcast's 88 writes make a 10 Gb/s stream
-       underrun inside its frame.
+     - Shared reads fan out into one transmit write port. A stored
+       broadcast's 88 beat writes make a 10 Gb/s stream underrun inside its
+       frame, and the eleventh copy of a cut-through multicast starts late.
      - high
-     - A beat store written once per output beat with a reader count per
-       entry, freed after the last reader. Each stream keeps a queue of slots
-       and stages its two oldest beats in flops, and a beat pushed to a
-       caught-up stream is staged at once. Two banks, each with one write and
-       one read per cycle, take the two entries of a cycle and grant reads by
-       urgency. TPID and one-step are applied after the read.
-     - ``top_ct_multicast`` and ``top_ct_mcast_stall``. The top-level test
-       of a stored broadcast while a 10 Gb/s stream runs with random 8-word
-       MAC bursts and no valid gap inside a frame is not written yet.
-       ``tx_store`` and ``tx_store_full`` check the reader counts against a
-       reader mask per entry.
+     - One shared beat RAM with a reader mask per entry, written once per
+       beat, with the read port granted by urgency.
+     - ``top_ct_multicast``, ``top_ct_mcast_stall`` and
+       ``top_stored_bcast_bursts``: stored broadcasts of up to 1,518 bytes
+       from a 2.5 Gb/s port while every 10 Gb/s port runs a stream, with
+       every MAC in the burst mode of the merge model. No valid gap inside a
+       frame, every frame delivered in order.

@@ -50,6 +50,18 @@ Failing tests and missed targets
 - The top-level test of a stored broadcast while a 10 Gb/s stream runs with
   random 8-word MAC bursts and no valid gap inside a frame (design review
   row A3) is not written yet.
+- ``top_ct_aligned_streams`` and ``top_ct_multicast_streams`` have not been
+  run with their present stimulus (a 64-byte preemptable frame on every port
+  completing its last beat in the byte-64 cycle). An earlier version sent
+  300- and 1,000-byte preemptable frames, which ran both streams of every
+  port at line rate together, 120 Gb/s in all, and its copies were cut by
+  staging overflows and reached 80 cycles. That load is beyond the ports'
+  line rate, so it is no case of the specification.
+- ``system_linerate_65`` and its run in ``make linerate`` have not been run,
+  because the system build did not finish on the shared machine. The
+  present versions of ``top_frer_latent_reset`` (40 numbers per stream) and
+  ``top_stored_bcast_bursts`` (with its MAC burst figures) have not been run
+  either. Their earlier versions ran as the verification document gives.
 
 Weaknesses
 ----------
