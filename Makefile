@@ -24,7 +24,8 @@ BUILDS := full layout
 RTL_WAIVERS := rtl/lint_waivers.vlt
 DV_WAIVERS := dv/lint_waivers.vlt
 RTL_HEADERS := $(wildcard rtl/include/*.vh)
-SIM_DIR := $(BUILD_DIR)/sim
+COVERAGE ?= 0
+SIM_DIR := $(BUILD_DIR)/$(if $(filter 1,$(COVERAGE)),sim-coverage,sim)
 RESULT_DIR := $(BUILD_DIR)/test
 ELAB_DIR := $(BUILD_DIR)/elab
 
@@ -36,13 +37,14 @@ ELAB_DIR := $(BUILD_DIR)/elab
 .PHONY: ci lint elab test test-long sim-results clean FORCE
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
-# Run every check even when an earlier one fails
+# Run every check even when an earlier one fails. The tests run once, in
+# builds with coverage, so make coverage is the test step.
 ci:
 	@status=0; \
-	for step in lint test elab formal mutants checker-faults; do \
+	for step in lint coverage elab formal mutants checker-faults; do \
 	  $(MAKE) --no-print-directory -k $$step || status=1; \
 	done; \
-	echo "ci: lint, test, elab, formal, mutants and checker faults $$( ((status == 0)) && echo passed || echo failed)"; \
+	echo "ci: lint, tests with coverage, elab, formal, mutants and checker faults $$( ((status == 0)) && echo passed || echo failed)"; \
 	exit $$status
 
 # ---------------------------------------------------------------------------
@@ -123,10 +125,10 @@ SIM_FLAGS := --binary --timing --assert -Wall \
   $(RTL_WAIVERS) $(DV_WAIVERS)
 
 # COVERAGE=1 adds line, branch and cover point coverage to every simulation
-# build, and each run then writes coverage.dat into its output folder. The
-# scope file keeps the testbench and the checkers uninstrumented, while their
-# cover points are still collected.
-COVERAGE ?= 0
+# build, and each run then writes coverage.dat into its output folder. These
+# builds go to their own folder, so make test and make coverage do not
+# rebuild each other's. The scope file keeps the testbench and the checkers
+# uninstrumented, while their cover points are still collected.
 COVERAGE_FLAGS ?= --coverage-line --coverage-user
 ifeq ($(COVERAGE),1)
 SIM_FLAGS += $(COVERAGE_FLAGS) dv/coverage/scope.vlt
@@ -134,12 +136,13 @@ endif
 
 test_build = $(or $($(1)_BUILD),$(1))
 
-# C++ optimization of each build. Verilator inlines a bench's tasks into a few
-# coroutines of up to 120,000 lines, which GCC takes a quarter of an hour to
-# compile at -O1 or -Os and about a minute at -O0. Unit benches run for
-# seconds, so they build at -O0. A build whose tests simulate long sets
-# NAME_OPT on the test that declares it. SIM_OPT_ALL sets every build, for
-# runs that compile far more than they simulate, such as the mutants.
+# C++ optimization of each build. Unit benches run for seconds, so they build
+# at -O0. A build whose tests simulate long sets NAME_OPT on the test that
+# declares it. SIM_OPT_ALL sets every build, for runs that compile far more
+# than they simulate, such as the mutants. scripts/sim_build.mk compiles the
+# long initial processes of a testbench at -O0 in every build, because
+# Verilator inlines a bench's tasks into coroutines of up to 80,000 lines,
+# which GCC takes a quarter of an hour to compile at -O1 or -Os.
 SIM_OPT ?= -O0
 SIM_OPT_ALL ?=
 sim_opt = $(or $(SIM_OPT_ALL),$($(1)_OPT),$(SIM_OPT))
@@ -153,6 +156,7 @@ sim_depends = $(filter-out -% +%,$(1)) \
   $(call file_list,$(call list_files,$(call file_list,$(call list_files,$(1)))))
 sim_options = $(SIM_FLAGS) $($(1)_FLAGS) --top-module $($(1)_TOP) \
   -MAKEFLAGS OPT_FAST=$(call sim_opt,$(1)) -MAKEFLAGS OPT_GLOBAL=$(call sim_opt,$(1)) \
+  -MAKEFLAGS --file=$(CURDIR)/scripts/sim_build.mk \
   --Mdir $(SIM_DIR)/$(call test_build,$(1)) -o sim $($(1)_SRCS)
 
 # Build rule for one simulation build, from its first test.
@@ -165,7 +169,8 @@ $(SIM_DIR)/$(1)/command: FORCE
 	@mkdir -p $$(@D)
 	@echo '$(call sim_options,$(2))' | cmp -s - $$@ || echo '$(call sim_options,$(2))' > $$@
 
-$(SIM_DIR)/$(1)/sim: $(SIM_DIR)/$(1)/command $(call sim_depends,$($(2)_SRCS)) $(RTL_HEADERS) $(RTL_WAIVERS) $(DV_WAIVERS)
+$(SIM_DIR)/$(1)/sim: $(SIM_DIR)/$(1)/command $(call sim_depends,$($(2)_SRCS)) $(RTL_HEADERS) $(RTL_WAIVERS) $(DV_WAIVERS) \
+  scripts/sim_build.mk
 	@echo "build: $(1) ($($(2)_TOP))"
 	@rm -f $$@
 	@start=$$$$(date +%s); \
@@ -219,8 +224,8 @@ test-%:
 #
 # coverage runs the selected tests with COVERAGE=1, then merges and reports.
 # coverage-report only merges and reports, after a run that already had
-# COVERAGE=1, so a CI run compiles nothing twice. Both fail below 90% of the
-# RTL's lines or branches and when a cover point is never hit.
+# COVERAGE=1. Both fail when the RTL or one of its units is below 90% of its
+# lines or branches, and when a cover point of the test plan is never hit.
 
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 

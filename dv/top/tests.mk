@@ -1,13 +1,17 @@
-# Top-level tests on the whole switch. They share one build of the full
-# configuration and pick their test with +test. Units that are still being
-# written may warn, which the lint target reports, so warnings do not stop
-# this build.
+# Top-level and system tests on the whole switch. Every one of them runs in
+# one build of the full configuration, the testbench tb_wts_system, and picks
+# its test with +test (and +system for a system test). Units that are still
+# being written may warn, which the lint target reports, so warnings do not
+# stop this build.
 
 TOP_ENV_SRCS := dv/top/env/wts_env_pkg.sv dv/top/env/wts_model_pkg.sv dv/top/env/wts_bench_pkg.sv \
   dv/top/tests/wts_top_tests_pkg.sv dv/top/env/wts_mac_rx.sv dv/top/env/wts_merge_model.sv \
   dv/top/env/wts_axil_master.sv
 TOP_ENV_SRCS += dv/top/env/wts_guard_band_chk.sv
-TOP_TB_SRCS := -f rtl/wts_rtl.f $(wildcard dv/checkers/*.sv) $(TOP_ENV_SRCS) dv/top/tb_wts_top.sv
+TOP_TB_SRCS := -f rtl/wts_rtl.f $(wildcard dv/checkers/*.sv) dv/top/system/wts_system_chk.sv \
+  $(TOP_ENV_SRCS) dv/top/system/wts_system_pkg.sv dv/top/system/tb_wts_system.sv
+TOP_TB_FLAGS := -Wno-fatal +incdir+dv/top/tests +incdir+dv/top/system
+TOP_BUILD := top_full
 
 # name, seed and cycle limit of every test
 TOP_TESTS := \
@@ -62,18 +66,19 @@ TOP_TESTS += sched_random:46:1200000
 
 define TOP_TEST_RULE
 WTS_TESTS += top_$(1)
-top_$(1)_TOP := tb_wts_top
+top_$(1)_TOP := tb_wts_system
 top_$(1)_SRCS := $(TOP_TB_SRCS)
-top_$(1)_FLAGS := -Wno-fatal +incdir+dv/top/tests
-top_$(1)_BUILD := top_full
-top_$(1)_OPT := -Os
+top_$(1)_FLAGS := $(TOP_TB_FLAGS)
+top_$(1)_BUILD := $(TOP_BUILD)
+top_$(1)_OPT := -O1
 top_$(1)_ARGS := +test=$(1) +seed=$(2) +max_cycles=$(3)
 endef
 
 $(foreach t,$(TOP_TESTS),$(eval $(call TOP_TEST_RULE,$(word 1,$(subst :, ,$(t))),$(word 2,$(subst :, ,$(t))),$(word 3,$(subst :, ,$(t))))))
 
-# The test classes include their parts, which are no sources of their own
-$(SIM_DIR)/top_full/sim: $(wildcard dv/top/tests/*.svh)
+# The test class and the testbench include their parts, which are no sources
+# of their own
+$(SIM_DIR)/$(TOP_BUILD)/sim: $(wildcard dv/top/tests/*.svh dv/top/system/*.svh)
 
 # Two aging periods of 1 ms take about 770,000 cycles, several minutes on a
 # loaded machine. The unit test fdb_aging checks the same aging rules, so this

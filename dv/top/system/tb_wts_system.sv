@@ -1,4 +1,4 @@
-// Switch system testbench
+// Switch testbench
 
 module tb_wts_system;
 
@@ -6,6 +6,8 @@ module tb_wts_system;
   import wts_model_pkg::*;
   import wts_bench_pkg::*;
   import wts_system_pkg::*;
+  import wts_top_tests_pkg::wts_top_tests;
+  import wts_top_tests_pkg::guard_tests;
 
   parameter int NUM_PORTS = 12;
   parameter int NUM_CELLS = 8192;
@@ -254,6 +256,16 @@ module tb_wts_system;
       .rresp(s_axil_rresp)
   );
 
+  // Guard-band invariant, which checks the copies of the top-level tests
+  wts_guard_band_chk #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_guard_band_chk (
+      .clk(clk),
+      .hold_req(mac_hold_req),
+      .gate_state(gate_state),
+      .ptp_time(ptp_time_out)
+  );
+
   // Probe that takes over one channel of the bus for an access timed to the cycle
   logic probe_read_on;
   logic probe_write_on;
@@ -331,11 +343,15 @@ module tb_wts_system;
     probe_write_on = 1'b0;
   endtask
 
-  // Model, scoreboard, bench and run settings
+  // Model, scoreboards, benches and run settings. A system test runs with
+  // +system in the module tasks below, a top-level test in the test class.
   wts_model model;
   wts_system_board board;
   wts_bench bench;
   wts_system_time_log quiet_log;
+  wts_scoreboard top_board;
+  wts_top_tests tests;
+  bit system_test;
   string test_name;
   string out_dir;
   int seed;
@@ -347,14 +363,86 @@ module tb_wts_system;
   // Receive ready as the management master of the environment reads it
   always @(rx_e_tready) rx_ready_now = MAX_PORTS'(rx_e_tready);
 
-  // Egress monitor
+  // Egress monitor. The top-level tests also write every frame to a pcap.
   always @(negedge clk) begin
     if (monitor_on) begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
         while (tx_collected[s].size() != 0) begin
           automatic wts_frame frame = tx_collected[s].pop_front();
-          board.observe(frame);
+          if (system_test) begin
+            board.observe(frame);
+          end else begin
+            if (tests.egress_pcap != null)
+              tests.egress_pcap.write(frame, cycle_ns(frame.first_cycle));
+            top_board.observe(frame);
+          end
         end
+      end
+    end
+  end
+
+  // Time base and gate states of every cycle, for the timing tests
+  always @(negedge clk) begin
+    if (!system_test) begin
+      time_log.sample(cycle, ptp_time_out);
+      time_log.sample_gates(cycle, (8 * MAX_PORTS)'(gate_state));
+    end
+  end
+
+  // Cycle in which receive ready rose
+  bit [MAX_PORTS-1:0] ready_before;
+
+  always @(negedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (rx_ready_now[p] && !ready_before[p]) rx_ready_rise[p] = cycle;
+    ready_before = rx_ready_now;
+  end
+
+  // Trace of one port's reset handshake and dequeues, enabled with +trace_port
+  int trace_port;
+  logic [7:0] trace_state;
+
+  initial begin
+    if (!$value$plusargs("trace_port=%d", trace_port)) trace_port = -1;
+    trace_state = '0;
+  end
+
+  always @(negedge clk) begin
+    if (trace_port >= 0 && trace_port < NUM_PORTS) begin
+      automatic
+      logic [7:0]
+      state = {
+        dut.csr_port_rst_req[trace_port],
+        dut.tx_port_quiesced[trace_port],
+        dut.csr_port_rst[trace_port],
+        dut.bm_port_flushed[trace_port],
+        dut.bm_rd_ctx_free[2*trace_port],
+        dut.tx_stream_busy[2*trace_port],
+        tx_e_tvalid[trace_port],
+        tx_e_tready[trace_port]
+      };
+      if (state != trace_state) begin
+        note($sformatf(
+             "port %0d: rst_req %b quiesced %b rst %b flushed %b ctx_free %b busy %b tvalid %b tready %b",
+             trace_port,
+             state[7],
+             state[6],
+             state[5],
+             state[4],
+             state[3],
+             state[2],
+             state[1],
+             state[0]
+             ));
+      end
+      trace_state = state;
+      if (dut.qm_deq_valid && dut.qm_deq_stream / 2 == trace_port) begin
+        note($sformatf(
+             "port %0d: dequeue of stream %0d, drop %b",
+             trace_port,
+             dut.qm_deq_stream,
+             dut.qm_deq_drop
+             ));
       end
     end
   end
@@ -363,12 +451,12 @@ module tb_wts_system;
   wts_system_tally tally;
 
   always @(posedge clk) begin
-    if (rst_n) tally.cells(int'(dut.bm_free_count), int'(dut.bm_used_count), int'(dut.bm_inflight_count), NUM_CELLS);
+    if (system_test && rst_n) tally.cells(int'(dut.bm_free_count), int'(dut.bm_used_count), int'(dut.bm_inflight_count), NUM_CELLS);
   end
 
   // Drop events by reason
   always @(posedge clk) begin
-    if (rst_n && dut.bm_drop_valid) begin
+    if (system_test && rst_n && dut.bm_drop_valid) begin
       if (dut.bm_drop[WTS_DROPS_FRAME_LSB])
         tally.drop(int'(dut.bm_drop[WTS_DROPS_REASON_LSB+:WTS_REASON_W]), 1'b0,
                    int'(dut.bm_drop[WTS_DROPS_PORT_LSB+:WTS_PORT_W]));
@@ -406,7 +494,7 @@ module tb_wts_system;
   logic [19:0] write_addr;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!system_test || !rst_n) begin
       read_started <= -1;
       write_started <= -1;
     end else begin
@@ -430,10 +518,10 @@ module tb_wts_system;
     end
   end
 
-  // Progress of every test
+  // Progress of every system test
   initial begin
     wait (max_cycles > 0);
-    forever begin
+    if (system_test) forever begin
       repeat (PROGRESS_CYCLES) @(negedge clk);
       note($sformatf("progress: %0d frames offered, %0d copies delivered, %0d expected, %0d lost, cells free %0d used %0d",
                      bench.next_id - 1, board.delivered + board.cut, board.pending(), board.lost,
@@ -446,7 +534,8 @@ module tb_wts_system;
     wait (max_cycles > 0);
     while (cycle < max_cycles) @(negedge clk);
     check(0, $sformatf("watchdog: test %s still running after %0d cycles", test_name, max_cycles));
-    bench.finish();
+    if (system_test) bench.finish();
+    else tests.finish();
   end
 
   `include "system_common.svh"
@@ -519,16 +608,25 @@ module tb_wts_system;
       tx_collected[s] = {};
       rx_gap_cycles[s] = 0;
     end
-    if (!$value$plusargs("test=%s", test_name)) test_name = "linerate";
+    system_test = $test$plusargs("system");
+    if (!$value$plusargs("test=%s", test_name)) test_name = system_test ? "linerate" : "smoke";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("outdir=%s", out_dir)) out_dir = ".";
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4_000_000;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = system_test ? 4_000_000 : 2_000_000;
     void'($urandom(seed));
     model = new(NUM_PORTS, FAST_PORT_BASE);
-    board = new();
-    bench = new(NUM_PORTS, NUM_CELLS, FAST_PORT_BASE, model, board, test_name, out_dir);
-    quiet_log = new();
-    time_log = quiet_log;
+
+    // Build the bench of the test, the module tasks or the test class
+    if (system_test) begin
+      board = new();
+      bench = new(NUM_PORTS, NUM_CELLS, FAST_PORT_BASE, model, board, test_name, out_dir);
+      quiet_log = new();
+      time_log = quiet_log;
+    end else begin
+      top_board = new();
+      tests = new(NUM_PORTS, NUM_CELLS, FAST_PORT_BASE, model, top_board, test_name, out_dir);
+      guard_tests = tests;
+    end
 
     // Reset is asserted before the first clock edge and released on a falling edge
     core_reset = 1'b0;
@@ -538,9 +636,14 @@ module tb_wts_system;
     note($sformatf("test %s, seed %0d, %0d ports, %0d cells", test_name, seed, NUM_PORTS,
                    NUM_CELLS));
 
-    run_test(test_name);
-    close_checks();
-    bench.finish();
+    if (system_test) begin
+      run_test(test_name);
+      close_checks();
+      bench.finish();
+    end else begin
+      tests.run_test(test_name);
+      tests.finish();
+    end
   end
 
 endmodule

@@ -1,30 +1,14 @@
-# System tests on the whole switch, sharing one build of the full configuration
-
-# RTL sources are listed one by one so that a change rebuilds the testbench
-SYSTEM_RTL := $(filter-out -% +%,$(shell cat rtl/wts_rtl.f))
-SYSTEM_ENV := dv/top/env/wts_env_pkg.sv dv/top/env/wts_model_pkg.sv dv/top/env/wts_bench_pkg.sv \
-  dv/top/env/wts_mac_rx.sv dv/top/env/wts_merge_model.sv dv/top/env/wts_axil_master.sv
-# Only the checkers of modules in the build, because a checker can land before its module
-SYSTEM_CHECKERS := $(foreach m,$(basename $(notdir $(SYSTEM_RTL))),$(wildcard dv/checkers/$(m)_chk.sv))
-SYSTEM_SRCS := $(SYSTEM_RTL) $(SYSTEM_CHECKERS) dv/top/system/wts_system_chk.sv \
-  $(SYSTEM_ENV) dv/top/system/wts_system_pkg.sv dv/top/system/tb_wts_system.sv
-# Units that are still being written may warn, which the lint target reports, so warnings do
-# not stop this build
-SYSTEM_FLAGS := -Wno-fatal +incdir+dv/top/system
-SYSTEM_INCLUDES := $(wildcard dv/top/system/*.svh)
-
-# Included files are not sources of their own, so they only trigger a rebuild
-$(SIM_DIR)/system_full/sim: $(SYSTEM_INCLUDES)
+# System tests on the whole switch, in the build of the top-level tests
+# (dv/top/tests.mk)
 
 # A failed assertion does not stop the run, so the test still reports its own checks
 define SYSTEM_TEST
 WTS_TESTS += system_$(1)
 system_$(1)_TOP := tb_wts_system
-system_$(1)_SRCS := $(SYSTEM_SRCS)
-system_$(1)_FLAGS := $(SYSTEM_FLAGS)
-system_$(1)_BUILD := system_full
-system_$(1)_OPT := -Os
-system_$(1)_ARGS := +test=$(1) $(2) +verilator+error+limit+100
+system_$(1)_SRCS := $(TOP_TB_SRCS)
+system_$(1)_FLAGS := $(TOP_TB_FLAGS)
+system_$(1)_BUILD := $(TOP_BUILD)
+system_$(1)_ARGS := +system +test=$(1) $(2) +verilator+error+limit+100
 endef
 
 # Line rate and traffic through resets and exhaustion, each on its own seed. The
@@ -62,10 +46,10 @@ $(eval $(call SYSTEM_TEST,mgmt_bound,+seed=72 +max_cycles=800000))
 define SYSTEM_NAMED_TEST
 WTS_TESTS += $(1)
 $(1)_TOP := tb_wts_system
-$(1)_SRCS := $(SYSTEM_SRCS)
-$(1)_FLAGS := $(SYSTEM_FLAGS)
-$(1)_BUILD := system_full
-$(1)_ARGS := +test=$(1) $(2) +verilator+error+limit+100
+$(1)_SRCS := $(TOP_TB_SRCS)
+$(1)_FLAGS := $(TOP_TB_FLAGS)
+$(1)_BUILD := $(TOP_BUILD)
+$(1)_ARGS := +system +test=$(1) $(2) +verilator+error+limit+100
 endef
 
 $(eval $(call SYSTEM_NAMED_TEST,csr_top_regs,+seed=1 +max_cycles=2000000))

@@ -16,7 +16,7 @@ egress_queues_TOP := tb_wts_egress
 egress_queues_SRCS := $(EGRESS_SRCS)
 egress_queues_ARGS := +seed=1
 # The egress benches simulate for minutes, so they build optimized
-egress_queues_OPT := -Os
+egress_queues_OPT := -O1
 
 WTS_TESTS += egress_queues_seed2
 egress_queues_seed2_TOP := tb_wts_egress
@@ -29,7 +29,7 @@ egress_queues_full_TOP := tb_wts_egress
 egress_queues_full_SRCS := $(EGRESS_SRCS)
 egress_queues_full_FLAGS := -GNUM_PORTS=12 -GNUM_CELLS=512
 egress_queues_full_ARGS := +seed=3
-egress_queues_full_OPT := -Os
+egress_queues_full_OPT := -O1
 
 # Class 7 opens on all twelve ports in one cycle during preemptable frames
 WTS_TESTS += egress_express_all

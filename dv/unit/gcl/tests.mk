@@ -14,7 +14,7 @@ tas_gcl_TOP := tb_wts_gcl
 tas_gcl_SRCS := $(GCL_SRCS)
 tas_gcl_ARGS := +seed=1
 # The gate list benches simulate for minutes, so they build optimized
-tas_gcl_OPT := -Os
+tas_gcl_OPT := -O1
 
 WTS_TESTS += tas_gcl_long
 tas_gcl_long_TOP := tb_wts_gcl
@@ -27,7 +27,7 @@ tas_gcl_full_TOP := tb_wts_gcl
 tas_gcl_full_SRCS := $(GCL_SRCS)
 tas_gcl_full_FLAGS := -GNUM_PORTS=12
 tas_gcl_full_ARGS := +seed=2
-tas_gcl_full_OPT := -Os
+tas_gcl_full_OPT := -O1
 
 WTS_TESTS += tas_gcl_seed4
 tas_gcl_seed4_TOP := tb_wts_gcl
