@@ -159,8 +159,8 @@ sim_options = $(SIM_FLAGS) $($(1)_FLAGS) --top-module $($(1)_TOP) \
   -MAKEFLAGS --file=$(CURDIR)/scripts/sim_build.mk \
   --Mdir $(SIM_DIR)/$(call test_build,$(1)) -o sim $($(1)_SRCS)
 
-# Build rule for one simulation build, from its first test.
-# The command file is rewritten only when the options change, so a change of
+# Build rule for one simulation build, from its first test, which prints its
+# wall and CPU time. The command file is rewritten only when the options change, so a change of
 # flags or sources rebuilds. SIM_BUILD_JOBS sets the C++ compile jobs of each
 # build and does not force a rebuild. A failed build leaves no binary, which its tests
 # then report as a failure instead of stopping the run.
@@ -173,9 +173,11 @@ $(SIM_DIR)/$(1)/sim: $(SIM_DIR)/$(1)/command $(call sim_depends,$($(2)_SRCS)) $(
   scripts/sim_build.mk
 	@echo "build: $(1) ($($(2)_TOP))"
 	@rm -f $$@
-	@start=$$$$(date +%s); \
-	  $(VERILATOR) --build-jobs $(SIM_BUILD_JOBS) $(call sim_options,$(2)) > $(SIM_DIR)/$(1)/build.log 2>&1 \
-	  && echo "build: $(1) done ($$$$(($$$$(date +%s) - start)) s)" \
+	@TIMEFORMAT='%0R %0U %0S'; \
+	  { time $(VERILATOR) --build-jobs $(SIM_BUILD_JOBS) $(call sim_options,$(2)) > $(SIM_DIR)/$(1)/build.log 2>&1; } \
+	    2> $(SIM_DIR)/$(1)/time \
+	  && read real user kernel < $(SIM_DIR)/$(1)/time \
+	  && echo "build: $(1) done ($$$$real s, $$$$((user + kernel)) s of CPU)" \
 	  || { grep -E '%(Error|Warning)' $(SIM_DIR)/$(1)/build.log | head -n 20; \
 	       echo "build: $(1) failed, log $(SIM_DIR)/$(1)/build.log"; rm -f $$@; }
 endef
