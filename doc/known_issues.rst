@@ -32,6 +32,15 @@ Failing tests and missed targets
   of the verification document). This is the best figure after two
   attempts. Folding the system bench into the top-level bench, so that the
   whole switch is built once, is not done.
+- ``top_gate_list`` fails in the whole-switch build with coverage
+  (``make coverage``) with a guard-band violation: on port 9 a 207-byte
+  frame of class 2 starts at 188,360 ns, and its gate closes at 188,469 ns.
+  The same binary passes with ``+verilator+seed+2`` instead of the default
+  ``+verilator+seed+1``, which only changes the random initial values of
+  the state that reset leaves alone, so the start of that frame depends on
+  such state. The RTL was not opened to find it. Whether the test also
+  failed in the separate top-level build before the fold, whose random
+  initial values differed, was not checked.
 - The read of a 64-bit counter across a carry into its high word is not
   checked, because no counter reaches 2^32 in a simulation of practical
   length. ``system_counter_read`` checks the low-word snapshot while the
