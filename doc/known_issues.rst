@@ -18,20 +18,25 @@ Not built
   ``wts_bm_read``, and every unit of the present RTL meets it at layout size
   (``make synth-units``). The tracker adds flops in every port, so the full
   design is larger than measured.
-- ``make coverage`` is not part of CI yet. Its cover points were hit in a
-  run of unit tests only, and the whole-switch builds have not been run
-  with coverage since the cover points were added.
+- ``make coverage`` is the test step of CI but has not been run whole on
+  the present tree. Over the 68 tests that finished (see the Results of
+  Coverage in the verification document) ``csr`` (88.5% of lines), ``fdb``
+  (84.4%), ``ptp`` (65.1% of lines, 85.3% of branches), ``psfp`` (89.3% of
+  branches) and the shared functions of ``rtl/include`` (57.8% of lines)
+  were below 90%, and 10 cover points of the test plan were not hit, most
+  of which only unit tests that had not run hit. Until a whole run shows
+  otherwise, ``make ci`` is expected to fail in its coverage step.
 
 Failing tests and missed targets
 --------------------------------
 
-- ``.ci/run`` misses its budget of 60 minutes on two cores with a cold
-  compiler cache. A cold run under ``taskset -c 4,5`` on a shared machine
-  passed in 85 minutes and used 161 minutes of CPU time, 31 minutes of it
-  for the two whole-switch builds side by side (see the CI run time section
-  of the verification document). This is the best figure after two
-  attempts. Folding the system bench into the top-level bench, so that the
-  whole switch is built once, is not done.
+- ``.ci/run`` is not shown to meet its budget of 60 minutes on two cores
+  with a cold compiler cache. Before the fold a cold run took 85 minutes and
+  161 minutes of CPU time. The whole switch is now built once, at ``-O1``,
+  but the tests now run with coverage, and a whole run has not been
+  measured since (see the CI run time section of the verification
+  document). The whole-switch tests with coverage used 36 minutes of CPU
+  time for 40 of their 65 tests, so the budget is probably still missed.
 - ``top_gate_list`` fails in the whole-switch build with coverage
   (``make coverage``) with a guard-band violation: on port 9 a 207-byte
   frame of class 2 starts at 188,360 ns, and its gate closes at 188,469 ns.

@@ -44,8 +44,9 @@ Verilator with ``--timing`` and with the bound checkers of every unit.
    * - ``dv/top/env/wts_guard_band_chk.sv``
      - Guard-band checker at the MAC interface, and the record of the hold
        requests
-   * - ``dv/top/tb_wts_top.sv``
-     - Testbench top, egress monitor and watchdog
+   * - ``dv/top/system/tb_wts_system.sv``
+     - Testbench top of the top-level and the system tests, egress monitor
+       and watchdog (see System targets)
    * - ``dv/scripts/gen_pcaps.py``
      - scapy generator of the pcaps in ``dv/tests/cases``
 
@@ -340,8 +341,8 @@ from them, so the fraction is checked by tshark as well.
 Running the tests
 -----------------
 
-The tests share one Verilator build and are registered in
-``dv/top/tests.mk``. Each run ends with the line ``N passed, N failed``.
+The tests share one Verilator build (``top_full``) with the system tests and
+are registered in ``dv/top/tests.mk``. Each run ends with the line ``N passed, N failed``.
 
 .. code-block:: sh
 
@@ -371,55 +372,71 @@ its output folder and fails when they differ from the committed files.
 CI run time
 -----------
 
-``.ci/run`` installs what it needs and runs ``make ci``: lint, 171 tests on
-48 simulation builds, elaboration, the formal proofs, the mutants and the
-checker faults. Two of the builds hold the whole switch (``top_full`` and
-``system_full``). The budget is 60 minutes on a machine with two cores.
+``.ci/run`` installs what it needs and runs ``make ci``: lint, the tests
+with coverage (``make coverage``), elaboration, the formal proofs, the
+mutants and the checker faults. The tests run once, in builds with
+coverage, so CI has no separate ``make test`` step. There are 171 tests on
+47 simulation builds. One build holds the whole switch (``top_full``), and
+all 65 top-level and system tests of CI run in it. The budget is 60 minutes on a
+machine with two cores.
 
-Verilator inlines the tasks of a testbench into a few coroutines of up to
-120,000 lines of C++, which GCC compiles in about a quarter of an hour at
-``-O1`` or ``-Os`` and in about a minute at ``-O0``. Unit builds are
-therefore compiled at ``-O0`` (``SIM_OPT``), except the gate-list and egress
-benches, whose tests simulate for minutes and set ``NAME_OPT`` to ``-Os``.
-The whole-switch builds are compiled at ``-Os``, because their 65 tests
-simulate for most of the run. The mutant runner builds everything at
-``-O0`` (``SIM_OPT_ALL``), because every mutant is compiled for one short
-test. Each build prints its time.
+Most of the C++ of a build is the evaluation of the RTL, which for the whole
+switch comes in functions of 10,000 to 17,000 lines. GCC optimizes such a
+function far faster at ``-O1`` than at ``-Os``. One file of 16,000 lines of
+the whole-switch build with coverage compiled in 128 s at ``-Os``, 17.6 s
+at ``-O1`` and 9.1 s at ``-O0``, one compile at a time on the shared
+machine. The whole switch and the gate-list and egress benches, whose tests
+simulate for minutes, are therefore compiled at ``-O1``, and the other unit
+benches, whose tests run for seconds, at ``-O0`` (``SIM_OPT``). The mutant
+runner builds everything at ``-O0`` (``SIM_OPT_ALL``).
 
-A cold run of ``.ci/run`` was measured under ``taskset -c 4,5`` with an
-empty ``HOME`` and an empty compiler cache, on the tree before the close
-tracker, the read-side fixes and the random schedule test were added (165
-tests). Other jobs shared the machine and its two cores, so the figures are
-upper bounds. The run passed in 85 minutes and used 161 minutes of CPU time:
+The initial process of a testbench holds every module task that it calls,
+because Verilator inlines a task that waits on the clock. In
+``tb_wts_system`` this makes one coroutine of 80,000 lines, which compiled
+in 89 s at ``-O0`` and had not finished after 110 s at ``-O1``.
+``scripts/sim_build.mk``, which every build reads after its generated
+makefile, compiles each file with such a process (over 5,000 lines) at the
+level of the slow files (``-O0``), with their own precompiled header. The
+process runs once per test, so its speed does not matter.
+
+Each build prints its wall and CPU time. Without a compiler cache, the
+Verilator run-time files take about 45 s of each unit build, so ``.ci/run``
+installs ccache, which compiles them once per set of flags.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Minutes
-   * - Tools, venv and lint
-     - 1
-   * - ``make test``, of which the two whole-switch builds ran side by side
-       for 31
-     - 62
-   * - ``make elab``
-     - 1
-   * - ``make formal``
-     - 4
-   * - ``make mutants`` (30 rows)
-     - 15
-   * - ``make checker-faults``
-     - 2
+     - Measured
+   * - ``top_full`` with coverage at ``-O1``, one compile job
+     - About 28 minutes of wall time, in two parts, as the run was restarted
+       to add ccache. The CPU time was not recorded.
+   * - 40 of the 65 whole-switch tests with coverage, two at a time
+     - 36 minutes of CPU time in all (2,164 s), from 13 s
+       (``top_smoke``) to 324 s (``system_linerate_gcl``)
+   * - A unit build with coverage at ``-O0`` and ccache
+     - 13 to 15 s of wall time for a RAM or FIFO bench, 90 to 180 s for the
+       bm, csr and fdb benches
+   * - ``make lint``, ``make elab``, ``make formal``, ``make mutants``,
+       ``make checker-faults``
+     - Not measured again. Before the fold they took 1, 1, 4, 15 and 2
+       minutes on two cores.
 
-The 60-minute budget is missed. A CPU time of 161 minutes cannot fit two
-cores in 60 minutes, so the next step is to build the whole switch once, by
-folding ``tb_wts_system`` into ``tb_wts_top``, which would save about 15
-minutes of one whole-switch build. Before the unit builds moved to ``-O0``, a
-cold run on two cores had finished only 48 of 160 tests after 42 minutes. A
-run on eight cores with the compiler cache of earlier runs takes about 18
-minutes. ``make test-long`` holds the runs that repeat a covered check at
-length (aging over two periods), and ``make linerate`` the full line-rate
-runs, so neither is part of CI.
+These figures come from ``make coverage JOBS=2 SIM_BUILD_JOBS=1`` with an
+empty compiler cache, on a shared machine at a load of 18 to 23 on eight
+cores, where a test took about 2.8 times its CPU time in wall time. The run
+was restarted twice, to add ccache and to take up the ``-O1`` unit builds,
+and did not finish within the time available. A whole cold run of
+``.ci/run`` on two cores has not been measured since the fold, so it is not
+known whether CI now meets its budget. The 36 minutes of CPU time for 40 of
+the 65 whole-switch tests, with the longest recovery and schedule tests
+still to come, suggest that the tests with coverage alone need more than an
+hour of CPU time, which two cores cannot fit into 60 minutes together with
+the builds, the mutants and the proofs.
+
+``make test-long`` holds the runs that repeat a covered check at length
+(aging over two periods), and ``make linerate`` the line-rate runs at twice
+the traffic of ``make test``, so neither is part of CI.
 
 Test plan
 ---------
@@ -793,10 +810,12 @@ System targets
 
 The system tests check the switch-level targets and the review cases that
 need the whole switch: line rate, cell conservation, resets in mid-traffic
-and buffer exhaustion. They run in their own testbench top
-(``tb_wts_system``), which instantiates the same MAC client models, merge
-sublayer models, AXI4-Lite master, reference model and bench as the
-top-level tests, and adds the pieces below. The tests also read internal
+and buffer exhaustion. They run in the testbench top of the top-level tests
+(``tb_wts_system``), so the whole switch is built once for both. With
+``+system`` the testbench runs the system test named by ``+test`` from its
+own tasks, with the scoreboard and the monitors below, and without it the
+top-level test of the test class. The switch-level invariants and the
+guard-band checker are bound in both. The tests also read internal
 nets of ``wts_top`` by hierarchical reference (``bm_free_count``,
 ``bm_used_count``, ``bm_inflight_count``, ``bm_drop``, ``csr_port_rst``).
 Only ``system_ct_walker`` reads a unit's own signal, the count RAM request
@@ -809,7 +828,8 @@ of the release stage in ``wts_bm`` (see the system tests below).
      - Contents
    * - ``dv/top/system/tb_wts_system.sv``
      - Testbench top, egress monitor, cell and drop monitors, the management
-       probe, progress and watchdog
+       probe, progress and watchdog, and the choice between a system and a
+       top-level test
    * - ``dv/top/system/wts_system_chk.sv``
      - Switch-level invariants, bound to ``wts_top``
    * - ``dv/top/system/wts_system_pkg.sv``
@@ -1073,8 +1093,9 @@ does not limit the rate at 64-byte cut-through line rate.
 Running the tests
 ~~~~~~~~~~~~~~~~~
 
-The system tests, ``csr_top_regs`` and ``top_table_reset`` share one build
-and run in ``make test``.
+The system tests, ``csr_top_regs`` and ``top_table_reset`` run in the build
+of the top-level tests (``top_full``) and in ``make test``. Their runs pass
+``+system``.
 
 .. code-block:: sh
 
@@ -1499,19 +1520,19 @@ Running coverage
 
    make coverage JOBS=2 SIM_BUILD_JOBS=2
    make coverage TESTS=bm_random,bm_flush BUILD_DIR=build/cov
-   make ci COVERAGE=1
-   make coverage-report
+   make coverage-report TESTS=bm_random,bm_flush
 
 ``make coverage`` runs the selected tests with ``COVERAGE=1`` and then
-merges and reports their data. You can give ``COVERAGE=1`` to any test run.
-It adds ``COVERAGE_FLAGS`` (``--coverage-line --coverage-user`` by default)
-and ``dv/coverage/scope.vlt`` to every simulation build, so each build is
-compiled once more, and every test writes ``coverage.dat`` into its output
-folder through ``+verilator+coverage+file``. ``make coverage-report`` only
-merges and reports the data that such a run left in ``BUILD_DIR/test``, so
-``make ci COVERAGE=1`` followed by ``make coverage-report`` compiles nothing
-twice. Note that a run without ``COVERAGE=1`` in the same build folder
-compiles every build again.
+merges and reports their data. It is the test step of ``make ci``, so the
+tests of CI run once, in builds with coverage. You can give ``COVERAGE=1``
+to any test run. It adds ``COVERAGE_FLAGS`` (``--coverage-line
+--coverage-user`` by default) and ``dv/coverage/scope.vlt`` to every
+simulation build, and every test writes ``coverage.dat`` into its output
+folder through ``+verilator+coverage+file``. These builds go to
+``BUILD_DIR/sim-coverage`` and the others to ``BUILD_DIR/sim``, so a run
+with and a run without coverage do not rebuild each other's builds.
+``make coverage-report`` only merges and reports the data that such a run
+left in ``BUILD_DIR/test``.
 
 The report is written to ``BUILD_DIR/coverage``.
 
@@ -1561,9 +1582,12 @@ then be updated.
        simulation
 
 ``make coverage`` and ``make coverage-report`` fail when the line or the
-branch figure of the whole RTL is below 90%, when a cover point was never
-hit or none exists, when a test that passed left no data, or when a step
-fails. Neither is part of ``make ci``.
+branch figure of the whole RTL or of one unit is below 90%, when a cover
+point of the table below was not collected or never hit, when any collected
+cover point was never hit or none exists, when a test that passed left no
+data, or when a step fails. The report reads the table below from this
+document, so a cover point is added to the test plan by adding its row, and
+a collected point without a row is reported.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1749,6 +1773,72 @@ instead of 31 s.
 
 Results
 ~~~~~~~
+
+The first run of the folded whole-switch build with coverage was cut short
+by the time available. ``make coverage-report`` over the 68 tests that had
+finished gave the figures below: 35 top-level tests (``top_rtag`` and
+``top_pcap_edits`` without tshark on the path, and ``top_gate_list``
+failing, see the known issues), 5 system tests, the 19 bm tests and 9 of the
+RAM tests of ``common``. The other 78 unit tests, 10 top-level tests and 15
+system tests had not run, so the figures of ``ptp``, ``fdb``, ``csr``,
+``psfp`` and ``include`` (the shared functions of ``rtl/include``) are low
+bounds, and 10 cover points of the test plan that only unit tests hit were
+not hit. ``make coverage`` fails on these figures. Which units stay below
+90% over the full set of tests has not been measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Line
+     - Branch
+   * - ``bm``
+     - 100.0% (141 of 141)
+     - 98.9% (352 of 356)
+   * - ``common``
+     - 100.0% (23 of 23)
+     - 100.0% (46 of 46)
+   * - ``csr``
+     - 88.5% (146 of 165)
+     - 95.7% (157 of 164)
+   * - ``fdb``
+     - 84.4% (81 of 96)
+     - 90.4% (132 of 146)
+   * - ``frer``
+     - 95.8% (92 of 96)
+     - 90.7% (147 of 162)
+   * - ``include``
+     - 57.8% (26 of 45)
+     - 100.0% (0 of 0)
+   * - ``pre``
+     - 100.0% (4 of 4)
+     - 100.0% (2 of 2)
+   * - ``prs``
+     - 94.5% (52 of 55)
+     - 92.9% (52 of 56)
+   * - ``psfp``
+     - 93.4% (141 of 151)
+     - 89.3% (243 of 272)
+   * - ``ptp``
+     - 65.1% (56 of 86)
+     - 85.3% (58 of 68)
+   * - ``qm``
+     - 100.0% (26 of 26)
+     - 100.0% (36 of 36)
+   * - ``rx``
+     - 92.2% (47 of 51)
+     - 96.6% (112 of 116)
+   * - ``tas``
+     - 94.7% (287 of 303)
+     - 92.3% (362 of 392)
+   * - ``tx``
+     - 97.0% (161 of 166)
+     - 97.8% (178 of 182)
+   * - All
+     - 91.1% (1,283 of 1,408)
+     - 93.9% (1,877 of 1,998)
+
+The table below is from an earlier tree, before the fold.
 
 The figures below come from ``make coverage-report`` over 123 of the 140
 tests, which were run with ``COVERAGE=1``. The system tests,

@@ -51,19 +51,20 @@ tshark and scapy. The test command is:
 ```
 
 It installs tshark and scapy where they are missing and runs `make ci`, which
-is `make lint test elab formal mutants checker-faults`. The targets can also be run one by one.
+is `make lint coverage elab formal mutants checker-faults`. Its tests run
+once, in builds with coverage. The targets can also be run one by one.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full (12 ports, 8,192 cells) and layout (4 ports, 1,024 cells) builds |
-| `make test` | Every self-checking test, in parallel, except the long runs. `make test TESTS=a,b` runs some |
-| `make test-long` | The long runs that repeat a check of `make test` at length: aging over two periods (`top_aging`), whose rules `fdb_aging` checks at unit level |
+| `make test` | Every self-checking test, in parallel, except the long runs. `make test TESTS=a,b` runs some. The top-level and system tests share one build of the whole switch |
+| `make test-long` | The long runs that repeat a check of `make test` at length, left out of CI to keep it within its budget: aging over two periods (`top_aging`), whose rules `fdb_aging` checks at unit level |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | The mutant rows of the landed units, each against its test |
 | `make formal` | Every SymbiYosys proof under `dv/formal`: the free list, vector recovery with latent error detection, and the gate-list copy-back |
 | `make checker-faults` | Deliberate test bugs applied to a copy of the RTL, each of which must fire a named assertion (the no-duplicate and latent error checks of recovery, the announced close of the gate lists) |
-| `make linerate` | The line-rate runs (express, express and preemptable, gate lists on every port), with their figures |
-| `make coverage` | Tests with Verilator line, branch and cover point coverage, merged and reported (not yet part of `make ci`) |
+| `make linerate` | The line-rate runs (express, express and preemptable, gate lists on every port) at twice the traffic of `make test`, with their figures, left out of CI because `make test` runs the same checks on shorter traffic |
+| `make coverage` | The tests of `make test` in builds with Verilator line, branch and cover point coverage, merged and reported. Fails below 90 % of the lines or branches of the RTL or of one unit, or when a cover point of the test plan is not hit. The test step of `make ci` |
 | `make synth`, `make synth-units` | Synthesis for ASAP7 with the OpenROAD flow scripts and timing at the slow corner, see `doc/implementation.rst` |
 
 ## Features
