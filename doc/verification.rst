@@ -415,8 +415,8 @@ installs ccache, which compiles them once per set of flags.
      - 36 minutes of CPU time in all (2,164 s), from 13 s
        (``top_smoke``) to 324 s (``system_linerate_gcl``)
    * - A unit build with coverage at ``-O0`` and ccache
-     - 13 to 15 s of wall time for a RAM or FIFO bench, 90 to 180 s for the
-       bm, csr and fdb benches
+     - 13 to 15 s of wall time for a RAM or FIFO bench, 88 to 182 s for the
+       csr and fdb benches
    * - ``make lint``, ``make elab``, ``make formal``, ``make mutants``,
        ``make checker-faults``
      - Not measured again. Before the fold they took 1, 1, 4, 15 and 2
