@@ -19,13 +19,13 @@ Not built
   (``make synth-units``). The tracker adds flops in every port, so the full
   design is larger than measured.
 - ``make coverage`` is the test step of CI but has not been run whole on
-  the present tree. Over the 68 tests that finished (see the Results of
-  Coverage in the verification document) ``csr`` (88.5% of lines), ``fdb``
-  (84.4%), ``ptp`` (65.1% of lines, 85.3% of branches), ``psfp`` (89.3% of
-  branches) and the shared functions of ``rtl/include`` (57.8% of lines)
-  were below 90%, and 10 cover points of the test plan were not hit, most
-  of which only unit tests that had not run hit. Until a whole run shows
-  otherwise, ``make ci`` is expected to fail in its coverage step.
+  the present tree. Over the 115 tests that finished (see the Results of
+  Coverage in the verification document) the RTL reached 95.5% of its lines
+  and 95.6% of its branches, but ``frer`` (89.5% of branches) and the shared
+  functions of ``rtl/include`` (57.8% of lines) were below 90%, and 9 cover
+  points of the test plan were not hit, most of them by unit tests that had
+  not run. Until a whole run shows otherwise, ``make ci`` is expected to
+  fail in its coverage step. No test was added for the holes.
 
 Failing tests and missed targets
 --------------------------------

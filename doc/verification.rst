@@ -1775,16 +1775,16 @@ Results
 ~~~~~~~
 
 The first run of the folded whole-switch build with coverage was cut short
-by the time available. ``make coverage-report`` over the 68 tests that had
-finished gave the figures below: 35 top-level tests (``top_rtag`` and
-``top_pcap_edits`` without tshark on the path, and ``top_gate_list``
-failing, see the known issues), 5 system tests, the 19 bm tests and 9 of the
-RAM tests of ``common``. The other 78 unit tests, 10 top-level tests and 15
-system tests had not run, so the figures of ``ptp``, ``fdb``, ``csr``,
-``psfp`` and ``include`` (the shared functions of ``rtl/include``) are low
-bounds, and 10 cover points of the test plan that only unit tests hit were
-not hit. ``make coverage`` fails on these figures. Which units stay below
-90% over the full set of tests has not been measured.
+by the time available. ``make coverage-report`` over the 115 tests that had
+finished gave the figures below: 33 top-level tests, all 20 tests of the
+system build and 62 unit tests. All passed except ``top_gate_list`` (see the
+known issues). The 12 top-level tests of the recovery, meter, cut-through
+multicast and schedule groups and 44 unit tests, among them those of the
+gate-list, egress, hdr, ptp, rx and tx benches, had not run. ``frer`` (89.5%
+of branches) and ``include``, the shared functions of ``rtl/include`` (57.8%
+of lines), were below 90%, and 9 cover points of the test plan were not hit,
+most of them by tests that had not run. ``make coverage`` fails on these
+figures.
 
 .. list-table::
    :header-rows: 1
@@ -1796,17 +1796,17 @@ not hit. ``make coverage`` fails on these figures. Which units stay below
      - 100.0% (141 of 141)
      - 98.9% (352 of 356)
    * - ``common``
-     - 100.0% (23 of 23)
-     - 100.0% (46 of 46)
+     - 100.0% (25 of 25)
+     - 100.0% (50 of 50)
    * - ``csr``
-     - 88.5% (146 of 165)
-     - 95.7% (157 of 164)
+     - 98.8% (163 of 165)
+     - 100.0% (164 of 164)
    * - ``fdb``
-     - 84.4% (81 of 96)
-     - 90.4% (132 of 146)
+     - 99.0% (95 of 96)
+     - 100.0% (146 of 146)
    * - ``frer``
-     - 95.8% (92 of 96)
-     - 90.7% (147 of 162)
+     - 90.6% (87 of 96)
+     - 89.5% (145 of 162)
    * - ``include``
      - 57.8% (26 of 45)
      - 100.0% (0 of 0)
@@ -1815,13 +1815,13 @@ not hit. ``make coverage`` fails on these figures. Which units stay below
      - 100.0% (2 of 2)
    * - ``prs``
      - 94.5% (52 of 55)
-     - 92.9% (52 of 56)
+     - 98.2% (55 of 56)
    * - ``psfp``
-     - 93.4% (141 of 151)
-     - 89.3% (243 of 272)
+     - 94.7% (143 of 151)
+     - 90.8% (247 of 272)
    * - ``ptp``
-     - 65.1% (56 of 86)
-     - 85.3% (58 of 68)
+     - 98.8% (85 of 86)
+     - 92.6% (63 of 68)
    * - ``qm``
      - 100.0% (26 of 26)
      - 100.0% (36 of 36)
@@ -1829,14 +1829,14 @@ not hit. ``make coverage`` fails on these figures. Which units stay below
      - 92.2% (47 of 51)
      - 96.6% (112 of 116)
    * - ``tas``
-     - 94.7% (287 of 303)
-     - 92.3% (362 of 392)
+     - 96.0% (291 of 303)
+     - 92.6% (363 of 392)
    * - ``tx``
      - 97.0% (161 of 166)
      - 97.8% (178 of 182)
    * - All
-     - 91.1% (1,283 of 1,408)
-     - 93.9% (1,877 of 1,998)
+     - 95.5% (1,346 of 1,410)
+     - 95.6% (1,913 of 2,002)
 
 The table below is from an earlier tree, before the fold.
 
