@@ -18,9 +18,14 @@ Not built
   ``wts_bm_read``, and every unit of the present RTL meets it at layout size
   (``make synth-units``). The tracker adds flops in every port, so the full
   design is larger than measured.
-- ``make coverage`` is not part of CI yet. Its cover points were hit in a
-  run of unit tests only, and the whole-switch builds have not been run
-  with coverage since the cover points were added.
+- ``make coverage`` is the test step of CI but has not been run whole on
+  the present tree. Over the 115 tests that finished (see the Results of
+  Coverage in the verification document) the RTL reached 95.5% of its lines
+  and 95.6% of its branches, but ``frer`` (89.5% of branches) and the shared
+  functions of ``rtl/include`` (57.8% of lines) were below 90%, and 9 cover
+  points of the test plan were not hit, most of them by unit tests that had
+  not run. Until a whole run shows otherwise, ``make ci`` is expected to
+  fail in its coverage step. No test was added for the holes.
 
 Failing tests and missed targets
 --------------------------------
@@ -31,14 +36,6 @@ Failing tests and missed targets
   timestamp pipelines and the kept timestamps of the 24 streams are most of
   it. Sharing one timestamp pipeline between the two streams of a port and
   mapping the holding entries as three words instead of four are not done.
-- ``.ci/run`` misses its budget of 60 minutes on two cores with a cold
-  compiler cache. A cold run under ``taskset -c 4,5`` on a shared machine
-  passed in 85 minutes and used 161 minutes of CPU time, 31 minutes of it
-  for the two whole-switch builds side by side (see the CI run time section
-  of the verification document). This is the best figure after two
-  attempts. Folding the system bench into the top-level bench, so that the
-  whole switch is built once, is not done.
-
 - ``wts_tx`` holds 64,244 flops at full size, above its budget of 50,000
   (see the flops of ``wts_tx`` in the implementation document). The output
   beats are in the beat store, but the timestamp record queues (13,032) and
@@ -62,6 +59,22 @@ Failing tests and missed targets
   present versions of ``top_frer_latent_reset`` (40 numbers per stream) and
   ``top_stored_bcast_bursts`` (with its MAC burst figures) have not been run
   either. Their earlier versions ran as the verification document gives.
+- ``.ci/run`` is not shown to meet its budget of 60 minutes on two cores
+  with a cold compiler cache. Before the fold a cold run took 85 minutes and
+  161 minutes of CPU time. The whole switch is now built once, at ``-O1``,
+  but the tests now run with coverage, and a whole run has not been
+  measured since (see the CI run time section of the verification
+  document). The whole-switch tests with coverage used 36 minutes of CPU
+  time for 40 of their 65 tests, so the budget is probably still missed.
+- ``top_gate_list`` fails in the whole-switch build with coverage
+  (``make coverage``) with a guard-band violation: on port 9 a 207-byte
+  frame of class 2 starts at 188,360 ns, and its gate closes at 188,469 ns.
+  The same binary passes with ``+verilator+seed+2`` instead of the default
+  ``+verilator+seed+1``, which only changes the random initial values of
+  the state that reset leaves alone, so the start of that frame depends on
+  such state. The RTL was not opened to find it. Whether the test also
+  failed in the separate top-level build before the fold, whose random
+  initial values differed, was not checked.
 
 Weaknesses
 ----------
