@@ -117,8 +117,8 @@ then packs it into the output FIFOs of the streams that took it and into
 their 256-to-64 gearboxes. The start control of
 ``wts_tas`` keeps the granted frames of each stream in order and tells
 ``wts_tx`` when the next one may start, so an express frame never starts
-after its latest start time under the guard band and a preemptable frame
-never starts on a closed gate.
+after its latest start time under the guard band and the first word of a
+preemptable frame is never valid on a closed gate.
 
 The read side of ``wts_bm`` is made of these modules:
 

@@ -109,9 +109,6 @@ Weaknesses
   stream in the same way. A late express frame that no longer fits anywhere
   in a list installed after its decision waits until ``GATE_ENABLE`` is
   cleared.
-- The start control lets a preemptable frame start on the gate state two
-  cycles before its first word is valid, so such a frame can start up to two
-  cycles after its gate closed.
 - The latest start time bounds the cycle in which the first word becomes
   valid. A MAC that then keeps ``tready`` low delays the frame further,
   because a valid word cannot be withdrawn.

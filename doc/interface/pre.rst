@@ -89,8 +89,8 @@ keeps its stream, and the port does not count as idle until it has ended.
        open and held back by a suspended stream until the gate has closed.
        None starts before the gate opens again, and all four start then
    * - ``wts_tas_start_chk`` (bound)
-     - In every test, no preemptable frame loads its first word when the gate
-       of its class was closed two cycles before the word is valid
+     - In every test, no preemptable frame has its first word valid in a
+       cycle in which the gate of its class is closed
    * - ``wts_pre_chk`` (bound)
      - In every test, the class map, the active state and the hold request
        one cycle after their inputs

@@ -183,10 +183,14 @@ The frames behind it on the express stream wait with it, and the selector
 raises no express request while it waits. While the guard band does not
 apply, no express frame is held back.
 
-A preemptable frame starts only when the gate of its class was open on
-``tas_gate_state`` two cycles before its first word is valid. A frame whose
-gate has closed waits at the head of the preemptable stream until the gate
-opens again, and the frames behind it wait too.
+A preemptable frame starts only when the gate of its class is open on
+``tas_gate_state`` in the cycle in which its first word becomes valid. The
+decision is made two cycles earlier, so it takes the gates of that cycle from
+the delay line of the gate list, which runs ahead of ``tas_gate_state``.
+While the gates are held after a time step, the held gates are taken, and a
+step due within the two cycles allows a start only on a gate that is open in
+both. A frame whose gate has closed waits at the head of the preemptable
+stream until the gate opens again, and the frames behind it wait too.
 
 The bytes ``P`` of the guard band are the sum of ``max(L + 14, 64) + 20``
 over the express frames in the start list and the frame on the MAC, minus 8
@@ -698,8 +702,14 @@ Verification
        its gate closed before ``t_start + W * 8 / R``
    * - ``wts_tas_start_chk`` (bound)
      - In every test, no express frame loads its first word when the lead
-       time is past its latest start time, no preemptable frame starts on a
-       closed gate, and every start finds its entry in the start list
+       time is past its latest start time, no preemptable frame has its first
+       word valid in a cycle in which the gate of its class is closed, and
+       every start finds its entry in the start list
+   * - ``egress_pmac_close``
+     - A preemptable frame of class 0 is released at every cycle offset from
+       6 before to 2 after a close of its gate. Frames released up to 2
+       cycles before the close load at once, the others wait for the gate to
+       open again, and no first word is valid on the closed gate
    * - ``tas_gcl``, ``tas_gcl_full``, stalled MAC
      - With the express MAC of port 0 stalled, sends go on only while they fit
        behind the waiting bytes, and the waiting bytes equal the wire bytes of

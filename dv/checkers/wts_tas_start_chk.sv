@@ -15,6 +15,8 @@ module wts_tas_start_chk (
     input logic [31:0] head_lst,
     input logic [31:0] lead_lin,
     input logic pre_head_open,
+    input logic [2:0] pre_head_tc,
+    input logic [7:0] gate_open,
     input logic rearm,
     input logic head_late_q
 );
@@ -54,6 +56,11 @@ module wts_tas_start_chk (
   assert property (frame_start[1] && pre_count != 4'd0 |-> $past(pre_head_open))
   else $error("wts_tas_start: preemptable frame started on a closed gate");
 
+  // The first word of a preemptable frame is valid in the cycle after its load
+  a_preemptable_first_word_open :
+  assert property (frame_start[1] && pre_count != 4'd0 |=> gate_open[$past(pre_head_tc)])
+  else $error("wts_tas_start: preemptable first word valid on a closed gate");
+
   c_late :
   cover property (head_late_q);
 
@@ -77,6 +84,8 @@ bind wts_tas_start wts_tas_start_chk u_wts_tas_start_chk (
     .head_lst(head_lst),
     .lead_lin(lead_lin),
     .pre_head_open(pre_head_open),
+    .pre_head_tc(pre_tc[pre_rd_ptr]),
+    .gate_open(gate_open),
     .rearm(rearm),
     .head_late_q(head_late_q)
 );

@@ -125,6 +125,7 @@ module wts_tas (
   localparam [PF_KEEP_W-1:0] PF_KEEP = 4'd8;
 
   wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_gate_open;
+  wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_gate_ahead;
   wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_shaper_ok;
   wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_backlog;
   wire [NUM_PORTS-1:0] tas_charge_valid;
@@ -249,6 +250,7 @@ module wts_tas (
           .port_rst(csr_port_rst[p]),
           .guard_on(tas_guard_active[p]),
           .gate_open(tas_gate_open[CLASS_LSB+:WTS_NUM_TC]),
+          .gate_ahead(tas_gate_ahead[CLASS_LSB+:WTS_NUM_TC]),
           .guard_room_ok(tas_guard_room_ok[CLASS_LSB+:WTS_NUM_TC]),
           .guard_limit(tas_guard_limit[CLASS_LSB*WTS_TAS_ROOM_W+:WTS_NUM_TC*WTS_TAS_ROOM_W]),
           .push_valid(tas_push_valid[2*p+:2]),
@@ -442,6 +444,7 @@ module wts_tas (
           .tbl_rdata(port_tbl_rdata[p*WTS_TAS_WORD_W+:WTS_TAS_WORD_W]),
           .tbl_status(port_tbl_status[p*WTS_TBL_STATUS_W+:WTS_TBL_STATUS_W]),
           .gate_state(tas_gate_open[p*WTS_NUM_TC+:WTS_NUM_TC]),
+          .gate_ahead(tas_gate_ahead[p*WTS_NUM_TC+:WTS_NUM_TC]),
           .gate_hold(tas_hold[p]),
           .guard_on(tas_guard_on[p]),
           .never_close(tas_never_close[p*WTS_NUM_TC+:WTS_NUM_TC]),

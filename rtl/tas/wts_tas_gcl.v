@@ -35,6 +35,7 @@ module wts_tas_gcl (
     tbl_rdata,
     tbl_status,
     gate_state,
+    gate_ahead,
     gate_hold,
     guard_on,
     never_close,
@@ -106,6 +107,7 @@ module wts_tas_gcl (
   output wire [WTS_TAS_WORD_W-1:0] tbl_rdata;
   output wire [WTS_TBL_STATUS_W-1:0] tbl_status;
   output wire [WTS_NUM_TC-1:0] gate_state;
+  output wire [WTS_NUM_TC-1:0] gate_ahead;
   output wire gate_hold;
   output wire guard_on;
   output wire [WTS_NUM_TC-1:0] never_close;
@@ -722,6 +724,29 @@ module wts_tas_gcl (
 
   wire hold_now = step_now || (out_hold_q && !out_change_q && !out_idle_q);
 
+  // Predict gate_state two cycles ahead from the delay line. A hold that no
+  // change or idle ends within two cycles keeps its gates, and a step due in
+  // one or two cycles holds the gates of this or the next cycle.
+  localparam integer STEP_SOON = STEP_DELAY - 3;
+  wire hold_ends_soon = out_change_q || out_idle_q || delay_change_q[DELAY-1] ||
+      delay_change_q[DELAY-2] || delay_idle_q[DELAY-1] || delay_idle_q[DELAY-2];
+  wire step_soon = admin_enable && schedule &&
+      (step_line_q[STEP_SOON] || step_line_q[STEP_SOON+1]);
+  wire [WTS_NUM_TC-1:0] ahead_next = delay_gates_q[(DELAY-1)*WTS_NUM_TC+:WTS_NUM_TC];
+  wire [WTS_NUM_TC-1:0] ahead_second = delay_gates_q[(DELAY-2)*WTS_NUM_TC+:WTS_NUM_TC];
+  wire [WTS_NUM_TC-1:0] held_gates = hold_now ? out_held_q : out_gates_q;
+  reg [WTS_NUM_TC-1:0] gate_ahead_c;
+
+  always @(*) begin
+    if ((hold_now && !hold_ends_soon) || step_now) begin
+      gate_ahead_c = held_gates;
+    end else if (step_soon) begin
+      gate_ahead_c = held_gates & ahead_next;
+    end else begin
+      gate_ahead_c = ahead_second;
+    end
+  end
+
   // Delay the hold request to the distributed time
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -762,7 +787,8 @@ module wts_tas_gcl (
     end
   end
 
-  assign gate_state = hold_now ? out_held_q : out_gates_q;
+  assign gate_state = held_gates;
+  assign gate_ahead = gate_ahead_c;
   assign gate_hold = out_hold_req_q;
   assign guard_on = guard_on_q;
   assign never_close = never_close_q;

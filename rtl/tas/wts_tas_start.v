@@ -9,6 +9,7 @@ module wts_tas_start (
     port_rst,
     guard_on,
     gate_open,
+    gate_ahead,
     guard_room_ok,
     guard_limit,
     push_valid,
@@ -48,6 +49,7 @@ module wts_tas_start (
   input wire port_rst;
   input wire guard_on;
   input wire [WTS_NUM_TC-1:0] gate_open;
+  input wire [WTS_NUM_TC-1:0] gate_ahead;
   input wire [WTS_NUM_TC-1:0] guard_room_ok;
   input wire [WTS_NUM_TC*ROOM_W-1:0] guard_limit;
   input wire [NUM_SEL-1:0] push_valid;
@@ -296,9 +298,10 @@ module wts_tas_start (
     end
   end
 
-  // Allow the next start of each stream
+  // Allow the next start of each stream. A preemptable start is judged by
+  // its gate in the cycle of its first word, two cycles after this one.
   reg [NUM_SEL-1:0] start_ok_q;
-  wire pre_head_open = gate_open[pre_tc[pre_rd_ptr]];
+  wire pre_head_open = gate_ahead[pre_tc[pre_rd_ptr]];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

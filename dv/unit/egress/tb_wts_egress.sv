@@ -732,7 +732,10 @@ module tb_wts_egress;
   bit gap_mode;
   int gap_read_cycles;
   bit pmac_suspend;
+  int pmac_hold_until;
   int pmac_starts[$];
+  bit gate0_record;
+  bit gate0_hist[int];
   int gap_ready[$];
   int gap_starts[$];
   int gap_start_cycle;
@@ -760,6 +763,7 @@ module tb_wts_egress;
   end
 
   always @(negedge clk) begin
+    if (gate0_record) gate0_hist[cycle] = tas_gate_state[0];
     tx_frame_start = '0;
     mac_e_accept = '0;
     mac_e_last = '0;
@@ -777,7 +781,8 @@ module tb_wts_egress;
           start_due[2*p]--;
           end_due[p] = 2;
         end
-        if (start_due[2*p+1] != 0 && tas_start_ok[2*p+1] && !(pmac_suspend && p == 0)) begin
+        if (start_due[2*p+1] != 0 && tas_start_ok[2*p+1] && !(pmac_suspend && p == 0) &&
+            !(p == 0 && cycle < pmac_hold_until)) begin
           tx_frame_start[2*p+1] = 1'b1;
           start_due[2*p+1]--;
           if (p == 0) pmac_starts.push_back(cycle);
@@ -1431,12 +1436,13 @@ module tb_wts_egress;
              reopen_cycle);
     check(pmac_starts.size() == PMAC_FRAMES, $sformatf(
           "%0d of %0d preemptable frames started", pmac_starts.size(), PMAC_FRAMES));
+    // A frame loaded in cycle c has its first word valid in cycle c + 1
     foreach (pmac_starts[i]) begin
       $display("egress: preemptable frame %0d starts in cycle %0d", i, pmac_starts[i]);
-      check(pmac_starts[i] >= reopen_cycle, $sformatf(
-            "preemptable frame %0d started in cycle %0d, before class 0 opened again in cycle %0d",
+      check(pmac_starts[i] + 1 >= reopen_cycle, $sformatf(
+            "preemptable frame %0d has its first word in cycle %0d, before class 0 opened again in cycle %0d",
             i,
-            pmac_starts[i],
+            pmac_starts[i] + 1,
             reopen_cycle
             ));
     end
@@ -1445,6 +1451,93 @@ module tb_wts_egress;
     lists_on = 0;
     csr_port_preempt_en = '0;
     drain("preemptable gate");
+  endtask
+
+  // Release one preemptable frame at every cycle offset from 6 before to 2
+  // after a close of its gate. Its first word is valid in the cycle after
+  // its load and must not fall on the closed gate.
+  localparam int CLOSE_FIRST = -6;
+  localparam int CLOSE_LAST = 2;
+
+  task automatic pmac_close();
+    automatic longint base;
+    automatic int shift = -1;
+    csr_port_speed[0+:WTS_SPEED_W] = WTS_SPEED_2G5;
+    csr_port_preempt_en[0] = 1'b1;
+    csr_port_preempt_class[7:0] = 8'h01;
+    mac_verify_status[1:0] = WTS_VERIFY_SUCCEEDED;
+    ct_percent = 0;
+    time_on = 1;
+    run(20);
+    base = ((lead_ns + 40000) / (2 * PMAC_OPEN) + 1) * (2 * PMAC_OPEN);
+    write_gate_entry(0, 0, 8'hFF, PMAC_OPEN);
+    write_gate_entry(0, 1, 8'hFE, PMAC_OPEN);
+    reg_write(0, int'(WTS_TAS_REG_ADMIN_LIST_LEN), 2);
+    reg_write(0, int'(WTS_TAS_REG_ADMIN_CYCLE_TIME), 2 * PMAC_OPEN);
+    reg_write(0, int'(WTS_TAS_REG_ADMIN_BASE_NS), int'(base % 1000000000));
+    reg_write(0, int'(WTS_TAS_REG_ADMIN_BASE_SEC_LO), int'(base / 1000000000));
+    lists_on = 1;
+    reg_write(0, int'(WTS_TAS_REG_GATE_CTRL), 3);
+    while (time_hist[WTS_PTP_LEAD] < base + 2 * PMAC_OPEN + 300) run(1);
+    gate0_record = 1;
+
+    // Calibrate once: lead time crossing to gate_state, then one round per offset
+    for (int offset = CLOSE_FIRST - 1; offset <= CLOSE_LAST; offset++) begin
+      automatic longint cycle_start = (time_hist[WTS_PTP_LEAD] - base) / (2 * PMAC_OPEN);
+      automatic longint close_ns = base + (cycle_start + 1) * (2 * PMAC_OPEN) + PMAC_OPEN;
+      automatic int lead_cycle;
+      automatic int close_cycle;
+      automatic int start_cycle;
+      automatic int waited = 0;
+      while (time_hist[0] < close_ns - 1500) run(1);
+      pmac_hold_until = 32'h7FFF_FFFF;
+      pmac_starts.delete();
+      enqueue_now(0, 0, 200);
+      while (start_due[1] == 0 && waited < 200) begin
+        run(1);
+        waited++;
+      end
+      check(start_due[1] != 0, "preemptable frame granted before the close");
+      while (time_hist[0] < close_ns) run(1);
+      lead_cycle = cycle;
+      if (offset >= CLOSE_FIRST) begin
+        check(shift + CLOSE_FIRST > 0, $sformatf("close follows the lead time by %0d cycles", shift));
+        pmac_hold_until = lead_cycle + shift + offset;
+      end
+      waited = 0;
+      while (tas_gate_state[0] && waited < 100) begin
+        run(1);
+        waited++;
+      end
+      close_cycle = cycle;
+      if (offset < CLOSE_FIRST) begin
+        shift = close_cycle - lead_cycle;
+        pmac_hold_until = 0;
+      end
+      waited = 0;
+      while (pmac_starts.size() == 0 && waited < 5000) begin
+        run(1);
+        waited++;
+      end
+      check(pmac_starts.size() == 1, "preemptable frame started");
+      if (offset < CLOSE_FIRST || pmac_starts.size() == 0) continue;
+      start_cycle = pmac_starts[0];
+      run(2);
+      check(close_cycle == lead_cycle + shift, $sformatf(
+            "close in cycle %0d, %0d after the lead time crossing, calibrated %0d", close_cycle,
+            close_cycle - lead_cycle, shift));
+      $display("egress: released %0d cycles from the close, loaded %0d cycles from it",
+               offset, start_cycle - close_cycle);
+      check(gate0_hist.exists(start_cycle + 1) && gate0_hist[start_cycle + 1], $sformatf(
+            "first word of a frame released %0d cycles from the close valid on an open gate",
+            offset));
+    end
+    gate0_record = 0;
+    reg_write(0, int'(WTS_TAS_REG_GATE_CTRL), 0);
+    run(20);
+    lists_on = 0;
+    csr_port_preempt_en = '0;
+    drain("preemptable close");
   endtask
 
   task automatic apply_reset(bit mid_traffic);
@@ -1563,6 +1656,9 @@ module tb_wts_egress;
     end else if ($test$plusargs("pmac_gate_test")) begin
       $display("egress: preemptable frames granted before their gate closes");
       pmac_gate();
+    end else if ($test$plusargs("pmac_close_test")) begin
+      $display("egress: preemptable frames released around a close of their gate");
+      pmac_close();
     end else if ($test$plusargs("late_test")) begin
       $display("egress: express frame ready after its latest start time");
       late_start();

@@ -59,3 +59,10 @@ egress_pmac_gate_TOP := tb_wts_egress
 egress_pmac_gate_SRCS := $(EGRESS_SRCS)
 egress_pmac_gate_BUILD := egress_queues
 egress_pmac_gate_ARGS := +seed=7 +pmac_gate_test
+
+# Preemptable frames released from 6 cycles before to 2 after their gate closes
+WTS_TESTS += egress_pmac_close
+egress_pmac_close_TOP := tb_wts_egress
+egress_pmac_close_SRCS := $(EGRESS_SRCS)
+egress_pmac_close_BUILD := egress_queues
+egress_pmac_close_ARGS := +seed=8 +pmac_close_test
