@@ -349,8 +349,6 @@ module wts_tas_gcl (
       .change_bank(pend_bank_q),
       .change_len(pend_len_q),
       .change_cycle(pend_cycle_q),
-      .hold_advance({WTS_TAS_ADVANCE_W{1'b0}}),
-      .release_advance({WTS_TAS_ADVANCE_W{1'b0}}),
       .ram_rd_grant(1'b1),
       .ram_rd_req(gen_rd_req),
       .ram_rd_addr(gen_rd_addr),

@@ -11,8 +11,6 @@ module wts_tas_gen (
     change_bank,
     change_len,
     change_cycle,
-    hold_advance,
-    release_advance,
     ram_rd_grant,
     ram_rd_req,
     ram_rd_addr,
@@ -45,7 +43,6 @@ module wts_tas_gen (
   localparam integer SEC_LSB = WTS_TAS_NS_W;
   localparam integer SLOTS = WTS_TAS_SLOTS;
   localparam integer SLOT_W = WTS_TAS_SLOT_W;
-  localparam integer FIRE_DIFF_W = WTS_TAS_NS_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -57,8 +54,6 @@ module wts_tas_gen (
   input wire change_bank;
   input wire [WTS_TAS_LIST_LEN_W-1:0] change_len;
   input wire [WTS_TAS_INTERVAL_W-1:0] change_cycle;
-  input wire [WTS_TAS_ADVANCE_W-1:0] hold_advance;
-  input wire [WTS_TAS_ADVANCE_W-1:0] release_advance;
   input wire ram_rd_grant;
   output wire ram_rd_req;
   output wire [WTS_TAS_RAM_ADDR_W-1:0] ram_rd_addr;
@@ -94,8 +89,6 @@ module wts_tas_gen (
   reg gen_end_at_skip_q;
   reg [NS_SUM_W-1:0] gen_next_sum_q;
   reg [NS_SUM_W-1:0] gen_end_sum_q;
-  reg [FIRE_DIFF_W-1:0] gen_fire_diff_q;
-  reg [WTS_TAS_SEC_W-1:0] gen_fire_sec_q;
 
   // Lookahead slots, kept in time order from the head
   reg [SLOTS-1:0] slot_valid_q;
@@ -108,16 +101,11 @@ module wts_tas_gen (
   reg [SLOT_W-1:0] slot_head_q;
   reg [SLOT_W-1:0] slot_tail_q;
 
-  // Hold and release of each slot, due at the event time minus the advance
+  // Hold and release of each slot, acting when the slot is due. wts_tas_hold
+  // runs its copies on the advanced lead time.
   reg [SLOTS-1:0] slot_action_q;
   reg [SLOTS-1:0] slot_level_q;
   reg [SLOTS-1:0] slot_fired_q;
-  reg [SLOTS-1:0] slot_fire_ready_q;
-  reg [SLOTS-1:0] slot_fire_fresh_q;
-  reg [WTS_TAS_TIME_W-1:0] slot_fire_q[0:SLOTS-1];
-  reg [SLOTS-1:0] fire_sec_gt_q;
-  reg [SLOTS-1:0] fire_sec_eq_q;
-  reg [SLOTS-1:0] fire_ns_ge_q;
 
   // Due compare, first stage
   reg [SLOTS-1:0] due_sec_gt_q;
@@ -158,7 +146,6 @@ module wts_tas_gen (
   wire [WTS_TAS_ENTRY_OP_W-1:0] data_op = ram_rd_data[WTS_TAS_WORD_OP_LSB+:WTS_TAS_ENTRY_OP_W];
   wire data_hold = (data_op == WTS_TAS_OP_SET_HOLD);
   wire data_action = data_hold || (data_op == WTS_TAS_OP_SET_RELEASE);
-  wire [WTS_TAS_ADVANCE_W-1:0] data_advance = data_hold ? hold_advance : release_advance;
 
   wire [SLOT_W-1:0] slot_last = slot_tail_q - 1'b1;
   wire slot_free = !slot_valid_q[slot_tail_q];
@@ -265,9 +252,6 @@ module wts_tas_gen (
         gen_next_sum_q <= {4'd0, gen_event_time_q[WTS_TAS_NS_W-1:0]} + {2'd0, data_step};
         gen_end_sum_q <= {4'd0, gen_event_time_q[WTS_TAS_NS_W-1:0]} + {2'd0,
             (gen_kind_q == WTS_TAS_EVENT_CHANGE) ? change_cycle : gen_cycle_q};
-        gen_fire_diff_q <= {1'b0, gen_event_time_q[WTS_TAS_NS_W-1:0]} -
-            {{(FIRE_DIFF_W - WTS_TAS_ADVANCE_W) {1'b0}}, data_advance};
-        gen_fire_sec_q <= gen_event_time_q[SEC_LSB+:WTS_TAS_SEC_W];
       end
       G_ADD: begin
         gen_time_q <= wts_tas_time_norm(gen_event_time_q[SEC_LSB+:WTS_TAS_SEC_W], gen_next_sum_q);
@@ -304,22 +288,6 @@ module wts_tas_gen (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fire_sec_gt_q <= {SLOTS{1'b0}};
-      fire_sec_eq_q <= {SLOTS{1'b0}};
-      fire_ns_ge_q  <= {SLOTS{1'b0}};
-    end else begin
-      for (k = 0; k < SLOTS; k = k + 1) begin
-        fire_sec_gt_q[k] <= lead_time[SEC_LSB+:WTS_TAS_SEC_W] >
-            slot_fire_q[k][SEC_LSB+:WTS_TAS_SEC_W];
-        fire_sec_eq_q[k] <= lead_time[SEC_LSB+:WTS_TAS_SEC_W] ==
-            slot_fire_q[k][SEC_LSB+:WTS_TAS_SEC_W];
-        fire_ns_ge_q[k] <= lead_time[WTS_TAS_NS_W-1:0] >= slot_fire_q[k][WTS_TAS_NS_W-1:0];
-      end
-    end
-  end
-
   // Pop the due events from the head
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
@@ -341,13 +309,11 @@ module wts_tas_gen (
   end
 
   // Hold and release actions due now, with the last of each kind in schedule
-  // order. A popped event always acts, so a late fire time never loses its
-  // action.
+  // order
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
       fire[k] = slot_valid_q[k] && slot_action_q[k] && !slot_fired_q[k] && !slot_written_q[k] &&
-          (due[k] || (slot_fire_ready_q[k] && !slot_fire_fresh_q[k] &&
-          (fire_sec_gt_q[k] || (fire_sec_eq_q[k] && fire_ns_ge_q[k]))));
+          due[k];
     end
     fire_set = 1'b0;
     fire_clear = 1'b0;
@@ -379,11 +345,8 @@ module wts_tas_gen (
       hold_set_q <= 1'b0;
       hold_clear_q <= 1'b0;
       slot_fired_q <= {SLOTS{1'b0}};
-      slot_fire_ready_q <= {SLOTS{1'b0}};
-      slot_fire_fresh_q <= {SLOTS{1'b0}};
     end else begin
       slot_written_q <= {SLOTS{1'b0}};
-      slot_fire_fresh_q <= {SLOTS{1'b0}};
       pop_valid_q <= !flush && (pop_count != {(SLOT_W + 1) {1'b0}});
       pop_gates_q <= slot_gates_q[pop_last];
       pop_change_q <= !flush && pop_any_change;
@@ -401,15 +364,10 @@ module wts_tas_gen (
           end
         end
         slot_head_q <= slot_head_q + pop_count[SLOT_W-1:0];
-        if (gen_state_q == G_ADD) begin
-          slot_fire_ready_q[slot_last] <= 1'b1;
-          slot_fire_fresh_q[slot_last] <= 1'b1;
-        end
         if (gen_state_q == G_DATA) begin
           slot_valid_q[slot_tail_q] <= 1'b1;
           slot_written_q[slot_tail_q] <= 1'b1;
           slot_fired_q[slot_tail_q] <= 1'b0;
-          slot_fire_ready_q[slot_tail_q] <= 1'b0;
           slot_tail_q <= slot_tail_q + 1'b1;
         end else if (trim_step) begin
           slot_valid_q[slot_last] <= 1'b0;
@@ -435,17 +393,6 @@ module wts_tas_gen (
       slot_end_q[slot_tail_q] <= gen_end_q;
       slot_action_q[slot_tail_q] <= data_action;
       slot_level_q[slot_tail_q] <= data_hold;
-    end
-
-    // Normalize the fire time one cycle after the slot is written
-    if (gen_state_q == G_ADD && !flush) begin
-      if (gen_fire_diff_q[FIRE_DIFF_W-1]) begin
-        slot_fire_q[slot_last] <= {
-          gen_fire_sec_q - 1'b1, gen_fire_diff_q[WTS_TAS_NS_W-1:0] + WTS_TAS_NS_PER_SEC
-        };
-      end else begin
-        slot_fire_q[slot_last] <= {gen_fire_sec_q, gen_fire_diff_q[WTS_TAS_NS_W-1:0]};
-      end
     end
   end
 
