@@ -298,3 +298,21 @@ that covers it. A test named here as not written yet is listed in
      - The stream does not count a held frame at the FIFO head.
      - ``tx_held_reset`` (a held frame in a port reset on every port) failed
        with one discard event per held frame before the fix and passes.
+   * - A4
+     - A 1 ms cycle keeps classes 0 to 6 open for 900 us and class 7 for
+       100 us. Class 0's next close lies 900,000 ns ahead, which needs 20
+       bits, so a close narrowed to a 16-bit offset either wraps (a frame
+       starts into class 7's window) or saturates at the wrong side (classes
+       0 to 6 are held back for the whole window).
+     - high
+     - Walk positions, entry and cycle ends and the change time are to be
+       held as offsets at the full width of an interval and a cycle time,
+       and only the held, reported and guard-band closes narrowed to the
+       65,536 ns horizon, saturating to "beyond the horizon". The present
+       RTL still holds these times as full schedule times, so no close can
+       wrap yet.
+     - ``tas_gcl_long`` passes: port 3 at 1 Gb/s runs the 1 ms list with
+       1,518-byte heads on every class, and class 0 fits exactly as its true
+       next close gives in every one of 345,401 cycles checked up to the
+       close. The top-level schedule test with the guard-band
+       checker and line rate on the long window is not written yet.

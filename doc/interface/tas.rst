@@ -687,7 +687,10 @@ Verification
        1,518-byte frame at 1 Gb/s in every cycle. Hold and release advances
        of 10 and 4.5 entries act at their due times. Class 5, whose next
        close is up to 200 entries ahead, fits a 1,518-byte frame at 10 Gb/s
-       exactly as its true next close gives, in every cycle checked
+       exactly as its true next close gives, in every cycle checked. On a 1
+       ms cycle with classes 0 to 6 open for 900 us and class 7 for 100 us,
+       class 0 at 1 Gb/s fits exactly as its close 900,000 ns ahead gives, in
+       every cycle up to that close
    * - ``wts_tas_close_chk``, ``wts_tas_track_chk`` (bound)
      - In every test with a gate list, every close reported while a gate was
        open lies at or before the time at which that gate closes, and every

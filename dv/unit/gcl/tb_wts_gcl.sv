@@ -554,6 +554,7 @@ module tb_wts_gcl;
       if (p == 0) long_fit(0, 3, now);
       if (p == 1) long_fit(1, 5, now);
       if (p == 2) long_hold(now);
+      if (p == 3 && NUM_PORTS > 3) long_fit(3, 0, now);
     end
     if (p == 2) long_hold_prev = mac_hold_req[2];
 
@@ -1076,6 +1077,27 @@ module tb_wts_gcl;
     reg_write(p, int'(WTS_TAS_REG_ADMIN_CYCLE_EXT), 0);
   endtask
 
+  // A 1 ms cycle with classes 0 to 6 open for 900 us and class 7 for 100 us
+  localparam longint WIDE_OPEN = 900000;
+  localparam longint WIDE_REST = 100000;
+
+  task automatic wide_list(int p);
+    automatic entry_t e;
+    e.op = 2'd0;
+    e.gates = 8'h7F;
+    e.interval = 32'(WIDE_OPEN);
+    write_entry(p, 0, e);
+    e.gates = 8'h80;
+    e.interval = 32'(WIDE_REST);
+    write_entry(p, 1, e);
+    admin[p].len   = 2;
+    admin[p].cycle = WIDE_OPEN + WIDE_REST;
+    admin[p].ext   = 0;
+    reg_write(p, int'(WTS_TAS_REG_ADMIN_LIST_LEN), 2);
+    reg_write(p, int'(WTS_TAS_REG_ADMIN_CYCLE_TIME), int'(admin[p].cycle));
+    reg_write(p, int'(WTS_TAS_REG_ADMIN_CYCLE_EXT), 0);
+  endtask
+
   task automatic long_phase();
     automatic longint change_at;
     automatic longint request;
@@ -1130,6 +1152,31 @@ module tb_wts_gcl;
           "class 5 fits against a close 200 entries ahead");
     check(long_hold_edges >= 6 && long_hold_late == 0,
           "hold and release advances longer than three entries act at their due time");
+
+    // Class 0 closes 900,000 ns after it opens, far past the tracker's horizon
+    if (NUM_PORTS > 3) begin
+      $display("gcl: 1 ms cycle, classes 0 to 6 open for 900 us on port 3 at 1 Gb/s");
+      for (int p = 0; p < NUM_PORTS; p++) disable_port(p);
+      run(20);
+      port_speed[6+:2] = 2'(WTS_SPEED_1G);
+      wide_list(3);
+      set_base(3, lead_ns + 60000);
+      config_change(3, change_at, request);
+      head_valid = '1;
+      guard_checking = 1;
+      long_checking = 1;
+      run_until(change_at + WIDE_OPEN + 20000);
+      guard_checking = 0;
+      long_checking = 0;
+      @(negedge clk);
+      while (tas_deq_req != '0) @(negedge clk);
+      head_valid = '0;
+      run(20);
+      $display("gcl: class 0 closes 900 us ahead: %0d fit checks, %0d differ",
+               long_fit_checks[3], long_fit_misses[3]);
+      check(long_fit_checks[3] > 300000 && long_fit_misses[3] == 0,
+            "class 0 fits against a close 900 us ahead and stops before it");
+    end
   endtask
 
   task automatic check_errors(int p, string what);
