@@ -34,6 +34,10 @@ the repository root.
      - ``wts_UNIT``
      - ``rtl/wts_layout.f``
      - ``build/syn/UNIT``
+   * - ``make flops-UNIT``
+     - flop bits of every module instance of ``wts_UNIT``
+     - ``rtl/wts_layout.f``
+     - ``build/syn/UNIT``
 
 A unit is read from ``rtl/common``, its own folder and the include folder.
 ``wts_rx`` and ``wts_tx`` also read ``rtl/ptp/wts_ptp_time_add.v``. A unit
@@ -290,6 +294,55 @@ The layout build carries 697 macros in all, and ``wts_bm``, ``wts_csr`` and
 ``wts_prs`` hold more than 100 each. ``wts_tas`` has grown from 11,098 to
 47,514 flops since its previous measurement, which was made before the start
 control, the hold runs and the close tracker were added.
+
+Flops of wts_tas
+~~~~~~~~~~~~~~~~
+
+The budget of ``wts_tas`` is 7,000 flops a port (28,000 at layout size and
+84,000 at full size). ``make flops-tas`` counts the flop bits of every module
+instance after Yosys has inferred the registers and before mapping, so it
+also counts flops that synthesis later removes as unused, and it leaves out
+the list RAMs. The table gives the count of one port at layout size, with the
+shared parts (registers, divider and the time registers of ``wts_tas``)
+divided by the four ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Flops a port
+   * - Close tracker (``wts_tas_track``)
+     - 4,230
+   * - Event generator (``wts_tas_gen``)
+     - 1,307
+   * - Hold and release runs (``wts_tas_hold`` with two ``wts_tas_gen``)
+     - 2,833
+   * - Gate list control (``wts_tas_gcl``)
+     - 836
+   * - Start control (``wts_tas_start``)
+     - 719
+   * - Guard band (``wts_tas_guard``)
+     - 631
+   * - Credit-based shapers (``wts_tas_cbs``)
+     - 380
+   * - Scan of a new list (``wts_tas_scan``)
+     - 146
+   * - Selector (``wts_tas_sel``) and the tracker's arbiter
+     - 79
+   * - Shared parts, a quarter of 2,538
+     - 635
+   * - Total
+     - 11,796
+
+The generators no longer keep a fire time per lookahead slot. Every
+generator runs with an advance of zero (the hold runs walk on the advanced
+lead time instead), so the fire time always equalled the slot time. This
+took 411 flops from each of the three generators, and the count fell from
+13,028 to 11,796 a port. The budget is still missed by about 4,800 flops a
+port, because every time in the generators, the tracker and the guard band
+is a full schedule time of 78 bits. The synthesis figures of ``wts_tas`` in
+the table above were measured before this change and the preemptable start
+fix, and ``make synth-tas`` has not been run since.
 
 The buffered paths with the least margin are listed below. They are timed
 without wires, so placement will take part of the margin.

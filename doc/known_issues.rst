@@ -32,6 +32,21 @@ Failing tests and missed targets
   of the verification document). This is the best figure after two
   attempts. Folding the system bench into the top-level bench, so that the
   whole switch is built once, is not done.
+- ``wts_tas`` misses its budget of 7,000 flops a port. ``make flops-tas``
+  counts 11,796 a port at layout size before mapping (47,182 in all), 4,230
+  of them in the close tracker (see the flop count in the implementation
+  document). The event generators, the hold runs, the close tracker and the
+  guard band still hold their times as full schedule times of 78 bits, and
+  so do the next event times of the 64 stream gates of ``wts_psfp``. Holding
+  them as offsets from an anchor per port and narrowing the closes to the
+  horizon is not done. ``make synth-tas`` has not been run since the
+  generators lost their fire times and the preemptable start took the
+  predicted gates, so its last figures (47,514 flops, 314 ps of buffered
+  slack) are from before these changes.
+- The top-level schedule test of review case A4 (a 1 ms cycle with windows
+  of 900 us and 100 us under the guard-band checker, with line rate on the
+  long window) is not written yet. ``tas_gcl_long`` covers the case at the
+  unit level.
 - The read of a 64-bit counter across a carry into its high word is not
   checked, because no counter reaches 2^32 in a simulation of practical
   length. ``system_counter_read`` checks the low-word snapshot while the
@@ -83,13 +98,6 @@ Weaknesses
   close that lies behind the last 64 closing events of its class. No
   checker fault shows it firing, because every early held close also moves
   the report earlier, which ``a_report_only_later`` catches first.
-- The close tracker adds nine walk contexts and a guard band of eight close
-  times per port, about 4,200 flops per port by count of the RTL. At layout
-  size ``wts_tas`` now holds 47,514 flops (``make synth-units``) and meets
-  timing with 314 ps of buffered slack, on a path from ``CLASS_MAX_SDU`` into
-  the start control. The tracker's area at full size has not been measured,
-  and narrower context times (offsets from the lead time instead of full
-  PTP times) would reduce it.
 - A hold or release request of an entry of a new list, or of a list
   re-anchored after a time step, whose request time lies before the change
   time is known acts late, when the run on the advanced time reaches its

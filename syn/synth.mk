@@ -74,3 +74,27 @@ $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	@echo "synth: timing wts_$* at the slow corner"
 	@$(call syn_timing,wts_$*,$(SYN_DIR)/$*)
 	@echo "synth: $$($(call syn_result,wts_$*,$(SYN_DIR)/$*))"
+
+# Count the flop bits of every module instance of a unit at layout size.
+# Yosys elaborates the RTL and infers registers without mapping, so flops
+# that synthesis would remove as unused are still counted.
+syn_flop_params = $(patsubst -G%,-G %,$(filter -G%,$(shell cat rtl/wts_layout.f)))
+syn_flop_script = read_slang --keep-hierarchy -I rtl/include $(syn_flop_params) \
+  --top wts_$(1) $(call syn_unit_files,$(1)); hierarchy -top wts_$(1); proc; opt -fast; \
+  memory; opt_clean; tee -q -o $(SYN_DIR)/$(1)/flops.txt stat -width
+
+.PHONY: $(addprefix flops-,$(SYN_UNITS))
+
+$(addprefix flops-,$(SYN_UNITS)): flops-%:
+	@mkdir -p $(SYN_DIR)/$*
+	@echo "flops: wts_$* at $(call syn_params,rtl/wts_layout.f)"
+	@TMPDIR=/tmp yosys -q -l $(SYN_DIR)/$*/flops.log -p '$(call syn_flop_script,$*)' \
+	  || { tail -n 20 $(SYN_DIR)/$*/flops.log; exit 1; }
+	@awk '/^=== / { name = ($$2 == "design") ? "" : $$2 } \
+	  name != "" && $$2 ~ /^\$$_?(s?dff|adff|dlatch)[a-z]*_[0-9]+$$/ { \
+	    n = split($$2, part, "_"); bits[name] += $$1 * part[n] } \
+	  END { for (m in bits) if (bits[m] > 0) printf "%8d %s\n", bits[m], m }' \
+	  $(SYN_DIR)/$*/flops.txt | sort -k2 > $(SYN_DIR)/$*/flops_by_module.txt
+	@echo "flops: $$(awk '$$2 !~ /wts_ram_/ { s += $$1 } END { print s }' \
+	  $(SYN_DIR)/$*/flops_by_module.txt) flop bits outside the RAM models," \
+	  "per module in $(SYN_DIR)/$*/flops_by_module.txt"

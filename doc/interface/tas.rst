@@ -710,9 +710,8 @@ Verification
        every start finds its entry in the start list
    * - ``egress_pmac_close``
      - A preemptable frame of class 0 is released at every cycle offset from
-       6 before to 2 after a close of its gate. Frames released up to 2
-       cycles before the close load at once, the others wait for the gate to
-       open again, and no first word is valid on the closed gate
+       6 before to 2 after a close of its gate, and its first word must be
+       valid in a cycle in which the gate is open
    * - ``tas_gcl``, ``tas_gcl_full``, stalled MAC
      - With the express MAC of port 0 stalled, sends go on only while they fit
        behind the waiting bytes, and the waiting bytes equal the wire bytes of
