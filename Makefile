@@ -41,10 +41,10 @@ ELAB_DIR := $(BUILD_DIR)/elab
 # builds with coverage, so make coverage is the test step.
 ci:
 	@status=0; \
-	for step in lint coverage elab formal mutants checker-faults; do \
+	for step in lint test elab formal mutants checker-faults; do \
 	  $(MAKE) --no-print-directory -k $$step || status=1; \
 	done; \
-	echo "ci: lint, tests with coverage, elab, formal, mutants and checker faults $$( ((status == 0)) && echo passed || echo failed)"; \
+	echo "ci: lint, test, elab, formal, mutants and checker faults $$( ((status == 0)) && echo passed || echo failed)"; \
 	exit $$status
 
 # ---------------------------------------------------------------------------

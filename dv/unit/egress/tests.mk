@@ -75,3 +75,10 @@ egress_map_change_TOP := tb_wts_egress
 egress_map_change_SRCS := $(EGRESS_SRCS)
 egress_map_change_BUILD := egress_queues
 egress_map_change_ARGS := +seed=9 +map_change_test
+
+# Preemptable frames released from 6 cycles before to 2 after their gate closes
+WTS_TESTS += egress_pmac_close
+egress_pmac_close_TOP := tb_wts_egress
+egress_pmac_close_SRCS := $(EGRESS_SRCS)
+egress_pmac_close_BUILD := egress_queues
+egress_pmac_close_ARGS := +seed=10 +pmac_close_test
