@@ -89,3 +89,18 @@ top_psfp_frer_random_TIME_LIMIT := 1500
 top_sched_long_open_TIME_LIMIT := 1500
 top_sched_pmac_close_TIME_LIMIT := 1500
 top_sched_random_TIME_LIMIT := 1500
+
+# Random lists on three seeds in make test and ten more in make test-long, and the release
+# faults of the egress path: waiting bytes under a bursting MAC, preemptable starts at a close,
+# class map changes, prefetch choice changes, frames that can never leave, and a 1 ms cycle
+# with a 900 us window. These follow the rule above, so they register themselves.
+SCHED_RANDOM_LONG := $(foreach n,1 2 3 4 5 6 7 8 9 10,sched_random_long_$(n))
+SCHED_RELEASE_TESTS := sched_random_2:147:1200000 sched_random_3:248:1200000 \
+  $(foreach n,1 2 3 4 5 6 7 8 9 10,sched_random_long_$(n):$(shell echo $$((1000 + 37 * $(n)))):1200000) \
+  sched_mac_burst:50:600000 sched_pmac_start:51:400000 sched_map_change:52:600000 \
+  sched_prefetch_change:53:500000 tx_overrun:54:500000 sched_long_cycle:55:900000
+$(foreach t,$(SCHED_RELEASE_TESTS),$(eval $(call TOP_TEST_RULE,$(word 1,$(subst :, ,$(t))),$(word 2,$(subst :, ,$(t))),$(word 3,$(subst :, ,$(t))))))
+$(foreach t,sched_random_2 sched_random_3 $(SCHED_RANDOM_LONG),$(eval top_$(t)_TIME_LIMIT := 1500))
+$(foreach t,$(SCHED_RANDOM_LONG),$(eval top_$(t)_LONG := 1))
+top_sched_long_cycle_TIME_LIMIT := 1500
+top_sched_map_change_TIME_LIMIT := 900

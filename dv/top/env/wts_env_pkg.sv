@@ -76,6 +76,8 @@ package wts_env_pkg;
     // Ingress cycle of the word with byte 64, egress cycle of the first valid word
     longint byte64_cycle;
     longint valid_cycle;
+    // Egress cycle of every accepted word
+    longint accept_cycles[$];
     // Start-of-frame strobe of the egress MAC
     longint tx_sof_cycle;
     int tx_sof_offset;

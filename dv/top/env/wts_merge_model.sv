@@ -109,6 +109,7 @@ module wts_merge_model #(
         sof_frame[s] = frame[s];
       end
       for (int i = 0; i < 8; i++) if (keep[s][i]) frame[s].data.push_back(data[s][8*i+:8]);
+      frame[s].accept_cycles.push_back(now);
       if (last[s]) begin
         if (user[s])
           note($sformatf(

@@ -13,6 +13,7 @@
     localparam int ENQUEUE_CYCLES = 64;
     localparam int PENDING_LIMIT = 6;
     localparam longint NEVER_CLOSES = 64'h7FFF_FFFF_FFFF_FFFF;
+    localparam longint TRACKER_HORIZON_NS = 65536;
 
     int random_source[MAX_PORTS];
     bit random_feeding;
@@ -21,11 +22,17 @@
     int random_dropped[MAX_PORTS];
     int random_list_count[MAX_PORTS];
 
-    // Times in ns from which the guard band is judged, and windows around each change
+    // Times in ns from which the guard band is judged, the cycles from each change request
+    // until its change time is known, and the times of the tracker restarts
     longint judge_from[MAX_PORTS];
     longint judge_to[MAX_PORTS];
     longint quiet_from[MAX_PORTS][$];
     longint quiet_to[MAX_PORTS][$];
+    longint restart_ns[MAX_PORTS][$];
+    // Share of the tracker's catch-up rate after a restart that the test allows, in quarters
+    localparam longint TRACKER_RATE_QUARTERS = 3;
+    // Cycles after CHANGE_KNOWN in which no express class fits
+    localparam int KNOWN_SETTLE_CYCLES = 8;
 
     // Gate changes of the model, and the open spans of each class with their close
     longint line_at[MAX_PORTS][$];
@@ -37,6 +44,7 @@
     longint cycle_base;
     longint cycle_times[];
     bit express_busy[MAX_PORTS][];
+    bit express_end[MAX_PORTS][];
     longint express_starts[MAX_PORTS][$];
 
     // Gate pattern of one class over a list of count entries
@@ -175,17 +183,20 @@
       list.setup = time_log.nanoseconds(answered + WTS_PTP_LEAD) + TAS_SETUP_NS;
       gate_models[p].lists.push_back(list);
 
-      // The guard band is not judged from the request to just after the change
-      quiet_from[p].push_back(time_log.nanoseconds(requested));
-      quiet_to[p].push_back(first + 1000);
-      if (random_list_count[p] == 0) judge_from[p] = first + 1000;
-      random_list_count[p]++;
-
       // Wait for CHANGE_KNOWN and check CHANGE_TIME
       do begin
         reg_read(tas_reg(p, WTS_TAS_REG_STATUS), status);
         polls++;
       end while (!status[WTS_TAS_STATUS_CHANGE_KNOWN] && polls < 200);
+
+      // No express class fits from the request until the change time has been known for a few
+      // cycles, and the tracker starts again from the running entry at the request
+      wait_cycles(KNOWN_SETTLE_CYCLES + 1);
+      quiet_from[p].push_back(requested);
+      quiet_to[p].push_back(cycle);
+      restart_ns[p].push_back(time_log.nanoseconds(answered + WTS_PTP_LEAD));
+      if (random_list_count[p] == 0) judge_from[p] = latest_ns();
+      random_list_count[p]++;
       check(status[WTS_TAS_STATUS_CHANGE_KNOWN], $sformatf(
             "%s: STATUS %02x shows CHANGE_KNOWN", what, status));
       begin
@@ -333,10 +344,23 @@
       end
     endtask
 
-    function bit judged(input int p, input longint at);
+    function bit judged(input int p, input longint c, input longint at);
       if (at < judge_from[p] || at > judge_to[p]) return 0;
-      foreach (quiet_from[p][i]) if (at >= quiet_from[p][i] && at <= quiet_to[p][i]) return 0;
+      foreach (quiet_from[p][i]) if (c >= quiet_from[p][i] && c <= quiet_to[p][i]) return 0;
       return 1;
+    endfunction
+
+    // Latest close that the tracker must report after its last restart. After a restart at
+    // t_r it has read ahead of the time by about the time since t_r, and the test allows it
+    // three quarters of that rate. Beyond its horizon the answer is exact.
+    function longint tracker_close(input int p, input longint at, input longint close);
+      longint restart = -1;
+      longint reach;
+      foreach (restart_ns[p][i]) if (restart_ns[p][i] <= at) restart = restart_ns[p][i];
+      if (restart < 0) return close;
+      reach = ((at - restart) * TRACKER_RATE_QUARTERS) / 4;
+      if (reach >= TRACKER_HORIZON_NS) return close;
+      return (close == NEVER_CLOSES || close > at + reach) ? at + reach : close;
     endfunction
 
     // Time a frame needs from a decision at T, with the liveness margin
@@ -408,6 +432,7 @@
         worst[p] = 0;
         worst_frame[p] = -1;
         express_busy[p] = new[last_cycle - cycle_base + 1];
+        express_end[p] = new[last_cycle - cycle_base + 1];
         express_starts[p] = {};
       end
       foreach (board.matched[i]) begin
@@ -417,10 +442,14 @@
         express_starts[copy.port].push_back(copy.seen.valid_cycle);
         for (longint c = copy.seen.valid_cycle; c <= copy.seen.last_cycle && c <= last_cycle; c++)
           if (c >= cycle_base) express_busy[copy.port][c-cycle_base] = 1;
+        if (copy.seen.last_cycle + 1 >= cycle_base && copy.seen.last_cycle + 1 <= last_cycle)
+          express_end[copy.port][copy.seen.last_cycle+1-cycle_base] = 1;
       end
       foreach (ports[i]) express_starts[ports[i]].sort();
 
-      // Each express copy from the time it heads its class queue to its first word
+      // Each express copy from the time it heads its class queue to its first word, judged in
+      // every cycle in which the express stream is idle and in the cycle after each express
+      // frame's last word, where the next frame is planned behind nothing on the MAC
       foreach (random_copies[i]) begin
         wts_copy copy = random_copies[i];
         int p = copy.port;
@@ -444,13 +473,15 @@
           longint at = cycle_times[c-cycle_base];
           longint close;
           longint start;
-          if (at < 0 || express_busy[p][c-cycle_base] || !judged(p, at)) continue;
+          if (at < 0 || (express_busy[p][c-cycle_base] && !express_end[p][c-cycle_base]) ||
+              !judged(p, c, at))
+            continue;
           while (span < open_close[p][tc].size() && open_close[p][tc][span] <= at) span++;
           if (span >= open_from[p][tc].size() || open_from[p][tc][span] > at) continue;
-          close = open_close[p][tc][span];
+          close = tracker_close(p, at, open_close[p][tc][span]);
           if (close != NEVER_CLOSES && at + need > close) continue;
           fitted = 1;
-          start = next_start(p, c);
+          start = next_start(p, c - 1);
           if (start < 0) start = last_cycle;
           if (start - c > worst[p]) begin
             worst[p] = start - c;
@@ -481,14 +512,14 @@
           end
 
           // Skip to the next start, which ends this idle stretch
-          c = start - 1;
+          if (start > c) c = start - 1;
         end
         if (fitted) fitted_frames[p]++;
       end
       foreach (ports[i]) begin
         int p = ports[i];
         string text = $sformatf(
-            "liveness: port %0d, %0d express frames judged, %0d fitted at an idle stream, %0d starved (%0d with the close beyond the fourth event), worst start %0d cycles after the fit (frame %0d), worst within the bound %0d cycles",
+            "liveness: port %0d, %0d express frames judged, %0d fitted at a free stream, %0d starved (%0d with the close beyond the fourth event), worst start %0d cycles after the fit (frame %0d), worst within the bound %0d cycles",
             p, judged_frames[p], fitted_frames[p], starved[p], beyond[p], worst[p],
             worst_frame[p], worst_kept[p]);
         note(text);
@@ -605,8 +636,10 @@
         int p = gated[i];
         logic [31:0] late;
         longint written;
+        // Every frame is stored and the MAC takes each word at its line rate, so no frame may
+        // miss its latest start
         reg_read(tas_reg(p, WTS_TAS_REG_LATE_FRAMES), late);
-        note($sformatf("port %0d: LATE_FRAMES %0d", p, late));
+        check(late == 0, $sformatf("port %0d: LATE_FRAMES %0d, expected 0", p, late));
         written = latest_ns();
         reg_write(tas_reg(p, WTS_TAS_REG_GATE_CTRL), 0);
 

@@ -1024,6 +1024,7 @@ package wts_top_tests_pkg;
     `include "wts_top_psfp_tests.svh"
     `include "wts_top_schedule_tests.svh"
     `include "wts_top_sched_random_tests.svh"
+    `include "wts_top_sched_release_tests.svh"
     `include "wts_top_frer_tests.svh"
 
     task run_test(input string name);
@@ -1069,7 +1070,14 @@ package wts_top_tests_pkg;
         "sched_steps": test_sched_steps();
         "sched_long_open": test_sched_long_open();
         "sched_pmac_close": test_sched_pmac_close();
-        "sched_random": test_sched_random();
+        "sched_random", "sched_random_2", "sched_random_3", "sched_random_long_1", "sched_random_long_2", "sched_random_long_3", "sched_random_long_4", "sched_random_long_5", "sched_random_long_6", "sched_random_long_7", "sched_random_long_8", "sched_random_long_9", "sched_random_long_10":
+          test_sched_random();
+        "sched_mac_burst": test_sched_mac_burst();
+        "sched_pmac_start": test_sched_pmac_start();
+        "sched_map_change": test_sched_map_change();
+        "sched_prefetch_change": test_sched_prefetch_change();
+        "tx_overrun": test_tx_overrun();
+        "sched_long_cycle": test_sched_long_cycle();
         "frer_random": test_frer_random();
         "frer_wrap": test_frer_wrap();
         "psfp_frer_random": test_psfp_frer_random();
