@@ -298,3 +298,14 @@ that covers it. A test named here as not written yet is listed in
      - The stream does not count a held frame at the FIFO head.
      - ``tx_held_reset`` (a held frame in a port reset on every port) failed
        with one discard event per held frame before the fix and passes.
+   * - A4
+     - A 1 ms cycle with classes 0 to 6 open for 900 us puts class 0's next
+       close 900,000 ns ahead, past a 16-bit offset, so a reported close
+       that wraps lets a frame start into class 7's window, and one that
+       saturates holds classes 0 to 6 back.
+     - high
+     - Positions of the close tracker are offsets at full interval and cycle
+       width, and only the reported closes narrow to the horizon, saturating
+       to beyond it.
+     - ``top_sched_long_cycle`` (1 ms cycle, windows of 900 us and 100 us,
+       guard-band checker, line rate on the long window).

@@ -37,6 +37,24 @@ Failing tests and missed targets
   length. ``system_counter_read`` checks the low-word snapshot while the
   high word is zero.
 
+- ``top_sched_pmac_start`` fails. A preemptable frame that becomes
+  eligible in the cycle in which its class's gate closes, or one cycle
+  later, has its first word valid in that cycle, because the start control
+  looks at the gate state two cycles before the first valid word. Frames
+  eligible 1 to 6 cycles before the close start in their eligible cycle, and
+  frames eligible 2 cycles after it wait for the gate to open again.
+- ``top_sched_map_change`` fails in its last part. A ``PORT_PREEMPT`` change
+  while a preemptable frame is held by the hold request stops both selectors
+  until that frame has ended, so the class 7 frame waiting for its opening
+  missed its whole 16 us window and was valid 7,683 cycles after the
+  opening, against the express target of 4.
+- ``top_tx_overrun`` fails. ``TX_OVERRUN`` is not built, so its reads answer
+  SLVERR. A head copy above a lowered ``CLASS_MAX_SDU`` is already discarded
+  and counted in ``QUEUE_DROP``. A late express frame that no longer fits
+  in any window of a list installed after its decision waits at the head of
+  its stream, with the frame behind it, until ``GATE_ENABLE`` is cleared,
+  instead of being discarded and counted.
+
 Weaknesses
 ----------
 
@@ -111,18 +129,24 @@ Weaknesses
   cleared.
 - The start control lets a preemptable frame start on the gate state two
   cycles before its first word is valid, so such a frame can start up to two
-  cycles after its gate closed.
+  cycles after its gate closed (``top_sched_pmac_start``).
 - The latest start time bounds the cycle in which the first word becomes
   valid. A MAC that then keeps ``tready`` low delays the frame further,
   because a valid word cannot be withdrawn.
-- The waiting express bytes count the words that the MAC has accepted. A MAC
-  that takes its 8-word burst ahead of the line rate makes the count up to
-  64 bytes smaller than the bytes still to go out, so a following frame can
-  be planned too early, miss its latest start and wait (counted in
-  ``LATE_FRAMES``). This is found by reasoning and has not been measured.
+- The waiting express bytes count the words that the MAC has accepted. Under
+  a MAC that takes its 8-word burst ahead of the line rate,
+  ``top_sched_mac_burst`` measures the count up to 88 bytes below the bytes
+  still to go out on the wire (the burst and the FCS, preamble and gap of
+  the frame before). No frame missed its latest start (``LATE_FRAMES`` 0
+  over 151 frames, 109 of them planned behind a frame on the MAC), because
+  the next frame becomes valid when the MAC accepts the last word of the one
+  before. The guard band holds at the MAC interface, but on the wire of a MAC
+  that stays 8 words behind its interface 15 of the 151 frames ended after
+  their gate closed, by up to 423 ns at 1 Gb/s.
 - A class map change (verify status or ``PORT_PREEMPT``) while a preemptable
   frame is suspended stops both selectors of the port until that frame has
-  ended, because the map is only taken on an idle port.
+  ended, because the map is only taken on an idle port
+  (``top_sched_map_change``).
 - ``wts_guard_band_chk`` does not judge an express frame that started before
   a time step, while the gates are held after one, or while ``gate_state``
   differs from the test's gate model (a list switched off by a register
@@ -190,18 +214,27 @@ Weaknesses
   than bytes, so it reads up to about 2 % above 100.
 - ``top_sched_pools`` runs for about 80 seconds and ``top_aging`` for about
   two and a half minutes, longer than most top-level tests. ``top_aging``
-  runs in ``make test-long`` only. ``top_sched_random`` runs for about
-  370,000 cycles, which took 125 to 140 seconds on a loaded machine.
-- ``top_sched_random`` runs one fixed seed. Under its load the express
-  stream of a port is seldom idle, so its liveness check judges only about 8
-  to 30 % of the queued copies. Liveness is not judged from a change request
-  until 1,000 ns after the change time, so switchovers are not checked for
-  starvation, and the test reports ``LATE_FRAMES`` without failing on it.
+  runs in ``make test-long`` only. ``top_sched_random`` and each of its
+  seeds run for about 370,000 cycles, which took 125 to 440 seconds on a
+  loaded machine, and ``top_sched_long_cycle`` runs for about 490,000 cycles
+  (550 seconds).
+- The liveness check of ``top_sched_random`` judges every express copy at
+  the free points of its stream, but it does not judge the order of classes
+  on a busy stream, because the testbench does not see the grants, and it
+  does not judge preemptable copies. After a ``CONFIG_CHANGE`` write it
+  allows the close tracker three quarters of its stated catch-up rate, and
+  it does not judge the span from the request until 9 cycles after the test
+  reads ``CHANGE_KNOWN``.
 - By reasoning, not shown by a test: an express prefetch released after its
   choice changed but before its dequeue may be counted twice in a window of
   about 2 cycles, and a copy opened in the cycle after its own copy was
   dequeued on the port's other stream (a class map change) stays held until
-  the next dequeue on that stream.
+  the next dequeue on that stream. ``top_sched_prefetch_change`` moves the
+  choice at every cycle offset from 48 before to 48 after an opening, and
+  ``top_sched_map_change`` changes the class map at every offset from 20 to
+  99 cycles after a frame's last ingress word on both streams. Both pass, but
+  neither can see the dequeue cycle from the ports, so neither shows that
+  the window of the fault was hit.
 - The prefetch descriptor ``qm_pf_desc`` of ``wts_qm`` still passes a
   96-to-1 multiplexer indexed by the prefetch grant. It has about 1.3 ns of
   margin at layout size (``make synth-qm``) and is not timed at full size.

@@ -117,7 +117,7 @@ ends with the error marker is reported in the log as it leaves.
      - left with an open frame
 
 Accepted frames are collected with the cycle of their first valid word, the
-cycle in which that word was accepted and their error marker, then passed to
+cycle in which each word was accepted and their error marker, then passed to
 the scoreboard and written to a pcap.
 
 Reference model
@@ -214,12 +214,15 @@ fit rule of the ``wts_tas`` section with the exact next close of the class,
 taken from the gate model, in place of the four-event lookahead. An express
 copy is judged from the time it heads its class queue, which is the later of
 64 cycles after its last ingress word and the first valid word of the copy
-before it in that queue, up to its own first valid word. A cycle is judged
-when the express stream of the port is idle (no express frame between its
-first valid word and its last accepted word), a list runs, and the time lies
-neither before 1,000 ns after the first list starts nor between a change
-request and 1,000 ns after its change time. The copy fits with margin in
-that cycle when::
+before it in that queue, up to its own first valid word. A cycle is a free
+point of the port when its express stream is idle (no express frame between
+its first valid word and its last accepted word) or when it is the cycle
+after the last accepted word of an express frame, where the next frame is
+planned behind nothing on the MAC. A free point is judged when a list runs
+and it lies outside the span from a change request to 9 cycles after the
+test reads ``STATUS.CHANGE_KNOWN``, in which no express class fits. Free
+points before and after a switchover are judged alike. The copy fits with
+margin at a free point when::
 
    T + 100 + (max(L + 14, 64) + 20) * 8 / R + 334 + 64 * 8 / R  <=  t_close
 
@@ -229,12 +232,27 @@ the model. The 100 ns are the start latency of the fit rule, and the 14
 bytes are the FCS and the 10 bytes that the egress edits can add. The 334 ns
 are the bound of 128 cycles, so the copy still fits in every decision cycle
 up to the bound, and the 64 bytes are the 8 words that the MAC may take ahead
-of its line rate. From every cycle in which a copy fits with margin, an
-express frame of the port must have its first word valid within 128 cycles.
-A cycle that misses this is a starvation case. The test prints the first 24
-cases with port, class, frame, length, time, next close and the fourth event
-of the lookahead, and for each port the judged and starved copies and the
-worst delay.
+of its line rate.
+
+After every ``CONFIG_CHANGE`` write at ``t_r`` the close tracker starts
+again from the running entry. The design description gives it about one
+interval of catch-up per interval, and the test allows three quarters of
+that: ``t_close`` is taken as at most ``T + 3 * (T - t_r) / 4`` until that
+reach passes the tracker's horizon of 65,536 ns.
+
+From every free point at which a copy fits with margin, an express frame of
+the port must have its first word valid within 128 cycles. A free point that
+misses this is a starvation case. The test prints the first 24 cases with
+port, class, frame, length, time, next close and the fourth event of the
+lookahead, and for each port the judged and starved copies and the worst
+delay. Every frame is stored and the MAC takes every word at its line rate,
+so no frame may miss its latest start, and ``LATE_FRAMES`` must read 0 on
+every port with a list.
+
+The check does not judge the order of classes on a busy stream. A class that
+does not fit behind the frames already granted may let a lower class pass,
+which the specification allows, and the testbench does not see the grants.
+Preemptable copies are not judged for liveness.
 
 The receive model can place the word with byte 64 of a stream's next frame in
 a given cycle, which the aligned cut-through tests use on all twelve express
@@ -665,7 +683,8 @@ Test plan
        ``mac_hold_req`` against the model in every cycle (low while the
        verify status is failed), ``gate_state`` against the model
      - Suspended preemptable frame at gate close, hold and release
-   * - ``top_sched_random``
+   * - ``top_sched_random``, ``top_sched_random_2``, ``top_sched_random_3``,
+       and ``top_sched_random_long_1`` to ``_10`` in ``make test-long``
      - Random lists on four ports and none on a fifth: 100 to 256 entries of
        mostly 100 ns on a 10 Gb/s port, 2 to 8 entries of 0.5 to 5 us on a 10
        Gb/s port with classes 0 to 3 preemptable, 2 to 16 entries of 64 ns to 5
@@ -678,9 +697,64 @@ Test plan
        random classes keep up to six copies per class queued, with a maximum
        SDU on one class of each port. ``gate_state`` against the model in every
        cycle, the guard band, every frame delivered once and in order or
-       dropped for its maximum SDU, and the express liveness check (listed in
-       the known issues)
+       dropped for its maximum SDU, the express liveness check at every free
+       point of the express stream, across switchovers, and ``LATE_FRAMES``
+       at 0. Each test runs its own seed
      - Guard band and gate target under random lists, express liveness
+   * - ``top_sched_mac_burst``
+     - A 1 Gb/s port with class 7 open 6 us of every 10 us and 60- to 300-byte
+       express frames kept queued through 40 windows. Each window opens on an
+       idle MAC, which takes its 8-word burst ahead of the line rate, and the
+       frames behind are planned behind it. The test measures how far the
+       waiting bytes of the start control fall below the bytes still to go
+       out on the wire and how far a frame on that wire ends past its close,
+       and it asks for ``LATE_FRAMES`` at 0
+     - Waiting bytes under a bursting MAC
+   * - ``top_sched_pmac_start``
+     - Class 1 frames behind a 60-byte frame held on a stopped MAC, on a
+       preemption port and on a port where class 1 is express because
+       preemption is off. The MAC is released so that the frame behind
+       becomes eligible at each cycle offset from about 8 before to 7 after a
+       class 1 close, with the cycles from release to first word calibrated
+       far from the close. No first word from the close until the gate opens again, a
+       preemptable frame eligible before the close valid in exactly its
+       eligible cycle, every offset from 6 before to 2 after tried
+     - Preemptable start at a gate close
+   * - ``top_sched_map_change``
+     - A class moved between the streams by the verify status and by
+       ``PORT_PREEMPT`` at every cycle offset from 20 to 99 cycles after its
+       frame's last ingress word, with an express and a preemptable frame of
+       fixed classes, the traffic then stopping. Every copy leaves once, on
+       either stream, within 600 cycles of its last ingress word. Then a
+       ``PORT_PREEMPT`` change while a preemptable frame is held by the hold
+       request, and the express frame behind class 7 valid within 4 cycles of
+       its opening
+     - Class map change around a dequeue and during a suspended frame
+   * - ``top_sched_prefetch_change``
+     - A class 5 frame waits behind its closed gate, prefetched, and a class 6
+       frame of the same opening reaches its queue at each cycle offset from
+       48 before to 48 after the opening, which moves the choice just before
+       the release. Every frame leaves exactly once, counters and cells at
+       rest, and the class 6 frame goes first at some openings and second at
+       others
+     - Express prefetch across a change of its choice
+   * - ``top_tx_overrun``
+     - Classes 5 (express) and 1 (preemptable) hold 1,000- and 100-byte frames
+       behind closed gates when their ``CLASS_MAX_SDU`` falls to 200. Then
+       class 6 frames decided under a list in which the class never closes
+       wait on a stopped MAC while a list is installed whose class 6 window
+       of 300 ns is too short for the 1,000-byte frame. The long frames are
+       discarded at the head, counted in ``TX_OVERRUN[tc]``, and the frames
+       behind them leave
+     - Frames that can never leave
+   * - ``top_sched_long_cycle``
+     - A 10 Gb/s port with a 1 ms cycle, classes 0 to 6 open for 900 us and
+       class 7 for 100 us, classes 0 to 6 fed from two ports at line rate and
+       class 7 from a third. The guard-band checker on every frame, classes 0
+       to 6 at 97 % of the line rate or more in the long window and after the
+       reopening, the last of them ending within 2,000 ns of the close,
+       ``LATE_FRAMES`` at 0, ``gate_state`` against the model
+     - Review case A4, tracker offsets over a long window
    * - ``top_rx_preemption``
      - On four ports of both speeds, preemptable frames of 400 to 1,500 bytes
        interrupted on the receive wire by one to three express frames each,
