@@ -229,12 +229,15 @@ Weaknesses
   choice changed but before its dequeue may be counted twice in a window of
   about 2 cycles, and a copy opened in the cycle after its own copy was
   dequeued on the port's other stream (a class map change) stays held until
-  the next dequeue on that stream. ``top_sched_prefetch_change`` moves the
-  choice at every cycle offset from 48 before to 48 after an opening, and
-  ``top_sched_map_change`` changes the class map at every offset from 20 to
-  99 cycles after a frame's last ingress word on both streams. Both pass, but
-  neither can see the dequeue cycle from the ports, so neither shows that
-  the window of the fault was hit.
+  the next dequeue on that stream. ``top_sched_prefetch_change`` places the
+  last ingress word of the class 6 frame from 111 to 15 cycles before an
+  opening. The class 6 frame went first at 87 openings and the prefetched
+  class 5 frame at 10, the order changing between 25 and 24 cycles, so the
+  arrivals pass through the cycles around the release. ``top_sched_map_change``
+  changes the class map at every offset from 20 to 99 cycles after a
+  frame's last ingress word on both streams. Both pass, but neither can see
+  the dequeue cycle from the ports, so neither shows that the 2-cycle window
+  of the fault was hit.
 - The prefetch descriptor ``qm_pf_desc`` of ``wts_qm`` still passes a
   96-to-1 multiplexer indexed by the prefetch grant. It has about 1.3 ns of
   margin at layout size (``make synth-qm``) and is not timed at full size.

@@ -732,9 +732,9 @@ Test plan
      - Class map change around a dequeue and during a suspended frame
    * - ``top_sched_prefetch_change``
      - A class 5 frame waits behind its closed gate, prefetched, and a class 6
-       frame of the same opening reaches its queue at each cycle offset from
-       48 before to 48 after the opening, which moves the choice just before
-       the release. Every frame leaves exactly once, counters and cells at
+       frame of the same opening has its last ingress word at each cycle from
+       111 to 15 cycles before the opening, which moves the choice around the
+       release. Every frame leaves exactly once, counters and cells at
        rest, and the class 6 frame goes first at some openings and second at
        others
      - Express prefetch across a change of its choice
