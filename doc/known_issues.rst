@@ -217,7 +217,10 @@ Weaknesses
   runs in ``make test-long`` only. ``top_sched_random`` and each of its
   seeds run for about 370,000 cycles, which took 125 to 440 seconds on a
   loaded machine, and ``top_sched_long_cycle`` runs for about 490,000 cycles
-  (550 seconds).
+  (475 to 550 seconds). The two further seeds of ``top_sched_random`` and the
+  six release tests of the schedule add about 37 minutes of CPU time to
+  ``make test`` on a loaded machine, which the CI budget above does not
+  include.
 - The liveness check of ``top_sched_random`` judges every express copy at
   the free points of its stream, but it does not judge the order of classes
   on a busy stream, because the testbench does not see the grants, and it

@@ -728,7 +728,7 @@ Test plan
        either stream, within 600 cycles of its last ingress word. Then a
        ``PORT_PREEMPT`` change while a preemptable frame is held by the hold
        request, and the express frame behind class 7 valid within 4 cycles of
-       its opening
+       its opening, with a third round without the change as a control
      - Class map change around a dequeue and during a suspended frame
    * - ``top_sched_prefetch_change``
      - A class 5 frame waits behind its closed gate, prefetched, and a class 6
