@@ -227,7 +227,9 @@ Weaknesses
   does not judge preemptable copies. After a ``CONFIG_CHANGE`` write it
   allows the close tracker three quarters of its stated catch-up rate, and
   it does not judge the span from the request until 9 cycles after the test
-  reads ``CHANGE_KNOWN``.
+  reads ``CHANGE_KNOWN``. A copy is only checked where it fits with the
+  margin, which 12 to 89 % of the express copies of a port did at some free
+  point in the seeds run so far.
 - By reasoning, not shown by a test: an express prefetch released after its
   choice changed but before its dequeue may be counted twice in a window of
   about 2 cycles, and a copy opened in the cycle after its own copy was
