@@ -13,7 +13,6 @@ rtl/rx/wts_rx.v
 rtl/rx/wts_rx_arb.v
 rtl/rx/wts_rx_stamp.v
 rtl/rx/wts_rx_stream.v
-rtl/rx/wts_rx_write.v
 rtl/prs/wts_prs.v
 rtl/prs/wts_prs_hash.v
 rtl/prs/wts_prs_sid.v
@@ -64,8 +63,6 @@ rtl/tas/wts_tas_sel.v
 rtl/pre/wts_pre.v
 rtl/tx/wts_tx.v
 rtl/tx/wts_tx_edit.v
-rtl/tx/wts_tx_bank.v
-rtl/tx/wts_tx_store.v
 rtl/tx/wts_tx_stream.v
 rtl/tx/wts_tx_ts.v
 rtl/csr/wts_csr.v

@@ -100,8 +100,8 @@ unless the row says otherwise.
 | The same with express and preemptable streams | 15,664 frames offered and delivered, none lost or reordered | none lost or reordered | `make linerate` |
 | Worst express latency in the express run, last ingress word to first egress word | 1,757 cycles (4.6 us) | none | `make linerate` |
 | The express run with eight classes, with gate lists and guard bands running on every port | 16,313 frames offered and delivered, none lost or reordered. MAC busy share 99.5 to 100.9 % of line rate, against 100.3 to 101.5 % without a list, at most 1.5 points lower on any port | none lost or reordered, busy share within 2 % of the run without a list | `make linerate` |
-| Twelve aligned cut-through express frames, first egress word after the 64th ingress byte | 62 cycles at most | 64 cycles | `make test TESTS=top_ct_aligned` |
-| Cut-through broadcast to eleven idle ports as the last of twelve aligned headers | 60 cycles at most for every copy (59 from port 11, 60 from port 8) | 64 cycles | `make test TESTS=top_ct_multicast` |
+| Twelve aligned cut-through express frames, first egress word after the 64th ingress byte | 56 cycles at most | 64 cycles | `make test TESTS=top_ct_aligned` |
+| Cut-through broadcast to eleven idle ports as the last of twelve aligned headers | 59 cycles at most for every copy | 64 cycles | `make test TESTS=top_ct_multicast` |
 | Express frames of 64, 300 and 600 bytes when class 7 opens on all twelve ports during preemptable frames | 3 cycles on every port | 4 cycles | `make test TESTS=top_express_all_ports` |
 | Cut-through enqueue of the eleventh copy of a multicast frame after its decision (unit level) | 14 cycles, 10 after the first copy | 10 after the first copy, from the cut-through budget | `make test TESTS=bm_ct_r4` |
 | Management accesses during 64-byte frames at line rate on every port, request valid to response valid | counter read 7, register read 5, register write 8, MAC table command 40, stream identification command 46 cycles at most | 16 cycles for a register or counter access, 88 for a table command | `make test TESTS=system_mgmt_bound` |
