@@ -20,7 +20,10 @@ set_input_delay -clock core_clock -min $input_min $data_inputs
 set_output_delay -clock core_clock -max $output_max [all_outputs]
 set_output_delay -clock core_clock -min $output_min [all_outputs]
 
-# The reset net has no buffer tree before placement, so its recovery and
-# removal checks would only measure one unbuffered net. Exclude it until the
-# tree is built.
-set_false_path -from [get_ports rst_n]
+# Leave the reset untimed before placement only. Its net has no buffer tree
+# until the resizer builds one, so its recovery and removal checks would
+# measure one unbuffered net. The early timing script sets WTS_PRE_PLACEMENT,
+# and layout times the reset like any other input.
+if {[info exists ::env(WTS_PRE_PLACEMENT)]} {
+  set_false_path -from [get_ports rst_n]
+}

@@ -23,7 +23,7 @@ syn_query = $$($(SYN_FLOW) -s print-$(1) | sed 's/^$(1): //')
 # Time one synthesized design, $(1) its name and $(2) its work folder. sta
 # times the netlist as written, then openroad times it again after
 # buffering its high-fanout nets.
-syn_timing = export SYN_TOP=$(1) SYN_REPORT_DIR=$(2) \
+syn_timing = export WTS_PRE_PLACEMENT=1 SYN_TOP=$(1) SYN_REPORT_DIR=$(2) \
     SYN_SDC=$(CURDIR)/syn/constraint.sdc \
     SYN_NETLIST=$(2)/results/asap7/$(1)/base/1_2_yosys.v \
     SYN_ODB=$(2)/results/asap7/$(1)/base/1_synth.odb \
