@@ -59,65 +59,6 @@ end token comes after its header token and before the next frame's header
 token. The first beat of a frame reaches the buffer no later than its header
 token is issued.
 
-Receive staging
----------------
-
-``wts_rx`` stages frames in two RAMs shared by its 24 streams, both behind
-``wts_ram_1r1w`` and each with its own write port. The beat RAM takes every
-beat and the header RAM takes beats 0 and 1 of every frame with its
-timestamp, and a beat that is granted is written to both in the same cycle.
-Each stream owns 8 rows of each RAM (8 beats, or 4 headers of 2 rows). In
-flops a stream keeps its packing word, CRC, byte counts, timestamp pipeline,
-end entries and statistics records, and the beats that wait for the write
-port, 3 of them, one of which is kept for the closing beat of a frame.
-
-The write port grants a stream that holds two beats first, then express
-streams, then preemptable ones, round-robin at each level. The beat bus and
-the header token take a beat that is not written yet from the holding flops,
-and the header token takes beat 1 from the packing word until the word
-after it completes the beat, so the write grant never delays a frame. A
-closing beat is pushed into the holding flops when its frame ends and is
-written once the FCS check has set its error flag, two cycles later. The
-header token reads its two rows in the two cycles before its slot, which
-adds one cycle (the RAM read register) to the header path. A beat is read in
-its grant cycle, and the beat bus is driven from the RAM's read register
-instead of an output register of its own, so the beat path keeps its
-latency.
-
-.. list-table::
-   :header-rows: 1
-
-   * - RAM
-     - Rows x bits (full build)
-     - Writes per cycle
-     - Reads per cycle
-   * - Beat RAM
-     - 192 x 270
-     - 0.66
-     - 0.66
-   * - Header RAM
-     - 192 x 432
-     - 0.44
-     - at most 1, 2 per header slot
-
-The rates are those of all ports at 60 Gb/s with 65-byte frames (69 bytes
-with the FCS, 89 on the wire): 0.22 frames end per cycle, each with 3 beats
-and 2 header rows. Header reads come 2 per two-cycle slot at most, whatever
-the load.
-
-A stream overflows its staging only when a beat completes while two others
-wait for the write port. When all 24 streams complete a beat in one cycle, the
-express beats are written within 12 cycles and the preemptable ones within
-24, unless a stream holding two beats goes first. A 10 Gb/s port completes a
-beat at most every 9.8 cycles, and its two streams share that rate, so at
-most one stream of each 10 Gb/s port (four ports in the full build) gains a
-second beat within 19.6 cycles. Such a stream is written within 4 cycles,
-before its third beat can complete, and slower ports take at least 19.6
-cycles per beat. This bound is reasoned, not proved. ``rx_unit`` runs the
-case at 1, 2.5, 5 and 10 Gb/s and with a 10 Gb/s preemptable stream under
-express load, and ``wts_rx_stream_chk`` asserts that no stream overflows. A
-frame that does overflow is still cut with the overflow flag, as before.
-
 Header pipeline
 ---------------
 
@@ -172,8 +113,8 @@ beat per cycle, within the credits that ``wts_tx`` returns
 (``WTS_TX_CREDITS`` beats per stream). One read can serve several copies:
 every read context that waits for the same beat of the same frame takes it
 (see Shared reads). ``wts_tx`` edits each beat once in one shared pipeline,
-then writes each output beat once into a beat store shared by all streams,
-from which the streams that took it feed their 256-to-64 gearboxes. The start control of
+then packs it into the output FIFOs of the streams that took it and into
+their 256-to-64 gearboxes. The start control of
 ``wts_tas`` keeps the granted frames of each stream in order and tells
 ``wts_tx`` when the next one may start, so an express frame never starts
 after its latest start time under the guard band and the first word of a
@@ -256,8 +197,7 @@ decision in the same cycle, so they all wait for the frame's first beat and
 the copies with equal edit bits read it, and every later beat, together. An opened copy is held like
 an express prefetch: ``bm_pf_hold`` of its stream is high, it reads the
 frame as the writer stores it up to ``WTS_TX_CREDITS`` beats (two cells), and
-``wts_tx`` keeps the beats in the stream's output queue without starting the
-frame.
+``wts_tx`` keeps the beats in the stream's FIFO without starting the frame.
 These reads finish no cell and take no queue charge.
 
 The copies still go through their queues. When the dequeue of an opened
@@ -284,12 +224,11 @@ stream, 24 copies of the 256-bit first-beat editor and funnel shifter, while
 the copies of a frame nearly always share their edits. A shared read
 therefore only goes to copies with the same edit bits, so the byte layout of the output
 frame (the shift, the tag and R-TAG regions) is the same for every member,
-and the pipeline edits the beat once and writes its entries into the beat
-store once for all members. What depends on the port is applied per stream
-after the read: the gearbox writes the stream's own TPID over bytes 12 and
-13 of the first output entry when the frame leaves with a tag, and the
-timestamp record of an event frame takes the stream's one-step setting and
-the constant
+and the pipeline edits the beat once and writes its entries into the FIFO of
+every member. What depends on the port is applied per stream at the FIFO
+write: each stream writes its own TPID over bytes 12 and 13 of the first
+output entry when the frame leaves with a tag, and the timestamp record of
+an event frame takes the stream's one-step setting and the constant
 ``PORT_TX_LATENCY - R_in`` computed for its port (the pipeline computes the
 constant for all ports at once, an adder per port). The per-stream frame
 state (shift, output beat index, carry) is written for every taker, and
@@ -297,60 +236,6 @@ because the takers have all taken the same beats of the frame before, it is
 the same in each, which ``wts_tx_edit_chk`` asserts, so a copy that falls
 behind continues from its own state. A multicast whose copies have different
 edit bits reads its beats once per distinct set of edit bits.
-
-Beat store
-~~~~~~~~~~
-
-The output entries of ``wts_tx`` are kept in a store of two banks
-(``wts_tx_store``, ``wts_tx_bank``), each a ``wts_ram_1r1w`` of 12 entries
-per stream (288 at full size) with one write and one read per cycle. The
-edit pipeline writes an entry once, whatever the number of streams that take
-it, and gives it a reader count, the number of streams that did not stage it
-directly. The entry is freed when the count reaches zero, that is, after the
-read of its last reader. The first entry of a write goes to the two banks in
-turn, and a second entry of the same cycle (a frame end that spills into one
-more beat) to the other bank, so both entries of a cycle are written at once
-and the banks share the reads.
-
-Each stream keeps a queue of 12 slots in flops, in frame order. A slot holds
-the bank and address of its entry and the few fields needed to drop it
-unread (first, last and the credits it returns). The two oldest entries are
-staged in flops, the head for the gearbox and the next one. A pushed entry
-goes straight into the stage when every older entry of the stream is staged
-and a stage slot is free, and only the other streams of the write count as
-its readers. Otherwise the stream fetches its oldest entry that is not
-staged as soon as a stage slot frees. Each bank grants one read per cycle by
-urgency, then round robin, and the read serves every stream that asks for
-the same entry, so the members of a shared read that fell behind together
-take one read between them:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Urgency
-     - Stream state
-   * - 3
-     - Sending, with the head not staged or at most 2 of its words left
-   * - 2
-     - Sending, with 3 or 4 words of the head left
-   * - 1
-     - Idle, with a first entry at the head waiting for the second
-   * - 0
-     - Otherwise, including entries that are read only to be dropped
-
-The read data reaches the gearbox one cycle after the grant and is also
-written into the stage. A frame starts only with its second entry staged or
-landing (or with its last entry at the head). The third entry is asked for
-when the head has been sent, and its read must be granted while the second
-entry is sent, within 4 cycles at one word per cycle. An entry that is dropped (a port reset, a discarded held
-frame or the rest of a frame cut by an underrun) is either popped from the
-stage or, when it was never fetched, popped in the cycle its read is
-granted, which releases it without landing.
-
-A held frame is the only frame of its stream, because the hold rises only on
-an idle stream, so its first two entries are staged directly and a release
-starts it without a read. The same holds for the held beats of an opened
-cut-through copy.
 
 Egress latency
 --------------
@@ -395,11 +280,11 @@ queue index is decoded after the grant either. The descriptor still leaves
 one cycle after the grant.
 
 The start rule of ``wts_tx`` counts the beats that have passed ``bm_rd`` but
-not yet reached the output queue, so a long frame starts while its fourth
+not yet reached the output FIFO, so a long frame starts while its fourth
 output beat is still in the edit pipeline. A copy longer than 128 bytes that
 is read from its dequeue on thus waits for five beats from the one read
-port. An opened cut-through copy has its beats in the queue, the first two
-staged, before its dequeue, so it waits for nothing but the dequeue.
+port. An opened cut-through copy has its beats in the FIFO before its
+dequeue, so it waits for nothing but the dequeue.
 
 Cut-through budget
 ------------------
@@ -408,13 +293,9 @@ The target is the first egress word of every copy within 64 cycles of the
 ingress beat that carries the frame's 64th byte, with the egress idle and
 its gate open. The hardest case is ``top_ct_multicast``: twelve frames reach
 byte 64 in the same cycle ``B`` and the last header served is a 1,000-byte
-broadcast to the eleven other ports. The table derives the stages of its
-eleventh copy, and the read chain that runs beside the enqueues. The stage
-lengths after the receive row were measured in that test (port 11 round)
-before the receive staging moved into RAM, where the header token left one
-cycle earlier, so the table adds that cycle to every later stage. The present
-RTL leaves at 59 cycles in the port 11 round and 60 in the port 8 round
-(``top_ct_multicast``).
+broadcast to the eleven other ports. The table gives the stages of its
+eleventh copy as measured in that test (port 11 round), and the read chain
+that runs beside the enqueues.
 
 .. list-table::
    :header-rows: 1
@@ -423,34 +304,33 @@ RTL leaves at 59 cycles in the port 11 round and 60 in the port 8 round
      - Cycles
      - After ``B``
    * - Receive: byte 64 in the staging of ``wts_rx`` to its header token
-       ready, both header rows read (beats not yet written come from the
-       holding flops and the packing word)
-     - 5
-     - 5
+       ready
+     - 4
+     - 4
    * - Slot wait: eleven headers ahead, one per two-cycle slot
      - 22
-     - 27
+     - 26
    * - Header pipeline: header token to ``frer_dec``
      - 14
-     - 41
+     - 40
    * - Commit: ``frer_dec`` to the commit of the cut-through copies
      - 2
-     - 43
+     - 42
    * - Commit to the first copy on ``bm_enq``
      - 2
-     - 45
+     - 44
    * - The eleventh enqueue, one copy per cycle
      - 10
-     - 55
+     - 54
    * - ``qm_head_valid``, request and grant of the eleventh copy
      - 2
-     - 57
+     - 56
    * - Grant to ``qm_deq_valid``, which releases the opened copy
      - 1
-     - 58
+     - 57
    * - Hold released to first word valid, the start rule already met
      - 2
-     - 60
+     - 59
 
 Read chain, beside the enqueues:
 
@@ -462,35 +342,34 @@ Read chain, beside the enqueues:
      - After ``B``
    * - Open: commit to the eleven copies' contexts loaded together
      - 1
-     - 44
+     - 43
    * - Read: the first four beats, each read once for all eleven copies
      - 4
-     - 48
+     - 47
    * - Read: the fifth beat, once the writer has stored the sixth
      - 2
-     - 50
+     - 49
    * - Edit: a beat on ``bm_rd`` one cycle after its read, in the eleven
-       output queues 3 cycles later
+       output FIFOs 3 cycles later
      - 4
-     - fourth beat 52, fifth 54
-   * - Start rule: met by the beats in the queue and those still in the edit
+     - fourth beat 51, fifth 53
+   * - Start rule: met by the beats in the FIFO and those still in the edit
        pipeline, the first copy's first word valid
      -
-     - 51
+     - 50
 
-By this derivation the eleven copies leave 51 to 60 cycles after ``B``, one
-per cycle in their enqueue order. The first copy's start waits for its held beats (dequeue at 48, first
-word at 51), every later copy only for its own dequeue. The read chain no longer adds to the eleventh copy,
+The eleven copies leave 50 to 59 cycles after ``B`` (58 in the port 8
+round), one per cycle in their enqueue order. The first copy's start waits
+for its held beats (dequeue at 47, first word at 50), every later copy only
+for its own dequeue. The read chain no longer adds to the eleventh copy,
 which before the shared reads waited for its own five reads behind those of
 the ten copies ahead of it and left 80 to 110 cycles after ``B``. What
 remains is serial: the eleventh enqueue (10 cycles) and the slot wait (22
-cycles) are the largest stages, and the margin to 64 is 4 cycles.
+cycles) are the largest stages, and the margin to 64 is 5 cycles.
 
 With twelve aligned unicast cut-through frames (``top_ct_aligned``), each
-copy is opened at its commit as well, and the copy served last leaves 62
-cycles after its 64th byte, 6 cycles later than before the receive staging
-moved into RAM. Only one of those cycles is the later header token. The
-rest has not been traced, and the margin to 64 is 2 cycles.
+copy is opened at its commit as well, and the copy served last leaves 56
+cycles after its 64th byte.
 
 Express prefetch
 ----------------
@@ -498,8 +377,8 @@ Express prefetch
 Gate lists on several ports can open express classes in the same cycle, and
 one dequeue and one beat read per cycle cannot then start every port's
 express frame in time. The first beats of each port's next express frame are
-therefore fetched into its express output queue before the gate opens, and
-the gate event only releases them.
+therefore fetched into its express output FIFO before the gate opens, and the
+gate event only releases them.
 
 Bound
 ~~~~~
@@ -515,7 +394,7 @@ the cycles ``g`` to ``g + 4``:
   its gate state in the coming list entry has been known since then, and no
   other head of the port's express classes has changed since then;
 - the express stream of ``p`` is idle, that is, no express copy is being read,
-  is in the output queue or is on the MAC interface, while the preemptable
+  is in the output FIFO or is on the MAC interface, while the preemptable
   stream may be sending;
 - the copy is stored.
 
@@ -546,7 +425,7 @@ prefetched, but a cut-through express copy whose stream was idle at its
 decision is held the same way by its opening (see Shared reads). These reads
 finish no cell and
 take no queue charge, and ``wts_tx`` keeps the beats in the express output
-queue without starting the frame.
+FIFO without starting the frame.
 
 In cycle ``g`` the express selector sees the gate open and chooses the
 class. In cycle ``g + 1`` its request rises together with
@@ -573,7 +452,7 @@ cycles, so a prefetch whose beats were all read before the abort is idle 2
 cycles after it, and a choice that changes back and forth is fetched again
 about 5 cycles after each change. A copy dequeued on the stream in the cycle
 of the abort is read from the next cycle on, and its first beat reaches the
-output queue after the discard, so the discard never drops it. When the
+output FIFO after the discard, so the discard never drops it. When the
 aborted copy reads the last beat of a cell in that cycle, the link it fetches
 is not followed, so the new copy keeps its own head cell. Because
 ``wts_pre`` does not see a held frame as busy, a class map change can take

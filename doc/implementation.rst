@@ -195,12 +195,12 @@ must change.
      - Worst slack
      - Worst slack, buffered
    * - ``wts_rx``
-     - ``make synth-rx``
-     - 187,255
-     - 26,169
-     - 12
-     - 1,062
-     - 920
+     - ``make synth-units``
+     - 307,478
+     - 59,771
+     - 0
+     - 1,077
+     - 927
    * - ``wts_ptp``
      - ``make synth-units``
      - 14,687
@@ -251,12 +251,12 @@ must change.
      - 1,974
      - 1,972
    * - ``wts_tx``
-     - ``make synth-tx``
-     - 168,197
-     - 25,483
-     - 10
-     - 700
-     - 678
+     - ``make synth-units``
+     - 249,672
+     - 44,402
+     - 0
+     - 1,019
+     - 983
    * - ``wts_csr``
      - ``make synth-csr``
      - 104,748
@@ -377,157 +377,10 @@ without wires, so placement will take part of the margin.
      - ``qm_deq_valid`` (input)
      - ``u_read.u_held`` held-copy state, ``u_read.ctx_ct``
      - 497
-   * - ``wts_tx``
-     - ``u_store.g_bank[*].u_bank.u_ram`` read data
-     - ``u_store.g_bank[*].u_bank.reader_count``
-     - 678
    * - ``wts_rx``
      - ``g_stream[*].u_stream.frm_active``
      - ``g_stream[*].u_stream.bq_count``
-     - 920
-
-Receive unit flops
-~~~~~~~~~~~~~~~~~~
-
-The first table itemises the flops of ``wts_rx`` at layout size (8 streams),
-counted on the ``make synth-rx`` netlist by the name of the register that
-each flop cell holds. Yosys merges flops of equal input across streams, such
-as the seconds stages of the timestamp adders, so a per-stream figure is an
-average.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Group (``make synth-rx``, 8 streams)
-     - Flops
-   * - Beats waiting for the write port
-     - 8,736
-   * - Timestamp pipeline
-     - 4,348
-   * - Timestamps of committed frames
-     - 2,816
-   * - Input word, packing word, CRC and byte counts
-     - 3,736
-   * - End pipeline (FCS check)
-     - 1,784
-   * - End entries
-     - 1,104
-   * - Statistics records
-     - 1,232
-   * - Beat and header pointers
-     - 256
-   * - Header and beat outputs, arbiters
-     - 1,405
-   * - Port controls and time delays
-     - 752
-   * - Total
-     - 26,169
-
-The full-size count (24 streams) comes from Yosys alone, because the flow's
-synthesis of the full-size unit takes longer than the other runs allow on a
-shared machine. ``syn/rx_flops.ys`` reads the unit through ``read_slang``
-with the flow's defines and the full build's parameters, runs ``synth
--noabc`` with the hierarchy kept and reports ``stat`` (about 11 minutes and
-1.8 GB). ABC does not
-change the flops, but the kept hierarchy stops the merging across streams,
-so this count is a little higher than a flattened one.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Module (Yosys ``synth -noabc``, 24 streams)
-     - Flops
-   * - ``wts_rx_stream``: holding entries, kept timestamps, input and packing
-       word, CRC, end pipeline, end entries, pointers
-     - 55,296
-   * - ``wts_rx_stamp`` and ``wts_ptp_time_add``: timestamp pipelines
-     - 18,264
-   * - ``wts_fifo``: statistics records
-     - 3,696
-   * - ``wts_rx_arb``, ``wts_rx_write``, arbiters and RAM wrappers
-     - 1,665
-   * - ``wts_rx``: port controls and time delays
-     - 1,120
-   * - Total
-     - 80,041
-
-The staging RAMs take 12 ``fakeregfile_128x64`` macros at layout size and
-24 at full size. The holding entries are the largest group. Yosys maps
-each stream's three entries as a memory of four words, so a quarter of that
-group is never written, and the packing word keeps a fourth word that holds
-no data.
-
-Flops of ``wts_tx``
-~~~~~~~~~~~~~~~~~~~
-
-At full size (12 ports, 24 streams) ``wts_tx`` holds 64,244 flops, against
-its budget of 50,000. The figure was measured with Yosys alone: the RTL of
-the unit read with ``read_slang -G NUM_PORTS=12 -D WTS_ASAP7_MACROS``, then
-``proc``, ``opt -fast``, ``memory -nomap``, ``memory_map`` and ``stat``, with
-the RAM macros as black boxes. No make target runs this count. The same
-count on the RTL with the per-stream output FIFOs in flops, by ``synth -run
-begin:fine`` and ``memory_map``, gave 119,886. The table splits the figure by
-a count of the RTL.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Per stream
-     - Full size
-   * - Beat stages, two entries of 269 bits
-     - 538
-     - 12,912
-   * - Queue slots, 12 of 14 bits (address, bank, first, last, credits)
-     - 168
-     - 4,032
-   * - Queue pointers, levels and landing state
-     - 27
-     - 648
-   * - Timestamp record queue, 4 records of 135 bits and a count
-     - 543
-     - 13,032
-   * - One-step correction pipeline and frozen value
-     - 252
-     - 6,048
-   * - Two-step strobe capture (time, addend, offset, flags)
-     - 163
-     - 3,912
-   * - Output word register and gearbox state
-     - 90
-     - 2,160
-   * - Credit, length and discard counters
-     - 24
-     - 576
-   * - Statistics queue, 4 records and pointers
-     - 58
-     - 1,392
-   * - Beat store: free maps, allocation choices and reader counts of two
-       banks of 288 entries, round-robin state
-     -
-     - 4,101
-   * - Edit pipeline: per-stream carry bank
-     -
-     - 6,144
-   * - Two-step FIFO, 16 entries of 225 bits
-     -
-     - 3,600
-   * - Residence lead delay
-     -
-     - 288
-   * - Edit pipeline stages, register window, statistics output and other
-       control, the rest of the measured figure
-     -
-     - 5,399
-
-The beat store itself is in RAM: two ``wts_ram_1r1w`` of 288 entries by 269
-bits, 15 ``fakeregfile_128x64`` macros each at full size and 5 each at
-layout size. At layout size (8 streams) ``make synth-tx`` counts 25,483
-flops, against 44,402 with the output FIFOs in flops. The largest parts
-left in flops are the timestamp record queues and the stages. Moving the
-waiting timestamp records into the beat store, so that a stream keeps only
-the record of its head frame, is the change that would bring the unit under
-its budget, and it is not made.
+     - 927
 
 Full design
 ~~~~~~~~~~~
