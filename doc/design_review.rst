@@ -366,21 +366,22 @@ that covers it. A test named here as not written yet is listed in
        express start 539 cycles after the opening before the fix and 3
        cycles after it now, against a bound of 4.
    * - A1
-     - The receive staging RAM adds latency to cut-through. Waiting for the
-       write grant of the byte-64 beat, the write, two header reads and the
-       read register add at least 3 cycles to the 59 cycles of
-       ``top_ct_multicast``, and a 24-way round robin can grant an express
-       beat 23 cycles late, so the frame leaves at 65 cycles or later.
+     - The receive staging moves into a RAM. Waiting for the write grant of
+       the byte-64 beat, the write, two header reads and the read register
+       add at least 3 cycles to the 59 cycles of ``top_ct_multicast``, and a
+       24-way round robin can grant an express beat 23 cycles late, so the
+       frame leaves at 65 cycles or later.
      - high
      - The header token and the beat bus take words not yet written straight
        from the holding flops, the write port grants express streams first,
        and the cut-through budget gets a receive row.
-     - ``top_ct_aligned`` and ``top_ct_multicast``, and their siblings
-       ``top_ct_aligned_streams`` and ``top_ct_multicast_streams``, in which
-       a 64-byte preemptable frame on each of the twelve ports completes its
-       last beat in the byte-64 cycle of the aligned express frames, so all
-       24 streams stage a beat at once. Every cut-through copy within 64
-       cycles.
+     - ``top_ct_aligned_streams`` and ``top_ct_multicast_streams`` (twelve
+       aligned cut-through express frames, with a 64-byte preemptable frame
+       on every port completing its last beat in the same byte-64 cycle, so
+       all 24 streams stage a beat at once). The staging RAM is not in the
+       landed RTL yet, because a first version left copies 65 to 69 cycles
+       after byte 64 in ``top_ct_aligned_streams``, so both tests run on the
+       flop staging.
    * - A2
      - Header words stored apart from the beats break cut-through or line
        rate. Written to both banks through one write port, 65-byte frames at
@@ -388,9 +389,11 @@ that covers it. A test named here as not written yet is listed in
      - medium
      - A header RAM with its own write port, written in the same cycle as
        the beat RAM.
-     - ``system_linerate_65`` (``make test``, 50,000 cycles) and ``make
-       linerate``: 65-byte frames at line rate on every port, on both
-       streams, with no ``RX_OVERFLOW`` count and no frame lost or reordered.
+     - ``system_linerate_65`` (``make test``, 50,000 cycles) and the
+       ``linerate_65`` run of ``make linerate``: 65-byte frames at line rate
+       on every port and both streams, with no ``RX_OVERFLOW`` count and no
+       frame lost or reordered. They run on the flop staging, because a
+       first RAM version broke the token order in ``system_linerate_65``.
    * - A3
      - Shared reads fan out into one transmit write port. A stored
        broadcast's 88 beat writes make a 10 Gb/s stream underrun inside its
@@ -399,10 +402,13 @@ that covers it. A test named here as not written yet is listed in
      - One shared beat RAM with a reader mask per entry, written once per
        beat, with the read port granted by urgency.
      - ``top_ct_multicast``, ``top_ct_mcast_stall`` and
-       ``top_stored_bcast_bursts``: stored broadcasts of up to 1,518 bytes
+       ``top_stored_bcast_bursts`` (stored broadcasts of up to 1,518 bytes
        from a 2.5 Gb/s port while every 10 Gb/s port runs a stream, with
-       every MAC in the burst mode of the merge model. No valid gap inside a
-       frame, every frame delivered in order.
+       every MAC in the burst mode of the merge model, no valid gap inside a
+       frame, every frame delivered in order). The beat RAM is not in the
+       landed RTL yet, because a first version ended frames with the error
+       marker in ``top_buffer_full`` and ``system_split_exhaust``, so these
+       tests run on the flop FIFOs.
    * - A4
      - A 1 ms cycle keeps classes 0 to 6 open for 900 us and class 7 for
        100 us. Class 0's next close lies 900,000 ns ahead, which needs 20
@@ -410,25 +416,23 @@ that covers it. A test named here as not written yet is listed in
        starts into class 7's window) or saturates at the wrong side (classes
        0 to 6 are held back for the whole window).
      - high
-     - Walk positions, entry and cycle ends and the change time are to be
-       held as offsets at the full width of an interval and a cycle time,
-       and only the held, reported and guard-band closes narrowed to the
-       65,536 ns horizon, saturating to "beyond the horizon". The present
-       RTL still holds these times as full schedule times, so no close can
-       wrap yet.
-     - ``tas_gcl_long`` passes: port 3 at 1 Gb/s runs the 1 ms list with
-       1,518-byte heads on every class, and class 0 fits exactly as its true
-       next close gives in every one of 345,401 cycles checked up to the
-       close. The top-level schedule test with the guard-band
-       checker and line rate on the long window is not written yet.
-   * - A4
-     - A 1 ms cycle with classes 0 to 6 open for 900 us puts class 0's next
-       close 900,000 ns ahead, past a 16-bit offset, so a reported close
-       that wraps lets a frame start into class 7's window, and one that
-       saturates holds classes 0 to 6 back.
-     - high
-     - Positions of the close tracker are offsets at full interval and cycle
-       width, and only the reported closes narrow to the horizon, saturating
-       to beyond it.
-     - ``top_sched_long_cycle`` (1 ms cycle, windows of 900 us and 100 us,
-       guard-band checker, line rate on the long window).
+     - Walk positions, entry and cycle ends and the change time are held as
+       offsets at the full width of an interval and a cycle time, and only
+       the held, reported and guard-band closes narrow to the 65,536 ns
+       horizon, saturating to "beyond the horizon". The landed RTL still
+       holds these times as full schedule times, so no close can wrap yet.
+     - ``tas_gcl_long`` (port 3 at 1 Gb/s runs the 1 ms list with 1,518-byte
+       heads on every class, and class 0 fits exactly as its true next close
+       gives in every one of 345,401 cycles checked up to the close) and
+       ``top_sched_long_cycle`` (the same list on the switch, guard-band
+       checker, line rate on the long window) pass on the full-width times.
+   * - A5
+     - The flop budgets did not add up. ``wts_tas`` is about 11,900 flops a
+       port, 4,200 of them the tracker, and rx, tx and tas at their budgets
+       plus the other units gave about 290,000 flops against 250,000.
+     - medium
+     - ``wts_tas`` at most 7,000 flops a port, the full build at most 320,000,
+       and an itemised flop count per unit in the implementation document.
+     - ``make flops-tas`` itemises ``wts_tas`` (11,796 flops a port at
+       layout size). ``make synth`` has not been run on the present RTL, and
+       the budgets are missed (see the known issues).

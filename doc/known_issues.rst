@@ -10,125 +10,81 @@ without failing.
 Not built
 ---------
 
-- Layout has not been run. ``make pnr`` does not exist yet, and the
-  synthesized netlist has not been simulated in Icarus.
+- The receive staging of ``wts_rx`` is still built from flops, about
+  150,000 of them in the full build, and the output FIFOs of ``wts_tx`` are
+  flops too (about 120,000 flops in the full build). A staging RAM and a
+  shared output beat store were built, but neither is in this tree: with the
+  staging RAM ``system_linerate_65`` broke the order of the header and end
+  tokens (assertions ``a_stream_order`` of the filter checker and
+  ``a_context_tag`` of the recovery checker), and with the beat store
+  ``top_buffer_full`` and ``system_split_exhaust`` sent 65-byte frames with
+  the error marker on the 10 Gb/s ports.
+- The held times of ``wts_tas`` and the next event times of the stream gates
+  of ``wts_psfp`` are full schedule times of 78 bits, not offsets from an
+  anchor narrowed to the horizon.
+- ``make pnr`` runs every unit through the layout flow, but only the units
+  named in the implementation document have been laid out. The synthesized
+  netlist has not been simulated in Icarus, and no netlist run of
+  ``tb_wts_system`` exists.
 - The present RTL has not been synthesized at full size. ``make synth``
-  meets 2,604 ps after buffering (191.4 ps of worst slack) on the RTL before
+  met 2,604 ps after buffering (191.4 ps of worst slack) on the RTL before
   the close tracker of ``wts_tas``, the read-side fixes and the split of
-  ``wts_bm_read``, and every unit of the present RTL meets it at layout size
-  (``make synth-units``). The tracker adds flops in every port, so the full
-  design is larger than measured.
-- ``make coverage`` is the test step of CI but has not been run whole on
-  the present tree. Over the 115 tests that finished (see the Results of
-  Coverage in the verification document) the RTL reached 95.5% of its lines
-  and 95.6% of its branches, but ``frer`` (89.5% of branches) and the shared
-  functions of ``rtl/include`` (57.8% of lines) were below 90%, and 9 cover
-  points of the test plan were not hit, most of them by unit tests that had
-  not run. Until a whole run shows otherwise, ``make ci`` is expected to
-  fail in its coverage step. No test was added for the holes.
+  ``wts_bm_read``, and the units met it at layout size
+  (``make synth-units``) before the changes of the csr counters, the
+  selection and the start control. The flop budget of the full build
+  (320,000) is therefore not measured on the present RTL.
+- ``make coverage`` is not part of ``make ci``. A run of 115 tests in the
+  single whole-switch build and the unit benches (see the coverage section
+  of the verification document) reached 95.5 % of the lines and 95.6 % of
+  the branches, but ``frer`` (89.5 % of its branches) and the functions of
+  ``rtl/include`` (57.8 % of their lines) were below 90 %, and 9 cover
+  points of the test plan were not hit, most of them by unit tests that did
+  not run. No test was added for the holes yet.
+- The formal proofs cover the free list of ``wts_bm_free``, vector recovery
+  and the gate-list copy-back. The cell accounting of ``wts_bm`` and the
+  order of the queues of ``wts_qm`` have no proof.
 
 Failing tests and missed targets
 --------------------------------
 
-- ``wts_rx`` holds 80,041 flops at full size (Yosys ``synth -noabc`` with
-  the hierarchy kept, itemised in the implementation document), above its
-  budget of 50,000. At layout size ``make synth-rx`` gives 26,169. The holding entries, the
-  timestamp pipelines and the kept timestamps of the 24 streams are most of
-  it. Sharing one timestamp pipeline between the two streams of a port and
-  mapping the holding entries as three words instead of four are not done.
-- ``wts_tx`` holds 64,244 flops at full size, above its budget of 50,000
-  (see the flops of ``wts_tx`` in the implementation document). The output
-  beats are in the beat store, but the timestamp record queues (13,032) and
-  the beat stages (12,912) stay in flops.
-- The top-level and system tests have not been run on the beat store of
-  ``wts_tx``, only its unit tests, so the cut-through and express latencies
-  of ``top_ct_multicast``, ``top_ct_aligned`` and ``top_express_all_ports``
-  are not measured on it.
-- The top-level test of a stored broadcast while a 10 Gb/s stream runs with
-  random 8-word MAC bursts and no valid gap inside a frame (design review
-  row A3) is not written yet.
-- ``top_ct_aligned_streams`` and ``top_ct_multicast_streams`` have not been
-  run with their present stimulus (a 64-byte preemptable frame on every port
-  completing its last beat in the byte-64 cycle). An earlier version sent
-  300- and 1,000-byte preemptable frames, which ran both streams of every
-  port at line rate together, 120 Gb/s in all, and its copies were cut by
-  staging overflows and reached 80 cycles. That load is beyond the ports'
-  line rate, so it is no case of the specification.
-- ``system_linerate_65`` and its run in ``make linerate`` have not been run,
-  because the system build did not finish on the shared machine. The
-  present versions of ``top_frer_latent_reset`` (40 numbers per stream) and
-  ``top_stored_bcast_bursts`` (with its MAC burst figures) have not been run
-  either. Their earlier versions ran as the verification document gives.
+- ``wts_rx``, ``wts_tx`` and ``wts_tas`` miss their flop budgets (50,000,
+  50,000 and 7,000 a port). ``make flops-tas`` counts 11,796 flops a port at
+  layout size before mapping (47,182 in all), 4,230 of them in the close
+  tracker (see the flop count in the implementation document).
+  ``make synth-tas`` has not been run since the generators lost their fire
+  times and the preemptable start took the gates ahead, so its last figures
+  (47,514 flops, 314 ps of buffered slack) are from before these changes.
 - ``.ci/run`` is not shown to meet its budget of 60 minutes on two cores
-  with a cold compiler cache. Before the fold a cold run took 85 minutes and
-  161 minutes of CPU time. The whole switch is now built once, at ``-O1``,
-  but the tests now run with coverage, and a whole run has not been
-  measured since (see the CI run time section of the verification
-  document). The whole-switch tests with coverage used 36 minutes of CPU
-  time for 40 of their 65 tests, so the budget is probably still missed.
-- ``top_gate_list`` fails in the whole-switch build with coverage
-  (``make coverage``) with a guard-band violation: on port 9 a 207-byte
+  with a cold compiler cache. The last cold run, before the two whole-switch
+  benches were folded into one, took 85 minutes and 161 minutes of CPU time
+  (see the CI run time section of the verification document). The whole
+  switch is now built once, at ``-O1``, and ``make test`` holds 12 more
+  whole-switch tests (about 40 minutes of CPU time), and no cold run on two
+  cores has been measured since.
+- ``top_ct_aligned_streams`` fails the cut-through target. Twelve aligned
+  express frames are cut through while a 64-byte preemptable frame on every
+  port completes its last beat in the same byte-64 cycle, so all 24 streams
+  stage a beat at once. Copies leave 65 to 69 cycles after their 64th byte
+  against the target of 64 (``top_ct_multicast_streams`` and the tests
+  without the preemptable frames pass).
+- ``top_gate_list`` fails with a guard-band violation: on port 9 a 207-byte
   frame of class 2 starts at 188,360 ns, and its gate closes at 188,469 ns.
-  The same binary passes with ``+verilator+seed+2`` instead of the default
-  ``+verilator+seed+1``, which only changes the random initial values of
+  The same build passes with ``+verilator+seed+2`` instead of
+  ``+verilator+seed+1``, which changes only the random initial values of
   the state that reset leaves alone, so the start of that frame depends on
-  such state. The RTL was not opened to find it. Whether the test also
-  failed in the separate top-level build before the fold, whose random
-  initial values differed, was not checked.
-- ``.ci/run`` misses its budget of 60 minutes on two cores with a cold
-  compiler cache. A cold run under ``taskset -c 4,5`` on a shared machine
-  passed in 85 minutes and used 161 minutes of CPU time, 31 minutes of it
-  for the two whole-switch builds side by side (see the CI run time section
-  of the verification document). This is the best figure after two
-  attempts. Folding the system bench into the top-level bench, so that the
-  whole switch is built once, is not done.
-- ``wts_tas`` misses its budget of 7,000 flops a port. ``make flops-tas``
-  counts 11,796 a port at layout size before mapping (47,182 in all), 4,230
-  of them in the close tracker (see the flop count in the implementation
-  document). The event generators, the hold runs, the close tracker and the
-  guard band still hold their times as full schedule times of 78 bits, and
-  so do the next event times of the 64 stream gates of ``wts_psfp``. Holding
-  them as offsets from an anchor per port and narrowing the closes to the
-  horizon is not done. ``make synth-tas`` has not been run since the
-  generators lost their fire times and the preemptable start took the
-  predicted gates, so its last figures (47,514 flops, 314 ps of buffered
-  slack) are from before these changes.
-- The top-level schedule test of review case A4 (a 1 ms cycle with windows
-  of 900 us and 100 us under the guard-band checker, with line rate on the
-  long window) is not written yet. ``tas_gcl_long`` covers the case at the
-  unit level.
-- The read of a 64-bit counter across a carry into its high word is not
-  checked, because no counter reaches 2^32 in a simulation of practical
-  length. ``system_counter_read`` checks the low-word snapshot while the
-  high word is zero.
-
-- ``top_sched_pmac_start`` fails. A preemptable frame that becomes
-  eligible in the cycle in which its class's gate closes, or one cycle
-  later, has its first word valid in that cycle, because the start control
-  looks at the gate state two cycles before the first valid word. Frames
-  eligible 1 to 6 cycles before the close start in their eligible cycle, and
-  frames eligible 2 cycles after it wait for the gate to open again.
-- ``top_sched_map_change`` fails in its last part. A ``PORT_PREEMPT`` change
-  while a preemptable frame is held by the hold request stops both selectors
-  until that frame has ended, so the class 7 frame waiting for its opening
-  missed its whole 16 us window and was valid 7,683 cycles after the
-  opening, against the express target of 4.
-- ``top_tx_overrun`` fails. ``TX_OVERRUN`` is not built, so its reads answer
-  SLVERR. A head copy above a lowered ``CLASS_MAX_SDU`` is already discarded
-  and counted in ``QUEUE_DROP``. A late express frame that no longer fits
-  in any window of a list installed after its decision waits at the head of
-  its stream, with the frame behind it, until ``GATE_ENABLE`` is cleared,
-  instead of being discarded and counted.
+  such state. The cause has not been found.
+- ``top_tx_overrun`` fails. After ``CLASS_MAX_SDU`` is lowered to 200 bytes
+  under queued 1,000-byte frames of an express and a preemptable class on
+  port 9, the assertion ``a_express_start_entry`` of the start control
+  checker fires (an express frame started without a granted entry). The
+  test's second part, a late express frame that fits no window of a list
+  installed after its decision, is not reached. That frame waits at the
+  head of its stream until ``GATE_ENABLE`` is cleared instead of being
+  discarded and counted in ``TX_OVERRUN``, which the earlier run of the test
+  showed.
 
 Weaknesses
 ----------
-
-- The two read ports of the ``wts_tx`` beat store serve every running frame
-  in time by reasoning and by the unit tests (``tx_ptp_back_to_back`` runs
-  eight streams with the MAC ready in every cycle), not by proof. A frame
-  asks for its third beat when its first has been sent, so more than four
-  frames that need a read from one bank within the same 4 cycles can
-  underrun. Reads of one entry for several streams are served by one read.
 
 - The free-list proof covers ``wts_bm_free`` alone, at 16 cells. The split of
   held cells into used and in flight and the reference counts of ``wts_bm``
@@ -136,7 +92,6 @@ Weaknesses
 - The MAC learning queue holds 16 requests. A burst of more than 16 new
   stations in consecutive header slots, or sustained traffic in which most
   headers need a learn, loses learn requests, which ``LEARN_FAIL`` counts.
-
 - A cut-through copy is opened ahead of its dequeue only when its stream is
   idle and its queue empty at the commit. Otherwise it is read from its
   dequeue on, on its own, so a cut-through express copy that waits for its
@@ -200,26 +155,14 @@ Weaknesses
   list allows for the head to be discarded and counted in ``TX_OVERRUN``. A
   cut-through head with ``CLASS_MAX_SDU`` of 0 is planned at 1,996 bytes and
   waits in the same way under a list whose windows are all shorter.
-- The start control lets a preemptable frame start on the gate state two
-  cycles before its first word is valid, so such a frame can start up to two
-  cycles after its gate closed.
-  cleared.
 - The latest start time bounds the cycle in which the first word becomes
   valid. A MAC that then keeps ``tready`` low delays the frame further,
   because a valid word cannot be withdrawn.
-- The waiting express bytes count the words that the MAC has accepted. A MAC
-  that takes its 8-word burst ahead of the line rate makes the count up to
-  64 bytes smaller than the bytes still to go out, so a following frame can
-  be planned too early, miss its latest start and wait (counted in
-  ``LATE_FRAMES``). This is found by reasoning and has not been measured.
 - A class that a map change moves to the other stream, and every class of a
   stream that loses one, waits until the losing stream has ended its frames,
   so after preemption stops the preemptable classes wait for a suspended
-  frame to end. Express classes that stay express go on (``egress_map_change``).
-  cycles after its gate closed (``top_sched_pmac_start``).
-- The latest start time bounds the cycle in which the first word becomes
-  valid. A MAC that then keeps ``tready`` low delays the frame further,
-  because a valid word cannot be withdrawn.
+  frame to end. Express classes that stay express go on (``egress_map_change``,
+  ``top_sched_map_change``).
 - The waiting express bytes count the words that the MAC has accepted. Under
   a MAC that takes its 8-word burst ahead of the line rate,
   ``top_sched_mac_burst`` measures the count up to 88 bytes below the bytes
@@ -230,10 +173,6 @@ Weaknesses
   before. The guard band holds at the MAC interface, but on the wire of a MAC
   that stays 8 words behind its interface 15 of the 151 frames ended after
   their gate closed, by up to 423 ns at 1 Gb/s.
-- A class map change (verify status or ``PORT_PREEMPT``) while a preemptable
-  frame is suspended stops both selectors of the port until that frame has
-  ended, because the map is only taken on an idle port
-  (``top_sched_map_change``).
 - ``wts_guard_band_chk`` does not judge an express frame that started before
   a time step, while the gates are held after one, or while ``gate_state``
   differs from the test's gate model (a list switched off by a register
@@ -242,34 +181,12 @@ Weaknesses
   ``ADMIN_BASE_SEC_LO`` = time / 2,000,000 and ``ADMIN_BASE_NS`` = time mod
   2,000,000, which is right only for base times below 2 ms. The tests that use
   it stay below that.
-
-- The receive staging of ``wts_rx`` holds a stream's waiting beats in flops
-  until the shared write port takes them, three per stream. That no stream
-  overflows at line rate is reasoned from the write order (two beats held
-  first, then express, then preemptable) and shown by ``rx_unit``, not
-  proved. Traffic above line rate overflows it within a few beats, so
-  ``rx_unit`` sends its aligned and express bursts at 10 Gb/s instead of a
-  word in every cycle on every stream as it did with the flop staging.
-- ``top_ct_aligned`` leaves its last copy 62 cycles after its 64th byte,
-  6 cycles later than with the flop staging, and ``top_ct_multicast`` 60
-  cycles from port 8 (58 before). The header token leaves one cycle later
-  because its two RAM rows are read one per cycle. The other cycles of
-  ``top_ct_aligned`` have not been traced, and its margin to 64 cycles is 2.
-- The top-level case with all 24 streams completing a beat in the byte-64
-  cycle and the ``make linerate`` run with 65-byte frames on every port,
-  which cover review findings A1 and A2, are not in this tree and were not
-  run against the RAM staging of ``wts_rx``. ``system_linerate`` and
-  ``system_ct_walker`` have not been run against it either, because the
-  whole-switch system build did not finish in the time available.
 - A counter read takes its engine's RAM port for one cycle, and the engine
   catches up only in a cycle without an event. Runts at line rate on every
   port reach 0.93 receive events per cycle, so a master that reads one
   receive counter engine back to back (one read in 8 cycles in ``csr_unit``)
   for more than about 150 cycles of such traffic overflows its event FIFO
   and loses counts. This is reasoned from the rates and is not run.
-- ``LATENT_RESET`` is checked event by event against the model in the unit
-  recovery tests (``hdr_frer_latent`` and the other ``hdr_frer`` tests), but
-  no top-level test reads the counter yet.
 - While a stream identification or MAC table command waits, the management
   slot takes one header slot in 16, so the header slots carry at most 15/32
   headers per cycle, and it adds up to 2 cycles to the header slot wait of a
@@ -318,20 +235,10 @@ Weaknesses
   than bytes, so it reads up to about 2 % above 100.
 - ``top_sched_pools`` runs for about 80 seconds and ``top_aging`` for about
   two and a half minutes, longer than most top-level tests. ``top_aging``
-  runs in ``make test-long`` only. ``top_sched_random`` runs for about
-  370,000 cycles, which took 125 to 140 seconds on a loaded machine.
-- ``top_sched_random`` runs one fixed seed. Under its load the express
-  stream of a port is seldom idle, so its liveness check judges only about 8
-  to 30 % of the queued copies. Liveness is not judged from a change request
-  until 1,000 ns after the change time, so switchovers are not checked for
-  starvation, and the test reports ``LATE_FRAMES`` without failing on it.
   runs in ``make test-long`` only. ``top_sched_random`` and each of its
   seeds run for about 370,000 cycles, which took 125 to 440 seconds on a
   loaded machine, and ``top_sched_long_cycle`` runs for about 490,000 cycles
-  (475 to 550 seconds). The two further seeds of ``top_sched_random`` and the
-  six release tests of the schedule add about 37 minutes of CPU time to
-  ``make test`` on a loaded machine, which the CI budget above does not
-  include.
+  (475 to 550 seconds).
 - The liveness check of ``top_sched_random`` judges every express copy at
   the free points of its stream, but it does not judge the order of classes
   on a busy stream, because the testbench does not see the grants, and it
@@ -341,19 +248,6 @@ Weaknesses
   reads ``CHANGE_KNOWN``. A copy is only checked where it fits with the
   margin, which 12 to 89 % of the express copies of a port did at some free
   point in the seeds run so far.
-- By reasoning, not shown by a test: an express prefetch released after its
-  choice changed but before its dequeue may be counted twice in a window of
-  about 2 cycles, and a copy opened in the cycle after its own copy was
-  dequeued on the port's other stream (a class map change) stays held until
-  the next dequeue on that stream. ``top_sched_prefetch_change`` places the
-  last ingress word of the class 6 frame from 111 to 15 cycles before an
-  opening. The class 6 frame went first at 87 openings and the prefetched
-  class 5 frame at 10, the order changing between 25 and 24 cycles, so the
-  arrivals pass through the cycles around the release. ``top_sched_map_change``
-  changes the class map at every offset from 20 to 99 cycles after a
-  frame's last ingress word on both streams. Both pass, but neither can see
-  the dequeue cycle from the ports, so neither shows that the 2-cycle window
-  of the fault was hit.
 - The prefetch descriptor ``qm_pf_desc`` of ``wts_qm`` still passes a
   96-to-1 multiplexer indexed by the prefetch grant. It has about 1.3 ns of
   margin at layout size (``make synth-qm``) and is not timed at full size.

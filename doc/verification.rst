@@ -220,8 +220,8 @@ the checker prints at the end of the run, in these cases:
 - the frame started before a time step that replaced the model.
 
 The invariant exempts preemptable frames. For each of them the checker only
-asks that the gate of its class was open on ``gate_state`` two cycles before
-its first word was valid.
+asks that the gate of its class was open on ``gate_state`` in the cycle in
+which its first word became valid.
 
 Express liveness
 ~~~~~~~~~~~~~~~~

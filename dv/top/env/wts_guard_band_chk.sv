@@ -66,22 +66,22 @@ module wts_guard_band_chk #(
     if (copy.seen == null) return;
     first = copy.seen.valid_cycle;
 
-    // A preemptable frame starts on a gate that was open two cycles before its first word
+    // A preemptable frame has its first word valid on an open gate
     if (copy.seen.stream % 2 != 0) begin
-      slot = int'((first - 2) % HISTORY);
-      if (history_cycle[slot] != first - 2) begin
+      slot = int'(first % HISTORY);
+      if (history_cycle[slot] != first) begin
         check(0, $sformatf(
               "guard band: port %0d frame %0d, cycle %0d no longer recorded",
               p,
               copy.frame_id,
-              first - 2
+              first
               ));
       end else begin
         preemptable++;
         if (!history_gates[slot][8*p+copy.tc]) begin
           violations++;
           check(0, $sformatf(
-                "guard band: port %0d preemptable frame %0d of class %0d valid in cycle %0d, its gate closed two cycles before",
+                "guard band: port %0d preemptable frame %0d of class %0d valid in cycle %0d on its closed gate",
                 p,
                 copy.frame_id,
                 copy.tc,

@@ -133,14 +133,15 @@
                        compared, mismatches));
     endtask
 
-    // Every copy of a class left while its gate was open shortly before its first word
+    // Every copy of a class left while its gate was open shortly before or in the cycle of its
+    // first word
     task check_closed_classes(input int p, input int window, input string what);
       int checked = 0;
       foreach (board.matched[i]) begin
         wts_copy copy = board.matched[i];
         bit open = 0;
         if (copy.port != p || copy.seen == null) continue;
-        for (longint c = copy.seen.valid_cycle - window; c < copy.seen.valid_cycle; c++) begin
+        for (longint c = copy.seen.valid_cycle - window; c <= copy.seen.valid_cycle; c++) begin
           if (time_log.gates_at.exists(c) && time_log.gates_at[c][8*p+copy.tc]) open = 1;
         end
         checked++;
@@ -165,7 +166,7 @@
         length = ingress.data.size();
         if (length + FCS_BYTES < 64) length = 60;
         duration = longint'($ceil(real'(length + FCS_BYTES + WIRE_OVERHEAD) * ns_per_byte));
-        for (longint c = copy.seen.valid_cycle - window; c < copy.seen.valid_cycle; c++) begin
+        for (longint c = copy.seen.valid_cycle - window; c <= copy.seen.valid_cycle; c++) begin
           longint at;
           if (!time_log.gates_at.exists(c) || !time_log.gates_at[c][8*p+tc]) continue;
           at = time_log.nanoseconds(c);
