@@ -433,3 +433,82 @@ modules stay off the shared netlist list of ``syn/share.tcl``
 ``wts_tas_start`` at one netlist made the check pass of the flattening
 synthesis fail an internal Yosys assertion. The present RTL, with the close
 tracker, has not been synthesized at full size.
+
+Layout
+------
+
+``make pnr`` takes each unit through the OpenROAD flow on ASAP7, from the
+floorplan to the final report, with the same ``syn/config.mk`` and
+``syn/constraint.sdc`` as synthesis. The switch is not laid out in one
+piece. Its layout build (4 ports, 1,024 cells) is far beyond the 40,000
+cells that the flow routes in a few hours on one machine, and the receive
+and transmit units alone exceed that size, so every unit is laid out on its
+own. ``make pnr-UNIT`` runs one unit in ``build/pnr/UNIT``. A unit takes the
+layout parameters unless ``syn/pnr.mk`` gives it a reduced size of its own
+parameters.
+
+.. list-table:: Unit sizes for layout
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Core utilization
+   * - ``wts_bm``
+     - 2 ports, 512 cells (reduced)
+     - 25 %
+   * - ``wts_prs``, ``wts_csr``
+     - layout parameters
+     - 25 %
+   * - every other unit
+     - layout parameters
+     - 40 %
+
+The flow runs at both corners (``CORNERS = WC BC``) and repairs setup and
+hold time at both. After the flow, ``syn/pnr_report.tcl`` reads the final
+database with the extracted parasitics and writes ``build/pnr/UNIT/pnr.txt``
+with the cells, macros, area, utilization, unrouted nets and the worst setup
+and hold slack of each corner. ``scripts/pnr_summary`` prints one line per
+unit from these files and the router's DRC report. It fails when a file or a
+figure is missing, a line cannot be read, a net is unrouted, the router left
+a DRC violation, or a slack is negative.
+
+Layout times the reset input like any other input, because the resizer
+builds its tree. The port delays are referred to the clock pin of one
+register of the unit (``-reference_pin``). The neighbouring unit launches
+and captures on the same clock tree, so a delay referred to the clock port
+would charge the whole insertion delay of the tree to every input hold
+check and every output setup check. With delays referred to the port,
+``wts_frer`` failed hold repair on its registered inputs by 281 ps and ran
+out of buffers.
+
+.. list-table:: Layout results, ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Routed
+   * - ``wts_pre``
+     - 318
+     - 0
+     - 31.4
+     - 61.5 %
+     - 1,937.0
+     - 116.1
+     - 2,017.2
+     - 55.4
+     - 0
+     - yes
+
+The other units have not been laid out with the present constraints. A run
+of ``wts_ptp`` with the port delays still referred to the clock port routed
+with no DRC violation and positive slack at both corners (834 ps setup at
+WC, 18.7 ps hold at BC) in 134 minutes on a shared machine. It is left out
+of the table because the constraints changed after it.
