@@ -148,11 +148,12 @@ If lines were added or removed above a row since the draw, the runner finds
 the old text elsewhere in the file, as long as it occurs exactly once, and
 reports the line it used. The ``line`` column keeps the drawn number.
 
-Each simulation gets five times the duration of its unchanged run plus 120
-seconds. A mutant can run much longer than the unchanged run before the
+Each simulation gets fifteen times the duration of its unchanged run plus
+300 seconds. A mutant can run much longer than the unchanged run before the
 bench's own watchdog ends it, more so because mutants are built at ``-O0``.
-In a CI run on six busy cores, ``M14`` ran past the earlier limit of three
-times plus 30 seconds, which counts as a failure and not as a kill.
+On a busy machine ``M02`` and ``M14`` ran 9 times as long as their unchanged
+runs before the watchdog killed them, past the earlier limit of five times
+plus 120 seconds, which counts as a failure and not as a kill.
 
 .. list-table:: Outcomes
    :header-rows: 1
