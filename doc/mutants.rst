@@ -606,15 +606,15 @@ test fails for another reason, or passes, fails the run.
      - fired
    * - C04
      - ``rtl/tas/wts_tas_track.v``
-     - ``passed_q[c] <= now_time >= ctx_close_q[c];``
-     - ``passed_q[c] <= lead_time >= ctx_close_q[c];``
+     - ``passed_q[c] <= close_passed(now_off[...], ...``
+     - ``passed_q[c] <= close_passed(lead_off[...], ...``
      - ``tas_gcl``
      - ``a_close_held_until_passed``
      - fired
    * - C05
      - ``rtl/tas/wts_tas_track.v``
-     - ``report_q[c] <= (ctx_pending_q[c] || ...``
-     - ``report_q[c] <= !ctx_open_q[c] ? ...``
+     - ``if (ctx_pending_q[c] || !ctx_open_q[c]) begin``
+     - ``if (!ctx_open_q[c]) begin``
      - ``tas_gcl``
      - ``a_close_announced``
      - fired

@@ -59,6 +59,7 @@ rtl/tas/wts_tas_start.v
 rtl/tas/wts_tas_track.v
 rtl/tas/wts_tas_regs.v
 rtl/tas/wts_tas_scan.v
+rtl/tas/wts_tas_offset.v
 rtl/tas/wts_tas_sel.v
 rtl/pre/wts_pre.v
 rtl/tx/wts_tx.v

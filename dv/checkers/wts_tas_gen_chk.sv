@@ -8,8 +8,10 @@ module wts_tas_gen_chk (
     input logic [3:0] slot_valid_q,
     input logic [1:0] slot_tail_q,
     input logic [1:0] slot_last,
-    input logic [77:0] gen_event_time_q,
-    input logic [77:0] last_time,
+    input logic [35:0] gen_event_time_q,
+    input logic [35:0] last_time,
+    input logic trim_step,
+    input logic [1:0] last_kind,
     input logic [2:0] pop_count,
     input logic [3:0] due,
     input logic [1:0] slot_head_q,
@@ -27,10 +29,18 @@ module wts_tas_gen_chk (
   assert property (gen_state_q == G_DATA && !flush |-> !slot_valid_q[slot_tail_q])
   else $error("wts_tas_gen: event written over a waiting one");
 
+  // Offsets compare through the sign of their difference
+  wire [35:0] order_difference = gen_event_time_q - last_time;
+
   a_time_order :
   assert property (gen_state_q == G_DATA && !flush && slot_valid_q[slot_last] |->
-                   gen_event_time_q >= last_time)
+                   !order_difference[35])
   else $error("wts_tas_gen: event earlier than the one before it");
+
+  // A trim restores the cycle end only of entry and cycle events
+  a_trim_no_change :
+  assert property (trim_step |-> last_kind != 2'd2)
+  else $error("wts_tas_gen: trim dropped a change event");
 
   // Due events leave from the head in order
   a_pop_in_order :
@@ -53,6 +63,8 @@ bind wts_tas_gen wts_tas_gen_chk u_wts_tas_gen_chk (
     .slot_last(slot_last),
     .gen_event_time_q(gen_event_time_q),
     .last_time(slot_time_q[slot_last]),
+    .trim_step(trim_step),
+    .last_kind(slot_kind_q[slot_last]),
     .pop_count(pop_count),
     .due(due),
     .slot_head_q(slot_head_q),

@@ -86,6 +86,21 @@ localparam integer WTS_TAS_NS_W = 30;
 localparam integer WTS_TAS_SEC_W = 48;
 localparam [29:0] WTS_TAS_NS_PER_SEC = 30'd1000000000;
 
+// Schedule offset: nanoseconds on a count of the lead time that wraps at
+// 2^36. Two offsets compare through the sign of their difference, which is
+// exact while they lie less than 2^35 ns apart.
+localparam integer WTS_TAS_OFF_W = 36;
+// A change time this far ahead of the lead time or more is not yet given to
+// the event generators
+localparam integer WTS_TAS_NEAR_W = 20;
+// Held and reported closes lie within the horizon of the present, so they
+// keep only the low bits of their offset. A report also says whether its close
+// has passed or lies at or beyond the horizon.
+localparam integer WTS_TAS_CLOSE_W = 18;
+localparam integer WTS_TAS_REPORT_W = WTS_TAS_CLOSE_W + 2;
+localparam integer WTS_TAS_REPORT_PAST = WTS_TAS_CLOSE_W;
+localparam integer WTS_TAS_REPORT_BEYOND = WTS_TAS_CLOSE_W + 1;
+
 // Schedule limits in ns
 localparam [31:0] WTS_TAS_SETUP_NS = 32'd2000;
 localparam [31:0] WTS_TAS_MIN_INTERVAL = 32'd64;
@@ -102,8 +117,9 @@ localparam [1:0] WTS_TAS_EVENT_CHANGE = 2'd2;
 // Cycles from lookahead decision to tas_gate_state
 localparam integer WTS_TAS_OUT_DELAY = 3;
 // The hold request leaves one cycle ahead of the gates, because wts_pre
-// registers it once more on its way to mac_hold_req
-localparam integer WTS_TAS_HOLD_DELAY = 2;
+// registers it once more on its way to mac_hold_req, and the hold runs walk
+// one cycle behind the lead time
+localparam integer WTS_TAS_HOLD_DELAY = 1;
 localparam integer WTS_TAS_ADVANCE_W = 16;
 
 // Guard band

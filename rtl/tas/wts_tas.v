@@ -146,7 +146,7 @@ module wts_tas (
   wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_guard_room_ok;
   wire [NUM_PORTS*WTS_NUM_TC*WTS_TAS_ROOM_W-1:0] tas_guard_limit;
   wire [NUM_PORTS-1:0] tas_close_valid;
-  wire [NUM_PORTS*WTS_NUM_TC*WTS_TAS_TIME_W-1:0] tas_close_time;
+  wire [NUM_PORTS*WTS_NUM_TC*WTS_TAS_REPORT_W-1:0] tas_close_report;
   wire [NUM_PORTS-1:0] tas_next_valid;
   wire [NUM_PORTS*WTS_TAS_NS_W-1:0] tas_next_ns;
   wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_event_gates;
@@ -367,23 +367,49 @@ module wts_tas (
   assign tas_lead_lin = lin_lead_q;
   assign tas_time_lin = lin_delay_q[WTS_TAS_LIN_LEAD-1];
 
-  // Distributed time of the decision cycle, delayed to the guard band's first stage
-  reg [WTS_TAS_TIME_W-1:0] guard_time_s1;
-  reg [WTS_TAS_TIME_W-1:0] guard_time_s2;
-  reg [WTS_TAS_TIME_W-1:0] guard_time_s3;
-  reg [ WTS_TAS_SEC_W-1:0] guard_sec_next_s3;
+  // Lead time as a schedule offset. A wrap of the nanoseconds into the next
+  // second adds 10^9, so a step moves the offset by an arbitrary amount, which
+  // is harmless because every port re-anchors its schedule after a step. The
+  // sums with and without the wrap are formed in parallel.
+  localparam [WTS_TAS_OFF_W-1:0] OFF_PER_SEC = {
+    {(WTS_TAS_OFF_W - WTS_TAS_NS_W) {1'b0}}, WTS_TAS_NS_PER_SEC
+  };
+  reg [WTS_TAS_OFF_W-1:0] off_base_q;
+  reg [WTS_TAS_OFF_W-1:0] off_base_next_q;
+  reg [WTS_TAS_OFF_W-1:0] off_lead_q;
+  wire [WTS_TAS_NS_W-1:0] off_early_ns = ptp_lead_time[WTS_TIME_NS_LSB+:WTS_TAS_NS_W];
+  wire off_wrap = off_early_ns < tas_lead_q[WTS_TAS_NS_W-1:0];
+  wire [WTS_TAS_OFF_W-1:0] off_early_wide = {{(WTS_TAS_OFF_W - WTS_TAS_NS_W) {1'b0}}, off_early_ns};
+  wire [WTS_TAS_OFF_W-1:0] off_plain = off_base_q + off_early_wide;
+  wire [WTS_TAS_OFF_W-1:0] off_wrapped = off_base_next_q + off_early_wide;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      guard_time_s1 <= {WTS_TAS_TIME_W{1'b0}};
-      guard_time_s2 <= {WTS_TAS_TIME_W{1'b0}};
-      guard_time_s3 <= {WTS_TAS_TIME_W{1'b0}};
-      guard_sec_next_s3 <= {WTS_TAS_SEC_W{1'b0}};
+      off_base_q <= {WTS_TAS_OFF_W{1'b0}};
+      off_base_next_q <= OFF_PER_SEC;
+      off_lead_q <= {WTS_TAS_OFF_W{1'b0}};
     end else begin
-      guard_time_s1 <= tas_lead_q;
-      guard_time_s2 <= guard_time_s1;
-      guard_time_s3 <= guard_time_s2;
-      guard_sec_next_s3 <= guard_time_s2[WTS_TAS_NS_W+:WTS_TAS_SEC_W] + 1'b1;
+      off_base_q <= off_wrap ? off_base_next_q : off_base_q;
+      off_base_next_q <= off_base_q + OFF_PER_SEC;
+      off_lead_q <= off_wrap ? off_wrapped : off_plain;
+    end
+  end
+
+  // Offsets of the distributed time of the decision cycle, delayed to the
+  // guard band's first stage
+  reg [WTS_TAS_OFF_W-1:0] guard_off_s1;
+  reg [WTS_TAS_OFF_W-1:0] guard_off_s2;
+  reg [WTS_TAS_OFF_W-1:0] guard_off_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_off_s1 <= {WTS_TAS_OFF_W{1'b0}};
+      guard_off_s2 <= {WTS_TAS_OFF_W{1'b0}};
+      guard_off_s3 <= {WTS_TAS_OFF_W{1'b0}};
+    end else begin
+      guard_off_s1 <= off_lead_q;
+      guard_off_s2 <= guard_off_s1;
+      guard_off_s3 <= guard_off_s2;
     end
   end
 
@@ -436,12 +462,10 @@ module wts_tas (
           .clk(clk),
           .rst_n(rst_n),
           .lead_time(tas_lead_q),
-          .lead_early({
-            ptp_lead_time[WTS_TIME_SEC_LSB+:WTS_TAS_SEC_W],
-            ptp_lead_time[WTS_TIME_NS_LSB+:WTS_TAS_NS_W]
-          }),
+          .lead_off(off_lead_q),
+          .lead_off_prev(guard_off_s1),
           .lead_step(tas_lead_step_q),
-          .guard_time(guard_time_s3),
+          .guard_off(guard_off_s3),
           .admin_enable(admin_enable[p]),
           .admin_gates(admin_gates[p*WTS_NUM_TC+:WTS_NUM_TC]),
           .admin_len(admin_len[p*WTS_TAS_LIST_LEN_W+:WTS_TAS_LIST_LEN_W]),
@@ -475,7 +499,7 @@ module wts_tas (
           .guard_on(tas_guard_on[p]),
           .never_close(tas_never_close[p*WTS_NUM_TC+:WTS_NUM_TC]),
           .close_valid(tas_close_valid[p]),
-          .close_time(tas_close_time[p*WTS_NUM_TC*WTS_TAS_TIME_W+:WTS_NUM_TC*WTS_TAS_TIME_W]),
+          .close_report(tas_close_report[p*WTS_NUM_TC*WTS_TAS_REPORT_W+:WTS_NUM_TC*WTS_TAS_REPORT_W]),
           .next_valid(tas_next_valid[p]),
           .next_ns(tas_next_ns[p*WTS_TAS_NS_W+:WTS_TAS_NS_W]),
           .next_gates(tas_event_gates[p*WTS_NUM_TC+:WTS_NUM_TC]),
@@ -494,13 +518,12 @@ module wts_tas (
       wts_tas_guard u_guard (
           .clk(clk),
           .rst_n(rst_n),
-          .now_time(guard_time_s3),
-          .now_sec_next(guard_sec_next_s3),
+          .now_off(guard_off_s3[WTS_TAS_CLOSE_W-1:0]),
           .speed(csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W]),
           .guard_on(tas_guard_on[p]),
           .never_close(tas_never_close[p*WTS_NUM_TC+:WTS_NUM_TC]),
           .close_valid(tas_close_valid[p]),
-          .close_time(tas_close_time[p*WTS_NUM_TC*WTS_TAS_TIME_W+:WTS_NUM_TC*WTS_TAS_TIME_W]),
+          .close_report(tas_close_report[p*WTS_NUM_TC*WTS_TAS_REPORT_W+:WTS_NUM_TC*WTS_TAS_REPORT_W]),
           .guard_active(tas_guard_active[p]),
           .room_ok(tas_guard_room_ok[p*WTS_NUM_TC+:WTS_NUM_TC]),
           .room_limit(tas_guard_limit[p*WTS_NUM_TC*WTS_TAS_ROOM_W+:WTS_NUM_TC*WTS_TAS_ROOM_W])

@@ -4,9 +4,10 @@ module wts_tas_gcl (
     clk,
     rst_n,
     lead_time,
-    lead_early,
+    lead_off,
+    lead_off_prev,
     lead_step,
-    guard_time,
+    guard_off,
     admin_enable,
     admin_gates,
     admin_len,
@@ -40,7 +41,7 @@ module wts_tas_gcl (
     guard_on,
     never_close,
     close_valid,
-    close_time,
+    close_report,
     next_valid,
     next_ns,
     next_gates,
@@ -70,15 +71,18 @@ module wts_tas_gcl (
   localparam [WTS_TAS_LIST_LEN_W-1:0] MAX_LEN = LIST_DEPTH[WTS_TAS_LIST_LEN_W-1:0];
   localparam integer DELAY = WTS_TAS_OUT_DELAY;
   localparam integer HOLD_DELAY = WTS_TAS_HOLD_DELAY;
+  localparam integer OFF_W = WTS_TAS_OFF_W;
+  localparam [2:0] CONVERT_WAIT = 3'd4;
   // The lead register of wts_tas comes first
   localparam integer STEP_DELAY = WTS_PTP_LEAD - 1;
 
   input wire clk;
   input wire rst_n;
   input wire [WTS_TAS_TIME_W-1:0] lead_time;
-  input wire [WTS_TAS_TIME_W-1:0] lead_early;
+  input wire [OFF_W-1:0] lead_off;
+  input wire [OFF_W-1:0] lead_off_prev;
   input wire lead_step;
-  input wire [WTS_TAS_TIME_W-1:0] guard_time;
+  input wire [OFF_W-1:0] guard_off;
   input wire admin_enable;
   input wire [WTS_NUM_TC-1:0] admin_gates;
   input wire [WTS_TAS_LIST_LEN_W-1:0] admin_len;
@@ -112,7 +116,7 @@ module wts_tas_gcl (
   output wire guard_on;
   output wire [WTS_NUM_TC-1:0] never_close;
   output wire close_valid;
-  output wire [WTS_NUM_TC*WTS_TAS_TIME_W-1:0] close_time;
+  output wire [WTS_NUM_TC*WTS_TAS_REPORT_W-1:0] close_report;
   output wire next_valid;
   output wire [WTS_TAS_NS_W-1:0] next_ns;
   output wire [WTS_NUM_TC-1:0] next_gates;
@@ -148,8 +152,27 @@ module wts_tas_gcl (
   reg job_stale_q;
   reg judge_wait_q;
   reg judge_busy_q;
-  reg change_arm_q;
   reg step_q;
+
+  // Change and skip times as offsets. The tracker takes the change once both
+  // are converted, the event generators once the skip point comes within
+  // 2^20 ns, and until then every walk lies before the skip point.
+  reg [OFF_W-1:0] change_off_q;
+  reg [OFF_W-1:0] skip_off_q;
+  reg change_ok_q;
+  reg skip_ok_q;
+  reg skip_near_q;
+  reg convert_busy_q;
+  reg convert_skip_q;
+  reg [1:0] convert_line_q;
+  reg [2:0] convert_wait_q;
+  reg track_armed_q;
+  reg gens_armed_q;
+  reg arm_track_q;
+  reg arm_gens_q;
+  wire [OFF_W-1:0] convert_off;
+  wire convert_valid;
+  wire convert_near;
 
   // Signalled time step, delayed to the distributed time
   reg [STEP_DELAY-1:0] step_line_q;
@@ -225,9 +248,9 @@ module wts_tas_gcl (
   // The hold request comes from wts_tas_hold, not from this generator
   /* verilator lint_off UNUSEDSIGNAL */
   wire gate_hold_set;
-  wire [WTS_TAS_TIME_W-1:0] gate_hold_set_time;
+  wire [WTS_TAS_CLOSE_W-1:0] gate_hold_set_time;
   wire gate_hold_clear;
-  wire [WTS_TAS_TIME_W-1:0] gate_hold_clear_time;
+  wire [WTS_TAS_CLOSE_W-1:0] gate_hold_clear_time;
   /* verilator lint_on UNUSEDSIGNAL */
   wire scan_rd_req;
   wire [WTS_TAS_RAM_ADDR_W-1:0] scan_rd_addr;
@@ -341,11 +364,11 @@ module wts_tas_gcl (
   wts_tas_gen u_gen (
       .clk(clk),
       .rst_n(rst_n),
-      .lead_time(lead_time),
+      .lead_off(lead_off),
       .flush(step_now || enable_fall),
-      .change_arm(change_arm_q),
-      .change_time(pend_change_q),
-      .change_skip(pend_skip_q),
+      .change_arm(arm_gens_q),
+      .change_time(change_off_q),
+      .change_skip(skip_off_q),
       .change_bank(pend_bank_q),
       .change_len(pend_len_q),
       .change_cycle(pend_cycle_q),
@@ -368,12 +391,12 @@ module wts_tas_gcl (
   wts_tas_hold u_hold (
       .clk(clk),
       .rst_n(rst_n),
-      .lead_early(lead_early),
+      .lead_off(lead_off),
       .admin_enable(admin_enable),
       .flush(step_now || enable_fall),
-      .change_arm(change_arm_q),
-      .change_time(pend_change_q),
-      .change_skip(pend_skip_q),
+      .change_arm(arm_gens_q),
+      .change_time(change_off_q),
+      .change_skip(skip_off_q),
       .change_bank(pend_bank_q),
       .change_len(pend_len_q),
       .change_cycle(pend_cycle_q),
@@ -407,23 +430,36 @@ module wts_tas_gcl (
   wts_tas_track u_track (
       .clk(clk),
       .rst_n(rst_n),
-      .lead_time(lead_time),
-      .now_time(guard_time),
+      .lead_off(lead_off),
+      .now_off(guard_off),
       .flush(step_now || enable_fall),
       .restart(change_start),
-      .change_arm(change_arm_q),
-      .change_time(pend_change_q),
-      .change_skip(pend_skip_q),
+      .change_arm(arm_track_q),
+      .change_time(change_off_q),
+      .change_skip(skip_off_q),
       .change_bank(pend_bank_q),
       .change_len(pend_len_q),
       .change_cycle(pend_cycle_q),
+      .change_far(!gens_armed_q),
       .never_close(never_close_q),
       .ram_grant(track_grant),
       .ram_rd_data(ram_rdata),
       .ram_rd_req(track_rd_req),
       .ram_rd_addr(track_rd_addr),
       .close_valid(track_valid),
-      .close_time(close_time)
+      .close_report(close_report)
+  );
+
+  // Convert the change and the skip time in turn
+  wts_tas_offset u_offset (
+      .clk(clk),
+      .rst_n(rst_n),
+      .time_full(convert_skip_q ? pend_skip_q : pend_change_q),
+      .lead_time(lead_time),
+      .lead_off_prev(lead_off_prev),
+      .off(convert_off),
+      .valid(convert_valid),
+      .near(convert_near)
   );
 
   // Clear both banks after reset
@@ -448,6 +484,13 @@ module wts_tas_gcl (
     end
   end
 
+  // Arm the tracker once both offsets are converted, and the generators once
+  // the skip point is near
+  wire convert_drop = change_start || step_now || step_q || enable_fall;
+  wire arm_track = convert_busy_q && (convert_wait_q == 3'd0) && !track_armed_q;
+  wire arm_gens = convert_busy_q && (convert_wait_q == 3'd0) && change_ok_q && skip_ok_q &&
+      skip_near_q;
+
   // Change requests, divider jobs and the switchover
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -460,7 +503,6 @@ module wts_tas_gcl (
       job_stale_q <= 1'b0;
       judge_wait_q <= 1'b0;
       judge_busy_q <= 1'b0;
-      change_arm_q <= 1'b0;
       step_q <= 1'b0;
       oper_valid_q <= 1'b0;
       oper_bank_q <= 1'b0;
@@ -473,7 +515,6 @@ module wts_tas_gcl (
       enable_q <= 1'b0;
     end else begin
       enable_q <= admin_enable;
-      change_arm_q <= 1'b0;
       irq_error_q <= change_refused || past_error;
       step_q <= step_now;
       if (change_refused || past_error) begin
@@ -495,9 +536,8 @@ module wts_tas_gcl (
           job_req_q <= 1'b1;
         end
       end
-      if (result_use) begin
+      if (arm_track) begin
         pend_known_q <= 1'b1;
-        change_arm_q <= 1'b1;
       end
 
       // New configuration from the admin registers
@@ -581,6 +621,68 @@ module wts_tas_gcl (
       pend_change_q <= {WTS_TAS_TIME_W{1'b0}};
     end else if (result_use) begin
       pend_change_q <= result_change;
+    end
+  end
+
+  // Convert until the generators are armed
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      convert_busy_q <= 1'b0;
+      convert_skip_q <= 1'b0;
+      convert_line_q <= 2'b00;
+      convert_wait_q <= 3'd0;
+      track_armed_q <= 1'b0;
+      gens_armed_q <= 1'b0;
+      arm_track_q <= 1'b0;
+      arm_gens_q <= 1'b0;
+      change_ok_q <= 1'b0;
+      skip_ok_q <= 1'b0;
+      skip_near_q <= 1'b0;
+    end else begin
+      convert_skip_q <= !convert_skip_q;
+      convert_line_q <= {convert_line_q[0], convert_skip_q};
+      arm_track_q <= arm_track && !convert_drop;
+      arm_gens_q <= arm_gens && !convert_drop;
+      if (convert_wait_q != 3'd0) begin
+        convert_wait_q <= convert_wait_q - 1'b1;
+      end
+      if (arm_track) begin
+        track_armed_q <= 1'b1;
+      end
+      if (arm_gens) begin
+        gens_armed_q   <= 1'b1;
+        convert_busy_q <= 1'b0;
+      end
+      if (convert_busy_q && (convert_wait_q <= 3'd2)) begin
+        if (convert_line_q[1]) begin
+          skip_ok_q   <= convert_valid;
+          skip_near_q <= convert_near;
+        end else begin
+          change_ok_q <= convert_valid;
+        end
+      end
+      if (result_use) begin
+        convert_busy_q <= 1'b1;
+        convert_wait_q <= CONVERT_WAIT;
+        track_armed_q  <= 1'b0;
+        gens_armed_q   <= 1'b0;
+      end
+      if (convert_drop) begin
+        convert_busy_q <= 1'b0;
+        track_armed_q  <= 1'b0;
+        gens_armed_q   <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (convert_busy_q && (convert_wait_q <= 3'd2)) begin
+      if (convert_line_q[1]) begin
+        skip_off_q <= convert_off;
+      end else begin
+        change_off_q <= convert_off;
+      end
     end
   end
 
@@ -746,12 +848,17 @@ module wts_tas_gcl (
   end
 
   // Delay the hold request to the distributed time
+  integer hold_stage;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       delay_hold_q   <= {HOLD_DELAY{1'b0}};
       out_hold_req_q <= 1'b0;
     end else begin
-      delay_hold_q   <= {delay_hold_q[HOLD_DELAY-2:0], lead_hold};
+      delay_hold_q[0] <= lead_hold;
+      for (hold_stage = 1; hold_stage < HOLD_DELAY; hold_stage = hold_stage + 1) begin
+        delay_hold_q[hold_stage] <= delay_hold_q[hold_stage-1];
+      end
       out_hold_req_q <= delay_hold_q[HOLD_DELAY-1];
     end
   end

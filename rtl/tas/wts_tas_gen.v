@@ -3,7 +3,7 @@
 module wts_tas_gen (
     clk,
     rst_n,
-    lead_time,
+    lead_off,
     flush,
     change_arm,
     change_time,
@@ -29,7 +29,6 @@ module wts_tas_gen (
 
   `include "wts_defs.vh"
   `include "wts_tas.vh"
-  `include "wts_tas_time.vh"
 
   localparam integer INDEX_W = WTS_TAS_ENTRY_INDEX_W;
   localparam integer STATE_W = 3;
@@ -39,18 +38,18 @@ module wts_tas_gen (
   localparam [2:0] G_ADD = 3'd3;
   localparam [2:0] G_NORM = 3'd4;
   localparam [2:0] G_TRIM = 3'd5;
-  localparam integer NS_SUM_W = WTS_TAS_NS_SUM_W;
-  localparam integer SEC_LSB = WTS_TAS_NS_W;
+  localparam integer OFF_W = WTS_TAS_OFF_W;
+  localparam integer CLOSE_W = WTS_TAS_CLOSE_W;
   localparam integer SLOTS = WTS_TAS_SLOTS;
   localparam integer SLOT_W = WTS_TAS_SLOT_W;
 
   input wire clk;
   input wire rst_n;
-  input wire [WTS_TAS_TIME_W-1:0] lead_time;
+  input wire [OFF_W-1:0] lead_off;
   input wire flush;
   input wire change_arm;
-  input wire [WTS_TAS_TIME_W-1:0] change_time;
-  input wire [WTS_TAS_TIME_W-1:0] change_skip;
+  input wire [OFF_W-1:0] change_time;
+  input wire [OFF_W-1:0] change_skip;
   input wire change_bank;
   input wire [WTS_TAS_LIST_LEN_W-1:0] change_len;
   input wire [WTS_TAS_INTERVAL_W-1:0] change_cycle;
@@ -62,9 +61,9 @@ module wts_tas_gen (
   output wire [WTS_NUM_TC-1:0] pop_gates;
   output wire pop_change;
   output wire hold_set;
-  output wire [WTS_TAS_TIME_W-1:0] hold_set_time;
+  output wire [CLOSE_W-1:0] hold_set_time;
   output wire hold_clear;
-  output wire [WTS_TAS_TIME_W-1:0] hold_clear_time;
+  output wire [CLOSE_W-1:0] hold_clear_time;
   output wire next_valid;
   output wire [WTS_TAS_NS_W-1:0] next_ns;
   output wire [WTS_NUM_TC-1:0] next_gates;
@@ -78,26 +77,24 @@ module wts_tas_gen (
   reg [WTS_TAS_LIST_LEN_W-1:0] gen_len_q;
   reg [WTS_TAS_INTERVAL_W-1:0] gen_cycle_q;
   reg [WTS_TAS_LIST_LEN_W-1:0] gen_index_q;
-  reg [WTS_TAS_TIME_W-1:0] gen_time_q;
-  reg [WTS_TAS_TIME_W-1:0] gen_end_q;
+  reg [OFF_W-1:0] gen_time_q;
+  reg [OFF_W-1:0] gen_end_q;
 
   // Event under construction
   reg [1:0] gen_kind_q;
-  reg [WTS_TAS_TIME_W-1:0] gen_event_time_q;
+  reg [OFF_W-1:0] gen_event_time_q;
   reg gen_entry_before_end_q;
   reg gen_entry_at_change_q;
   reg gen_end_at_skip_q;
-  reg [NS_SUM_W-1:0] gen_next_sum_q;
-  reg [NS_SUM_W-1:0] gen_end_sum_q;
 
-  // Lookahead slots, kept in time order from the head
+  // Lookahead slots, kept in time order from the head. An entry event shares
+  // the cycle end of the walk behind it, so a slot keeps no end of its own.
   reg [SLOTS-1:0] slot_valid_q;
   reg [SLOTS-1:0] slot_written_q;
-  reg [WTS_TAS_TIME_W-1:0] slot_time_q[0:SLOTS-1];
+  reg [OFF_W-1:0] slot_time_q[0:SLOTS-1];
   reg [WTS_NUM_TC-1:0] slot_gates_q[0:SLOTS-1];
   reg [1:0] slot_kind_q[0:SLOTS-1];
   reg [WTS_TAS_LIST_LEN_W-1:0] slot_index_q[0:SLOTS-1];
-  reg [WTS_TAS_TIME_W-1:0] slot_end_q[0:SLOTS-1];
   reg [SLOT_W-1:0] slot_head_q;
   reg [SLOT_W-1:0] slot_tail_q;
 
@@ -108,9 +105,7 @@ module wts_tas_gen (
   reg [SLOTS-1:0] slot_fired_q;
 
   // Due compare, first stage
-  reg [SLOTS-1:0] due_sec_gt_q;
-  reg [SLOTS-1:0] due_sec_eq_q;
-  reg [SLOTS-1:0] due_ns_ge_q;
+  reg [SLOTS-1:0] due_time_q;
 
   // Pop result
   reg pop_valid_q;
@@ -118,8 +113,8 @@ module wts_tas_gen (
   reg pop_change_q;
   reg hold_set_q;
   reg hold_clear_q;
-  reg [WTS_TAS_TIME_W-1:0] hold_set_time_q;
-  reg [WTS_TAS_TIME_W-1:0] hold_clear_time_q;
+  reg [CLOSE_W-1:0] hold_set_time_q;
+  reg [CLOSE_W-1:0] hold_clear_time_q;
 
   // Coming event, seen by the prefetch choice
   reg next_valid_q;
@@ -137,6 +132,17 @@ module wts_tas_gen (
   reg pop_any_change;
   integer k;
 
+  // Offsets compare through the sign of their difference
+  function offset_before;
+    input [OFF_W-1:0] first;
+    input [OFF_W-1:0] second;
+    reg [OFF_W-1:0] difference;
+    begin
+      difference = first - second;
+      offset_before = difference[OFF_W-1];
+    end
+  endfunction
+
   // Entry fields
   wire [WTS_NUM_TC-1:0] data_gates = ram_rd_data[WTS_TAS_WORD_GATES_LSB+:WTS_NUM_TC];
   wire [WTS_TAS_INTERVAL_W-1:0] data_interval =
@@ -149,7 +155,7 @@ module wts_tas_gen (
 
   wire [SLOT_W-1:0] slot_last = slot_tail_q - 1'b1;
   wire slot_free = !slot_valid_q[slot_tail_q];
-  wire trim_tail = slot_valid_q[slot_last] && (slot_time_q[slot_last] >= change_skip);
+  wire trim_tail = slot_valid_q[slot_last] && !offset_before(slot_time_q[slot_last], change_skip);
   wire entry_left = (gen_index_q < gen_len_q) && gen_entry_before_end_q;
   wire take_change = gen_armed_q && (!gen_run_q ||
       (entry_left ? gen_entry_at_change_q : gen_end_at_skip_q));
@@ -163,8 +169,7 @@ module wts_tas_gen (
   wire issue_bank = take_change ? change_bank : gen_bank_q;
   wire [INDEX_W-1:0] issue_index =
       (issue_kind == WTS_TAS_EVENT_ENTRY) ? gen_index_q[INDEX_W-1:0] : {INDEX_W{1'b0}};
-  wire [WTS_TAS_TIME_W-1:0] decide_time = take_change ? change_time :
-      entry_left ? gen_time_q : gen_end_q;
+  wire [OFF_W-1:0] decide_time = take_change ? change_time : entry_left ? gen_time_q : gen_end_q;
 
   // Event the generator is about to write, known before its slot is
   wire next_known = !flush && (gen_state_q == G_DATA ||
@@ -241,29 +246,26 @@ module wts_tas_gen (
   always @(posedge clk) begin
     case (gen_state_q)
       G_COMPARE: begin
-        gen_entry_before_end_q <= gen_time_q < gen_end_q;
-        gen_entry_at_change_q <= gen_time_q >= change_time;
-        gen_end_at_skip_q <= gen_end_q >= change_skip;
+        gen_entry_before_end_q <= offset_before(gen_time_q, gen_end_q);
+        gen_entry_at_change_q <= !offset_before(gen_time_q, change_time);
+        gen_end_at_skip_q <= !offset_before(gen_end_q, change_skip);
       end
       G_DECIDE: begin
         gen_event_time_q <= decide_time;
       end
       G_DATA: begin
-        gen_next_sum_q <= {4'd0, gen_event_time_q[WTS_TAS_NS_W-1:0]} + {2'd0, data_step};
-        gen_end_sum_q <= {4'd0, gen_event_time_q[WTS_TAS_NS_W-1:0]} + {2'd0,
-            (gen_kind_q == WTS_TAS_EVENT_CHANGE) ? change_cycle : gen_cycle_q};
-      end
-      G_ADD: begin
-        gen_time_q <= wts_tas_time_norm(gen_event_time_q[SEC_LSB+:WTS_TAS_SEC_W], gen_next_sum_q);
+        gen_time_q <= gen_event_time_q + {{(OFF_W - WTS_TAS_INTERVAL_W) {1'b0}}, data_step};
         if (gen_kind_q != WTS_TAS_EVENT_ENTRY) begin
-          gen_end_q <= wts_tas_time_norm(gen_event_time_q[SEC_LSB+:WTS_TAS_SEC_W], gen_end_sum_q);
+          gen_end_q <= gen_event_time_q + {{(OFF_W - WTS_TAS_INTERVAL_W) {1'b0}},
+              (gen_kind_q == WTS_TAS_EVENT_CHANGE) ? change_cycle : gen_cycle_q};
         end
       end
       G_TRIM: begin
         if (trim_step) begin
           gen_time_q <= slot_time_q[slot_last];
-          gen_end_q  <= (slot_kind_q[slot_last] == WTS_TAS_EVENT_CYCLE) ?
-              slot_time_q[slot_last] : slot_end_q[slot_last];
+          if (slot_kind_q[slot_last] == WTS_TAS_EVENT_CYCLE) begin
+            gen_end_q <= slot_time_q[slot_last];
+          end
         end
       end
       default: begin
@@ -274,16 +276,10 @@ module wts_tas_gen (
   // Compare every slot with the lead time
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      due_sec_gt_q <= {SLOTS{1'b0}};
-      due_sec_eq_q <= {SLOTS{1'b0}};
-      due_ns_ge_q  <= {SLOTS{1'b0}};
+      due_time_q <= {SLOTS{1'b0}};
     end else begin
       for (k = 0; k < SLOTS; k = k + 1) begin
-        due_sec_gt_q[k] <= lead_time[SEC_LSB+:WTS_TAS_SEC_W] >
-            slot_time_q[k][SEC_LSB+:WTS_TAS_SEC_W];
-        due_sec_eq_q[k] <= lead_time[SEC_LSB+:WTS_TAS_SEC_W] ==
-            slot_time_q[k][SEC_LSB+:WTS_TAS_SEC_W];
-        due_ns_ge_q[k] <= lead_time[WTS_TAS_NS_W-1:0] >= slot_time_q[k][WTS_TAS_NS_W-1:0];
+        due_time_q[k] <= !offset_before(lead_off, slot_time_q[k]);
       end
     end
   end
@@ -291,8 +287,7 @@ module wts_tas_gen (
   // Pop the due events from the head
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
-      due[k] = slot_valid_q[k] && !slot_written_q[k] &&
-          (due_sec_gt_q[k] || (due_sec_eq_q[k] && due_ns_ge_q[k]));
+      due[k] = slot_valid_q[k] && !slot_written_q[k] && due_time_q[k];
     end
     pop_count = {(SLOT_W + 1) {1'b0}};
     pop_last = slot_head_q;
@@ -379,20 +374,19 @@ module wts_tas_gen (
 
   // Entry times of the fired actions, to order a hold and a release
   always @(posedge clk) begin
-    hold_set_time_q   <= slot_time_q[fire_set_slot];
-    hold_clear_time_q <= slot_time_q[fire_clear_slot];
+    hold_set_time_q   <= slot_time_q[fire_set_slot][CLOSE_W-1:0];
+    hold_clear_time_q <= slot_time_q[fire_clear_slot][CLOSE_W-1:0];
   end
 
   // Slot contents, written before they become valid
   always @(posedge clk) begin
     if (gen_state_q == G_DATA && !flush) begin
-      slot_time_q[slot_tail_q] <= gen_event_time_q;
-      slot_gates_q[slot_tail_q] <= data_gates;
-      slot_kind_q[slot_tail_q] <= gen_kind_q;
-      slot_index_q[slot_tail_q] <= gen_index_q;
-      slot_end_q[slot_tail_q] <= gen_end_q;
+      slot_time_q[slot_tail_q]   <= gen_event_time_q;
+      slot_gates_q[slot_tail_q]  <= data_gates;
+      slot_kind_q[slot_tail_q]   <= gen_kind_q;
+      slot_index_q[slot_tail_q]  <= gen_index_q;
       slot_action_q[slot_tail_q] <= data_action;
-      slot_level_q[slot_tail_q] <= data_hold;
+      slot_level_q[slot_tail_q]  <= data_hold;
     end
   end
 

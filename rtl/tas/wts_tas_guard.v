@@ -3,13 +3,12 @@
 module wts_tas_guard (
     clk,
     rst_n,
-    now_time,
-    now_sec_next,
+    now_off,
     speed,
     guard_on,
     never_close,
     close_valid,
-    close_time,
+    close_report,
     guard_active,
     room_ok,
     room_limit
@@ -19,35 +18,32 @@ module wts_tas_guard (
   `include "wts_tas.vh"
 
   localparam integer CLASSES = WTS_NUM_TC;
-  localparam integer SEC_LSB = WTS_TAS_NS_W;
-  localparam integer DIFF_W = WTS_TAS_NS_W + 1;
-  localparam integer SUM_W = 32;
+  localparam integer CLOSE_W = WTS_TAS_CLOSE_W;
+  localparam integer REPORT_W = WTS_TAS_REPORT_W;
   localparam integer BUDGET_W = WTS_TAS_BUDGET_W;
   localparam integer SCALED_W = BUDGET_W + 3;
   localparam integer ROOM_W = WTS_TAS_ROOM_W;
-  localparam [SUM_W-1:0] SAME_SEC_OFFSET = -WTS_TAS_START_NS;
-  localparam [SUM_W-1:0] NEXT_SEC_OFFSET = WTS_NS_PER_SEC - WTS_TAS_START_NS;
+  localparam [CLOSE_W-1:0] START_NS = WTS_TAS_START_NS[CLOSE_W-1:0];
   localparam [BUDGET_W-1:0] BUDGET_MAX = {BUDGET_W{1'b1}};
   localparam [ROOM_W-1:0] ROOM_MAX = {ROOM_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
-  input wire [WTS_TAS_TIME_W-1:0] now_time;
-  input wire [WTS_TAS_SEC_W-1:0] now_sec_next;
+  input wire [CLOSE_W-1:0] now_off;
   input wire [WTS_SPEED_W-1:0] speed;
   input wire guard_on;
   input wire [CLASSES-1:0] never_close;
   input wire close_valid;
-  input wire [CLASSES*WTS_TAS_TIME_W-1:0] close_time;
+  input wire [CLASSES*REPORT_W-1:0] close_report;
   output wire guard_active;
   output wire [CLASSES-1:0] room_ok;
   output wire [CLASSES*ROOM_W-1:0] room_limit;
 
-  // Stage 1: distance of every class's close from the start time
-  reg [CLASSES*DIFF_W-1:0] diff_s1;
-  reg [CLASSES-1:0] same_sec_s1;
-  reg [CLASSES-1:0] next_sec_s1;
-  reg [CLASSES-1:0] later_sec_s1;
+  // Stage 1: distance of every class's close from the start time. A close
+  // that is not flagged lies within the horizon, so the low bits give it.
+  reg [CLASSES*CLOSE_W-1:0] diff_s1;
+  reg [CLASSES-1:0] past_s1;
+  reg [CLASSES-1:0] beyond_s1;
   reg close_valid_s1;
   reg [CLASSES-1:0] close_never_s1;
   reg guard_on_s1;
@@ -72,7 +68,6 @@ module wts_tas_guard (
   reg [CLASSES*BUDGET_W-1:0] budget;
   reg [CLASSES*ROOM_W-1:0] room;
   reg [CLASSES*ROOM_W-1:0] room_pick;
-  reg [SUM_W-1:0] sum;
   reg [SCALED_W-1:0] scaled;
   reg [SCALED_W-1:0] bytes;
   integer tc;
@@ -90,13 +85,9 @@ module wts_tas_guard (
   always @(posedge clk) begin
     close_never_s1 <= never_close;
     for (tc = 0; tc < CLASSES; tc = tc + 1) begin
-      diff_s1[tc*DIFF_W+:DIFF_W] <= {1'b0, close_time[tc*WTS_TAS_TIME_W+:WTS_TAS_NS_W]} -
-          {1'b0, now_time[WTS_TAS_NS_W-1:0]};
-      same_sec_s1[tc] <= close_time[tc*WTS_TAS_TIME_W+SEC_LSB+:WTS_TAS_SEC_W] ==
-          now_time[SEC_LSB+:WTS_TAS_SEC_W];
-      next_sec_s1[tc] <= close_time[tc*WTS_TAS_TIME_W+SEC_LSB+:WTS_TAS_SEC_W] == now_sec_next;
-      later_sec_s1[tc] <= close_time[tc*WTS_TAS_TIME_W+SEC_LSB+:WTS_TAS_SEC_W] >
-          now_time[SEC_LSB+:WTS_TAS_SEC_W];
+      diff_s1[tc*CLOSE_W+:CLOSE_W] <= close_report[tc*REPORT_W+:CLOSE_W] - now_off - START_NS;
+      past_s1[tc] <= close_report[tc*REPORT_W+WTS_TAS_REPORT_PAST];
+      beyond_s1[tc] <= close_report[tc*REPORT_W+WTS_TAS_REPORT_BEYOND];
     end
   end
 
@@ -113,18 +104,14 @@ module wts_tas_guard (
 
   always @(*) begin
     for (tc = 0; tc < CLASSES; tc = tc + 1) begin
-      sum = {{(SUM_W - DIFF_W) {diff_s1[tc*DIFF_W+DIFF_W-1]}}, diff_s1[tc*DIFF_W+:DIFF_W]} +
-          (next_sec_s1[tc] ? NEXT_SEC_OFFSET : SAME_SEC_OFFSET);
-      if (!later_sec_s1[tc] && !same_sec_s1[tc]) begin
-        budget[tc*BUDGET_W+:BUDGET_W] = {BUDGET_W{1'b0}};
-      end else if (!same_sec_s1[tc] && !next_sec_s1[tc]) begin
+      if (beyond_s1[tc]) begin
         budget[tc*BUDGET_W+:BUDGET_W] = BUDGET_MAX;
-      end else if (sum[SUM_W-1]) begin
+      end else if (past_s1[tc] || diff_s1[tc*CLOSE_W+CLOSE_W-1]) begin
         budget[tc*BUDGET_W+:BUDGET_W] = {BUDGET_W{1'b0}};
-      end else if (|sum[SUM_W-2:BUDGET_W]) begin
+      end else if (|diff_s1[tc*CLOSE_W+BUDGET_W+:CLOSE_W-1-BUDGET_W]) begin
         budget[tc*BUDGET_W+:BUDGET_W] = BUDGET_MAX;
       end else begin
-        budget[tc*BUDGET_W+:BUDGET_W] = sum[BUDGET_W-1:0];
+        budget[tc*BUDGET_W+:BUDGET_W] = diff_s1[tc*CLOSE_W+:BUDGET_W];
       end
     end
   end

@@ -3,7 +3,7 @@
 module wts_tas_hold (
     clk,
     rst_n,
-    lead_early,
+    lead_off,
     admin_enable,
     flush,
     change_arm,
@@ -27,17 +27,17 @@ module wts_tas_hold (
   `include "wts_defs.vh"
   `include "wts_tas.vh"
 
-  localparam integer NS_W = WTS_TAS_NS_W;
-  localparam integer PAD_W = WTS_TAS_NS_W + 1 - WTS_TAS_ADVANCE_W;
+  localparam integer OFF_W = WTS_TAS_OFF_W;
+  localparam integer PAD_W = OFF_W - WTS_TAS_ADVANCE_W;
 
   input wire clk;
   input wire rst_n;
-  input wire [WTS_TAS_TIME_W-1:0] lead_early;
+  input wire [OFF_W-1:0] lead_off;
   input wire admin_enable;
   input wire flush;
   input wire change_arm;
-  input wire [WTS_TAS_TIME_W-1:0] change_time;
-  input wire [WTS_TAS_TIME_W-1:0] change_skip;
+  input wire [OFF_W-1:0] change_time;
+  input wire [OFF_W-1:0] change_skip;
   input wire change_bank;
   input wire [WTS_TAS_LIST_LEN_W-1:0] change_len;
   input wire [WTS_TAS_INTERVAL_W-1:0] change_cycle;
@@ -52,17 +52,16 @@ module wts_tas_hold (
   output wire [WTS_TAS_RAM_ADDR_W-1:0] release_rd_addr;
   output wire hold_level;
 
-  // Lead times moved ahead by the advances
-  reg [NS_W:0] hold_wrap_q;
-  reg [NS_W:0] release_wrap_q;
-  reg [WTS_TAS_TIME_W-1:0] hold_lead_q;
-  reg [WTS_TAS_TIME_W-1:0] release_lead_q;
+  // Lead times moved ahead by the advances. They run one cycle behind the
+  // lead time, which the shorter hold delay of wts_tas_gcl makes up.
+  reg [OFF_W-1:0] hold_lead_q;
+  reg [OFF_W-1:0] release_lead_q;
   reg hold_level_q;
 
   wire hold_set;
-  wire [WTS_TAS_TIME_W-1:0] hold_set_time;
+  wire [WTS_TAS_CLOSE_W-1:0] hold_set_time;
   wire release_clear;
-  wire [WTS_TAS_TIME_W-1:0] release_clear_time;
+  wire [WTS_TAS_CLOSE_W-1:0] release_clear_time;
 
   // Each run serves one kind of action, so the rest of its outputs stay unused
   /* verilator lint_off UNUSEDSIGNAL */
@@ -70,7 +69,7 @@ module wts_tas_hold (
   wire [WTS_NUM_TC-1:0] hold_pop_gates;
   wire hold_pop_change;
   wire hold_clear;
-  wire [WTS_TAS_TIME_W-1:0] hold_clear_time;
+  wire [WTS_TAS_CLOSE_W-1:0] hold_clear_time;
   wire hold_next_valid;
   wire [WTS_TAS_NS_W-1:0] hold_next_ns;
   wire [WTS_NUM_TC-1:0] hold_next_gates;
@@ -78,33 +77,19 @@ module wts_tas_hold (
   wire [WTS_NUM_TC-1:0] release_pop_gates;
   wire release_pop_change;
   wire release_set;
-  wire [WTS_TAS_TIME_W-1:0] release_set_time;
+  wire [WTS_TAS_CLOSE_W-1:0] release_set_time;
   wire release_next_valid;
   wire [WTS_TAS_NS_W-1:0] release_next_ns;
   wire [WTS_NUM_TC-1:0] release_next_gates;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Add each advance with and without the wrap, both in one stage
-  wire [WTS_TAS_SEC_W-1:0] early_sec = lead_early[NS_W+:WTS_TAS_SEC_W];
-  wire [NS_W-1:0] early_ns = lead_early[NS_W-1:0];
-  wire [NS_W-1:0] hold_plain = early_ns + {{(PAD_W - 1) {1'b0}}, hold_advance};
-  wire [NS_W:0] hold_wrapped = {1'b0, early_ns} + hold_wrap_q;
-  wire [NS_W-1:0] release_plain = early_ns + {{(PAD_W - 1) {1'b0}}, release_advance};
-  wire [NS_W:0] release_wrapped = {1'b0, early_ns} + release_wrap_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_wrap_q <= {(NS_W + 1) {1'b0}};
-      release_wrap_q <= {(NS_W + 1) {1'b0}};
-      hold_lead_q <= {WTS_TAS_TIME_W{1'b0}};
-      release_lead_q <= {WTS_TAS_TIME_W{1'b0}};
+      hold_lead_q <= {OFF_W{1'b0}};
+      release_lead_q <= {OFF_W{1'b0}};
     end else begin
-      hold_wrap_q <= {{PAD_W{1'b0}}, hold_advance} - {1'b0, WTS_TAS_NS_PER_SEC};
-      release_wrap_q <= {{PAD_W{1'b0}}, release_advance} - {1'b0, WTS_TAS_NS_PER_SEC};
-      hold_lead_q <= hold_wrapped[NS_W] ? {early_sec, hold_plain} :
-          {early_sec + 1'b1, hold_wrapped[NS_W-1:0]};
-      release_lead_q <= release_wrapped[NS_W] ? {early_sec, release_plain} :
-          {early_sec + 1'b1, release_wrapped[NS_W-1:0]};
+      hold_lead_q <= lead_off + {{PAD_W{1'b0}}, hold_advance};
+      release_lead_q <= lead_off + {{PAD_W{1'b0}}, release_advance};
     end
   end
 
@@ -112,7 +97,7 @@ module wts_tas_hold (
   wts_tas_gen u_hold_gen (
       .clk(clk),
       .rst_n(rst_n),
-      .lead_time(hold_lead_q),
+      .lead_off(hold_lead_q),
       .flush(flush),
       .change_arm(change_arm),
       .change_time(change_time),
@@ -139,7 +124,7 @@ module wts_tas_hold (
   wts_tas_gen u_release_gen (
       .clk(clk),
       .rst_n(rst_n),
-      .lead_time(release_lead_q),
+      .lead_off(release_lead_q),
       .flush(flush),
       .change_arm(change_arm),
       .change_time(change_time),
@@ -163,14 +148,19 @@ module wts_tas_hold (
       .next_gates(release_next_gates)
   );
 
-  // Take the later entry when a hold and a release come in one cycle
+  // Take the later entry when a hold and a release come in one cycle. Both
+  // entries lie within the longest advance of the lead time, so the low bits
+  // of their offsets order them.
+  wire [WTS_TAS_CLOSE_W-1:0] hold_minus_release = release_clear_time - hold_set_time;
+  wire hold_later = hold_minus_release[WTS_TAS_CLOSE_W-1];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_level_q <= 1'b0;
     end else if (!admin_enable) begin
       hold_level_q <= 1'b0;
     end else if (hold_set && release_clear) begin
-      hold_level_q <= (hold_set_time > release_clear_time);
+      hold_level_q <= hold_later;
     end else if (hold_set || release_clear) begin
       hold_level_q <= hold_set;
     end

@@ -8,7 +8,9 @@ module wts_tas_gcl_fv (
 
   (* anyseq *) logic [77:0] lead_time;
   (* anyseq *) logic lead_step;
-  (* anyseq *) logic [77:0] guard_time;
+  (* anyseq *) logic [35:0] lead_off;
+  (* anyseq *) logic [35:0] lead_off_prev;
+  (* anyseq *) logic [35:0] guard_off;
   (* anyseq *) logic admin_enable;
   (* anyseq *) logic [7:0] admin_gates;
   (* anyseq *) logic [8:0] admin_len;
@@ -45,7 +47,7 @@ module wts_tas_gcl_fv (
   logic guard_on;
   logic [7:0] never_close;
   logic close_valid;
-  logic [8*78-1:0] close_time;
+  logic [8*20-1:0] close_report;
   logic next_valid;
   logic [29:0] next_ns;
   logic [7:0] next_gates;
@@ -85,8 +87,10 @@ module wts_tas_gcl_fv (
       .clk(clk),
       .rst_n(rst_n),
       .lead_time(lead_time),
+      .lead_off(lead_off),
+      .lead_off_prev(lead_off_prev),
       .lead_step(lead_step),
-      .guard_time(guard_time),
+      .guard_off(guard_off),
       .admin_enable(admin_enable),
       .admin_gates(admin_gates),
       .admin_len(admin_len),
@@ -119,7 +123,7 @@ module wts_tas_gcl_fv (
       .guard_on(guard_on),
       .never_close(never_close),
       .close_valid(close_valid),
-      .close_time(close_time),
+      .close_report(close_report),
       .next_valid(next_valid),
       .next_ns(next_ns),
       .next_gates(next_gates),
