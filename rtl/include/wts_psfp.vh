@@ -90,6 +90,15 @@ localparam integer WTS_SGATE_SEC_W = 48;
 localparam [29:0] WTS_SGATE_NS_PER_SEC = 30'd1000000000;
 localparam [29:0] WTS_SGATE_NS_MAX = 30'd999999999;
 
+// Next event of a gate: the low seconds and the nanoseconds of its time, an
+// offset from the last boundary of 8 s. It compares with the time base while
+// the two lie less than 4 s apart, so an event loaded 3 s or more ahead waits
+// as far until its seconds come within 2 s.
+localparam integer WTS_SGATE_SEC_LOW_W = 3;
+localparam integer WTS_SGATE_NEXT_W = WTS_SGATE_SEC_LOW_W + WTS_SGATE_NS_W;
+localparam [47:0] WTS_SGATE_FAR_SEC = 48'd3;
+localparam [2:0] WTS_SGATE_RELOAD_SEC = 3'd2;
+
 // Schedule limits in ns
 localparam [29:0] WTS_SGATE_MIN_INTERVAL = 30'd2048;
 localparam [29:0] WTS_SGATE_SETUP_NS = 30'd4096;

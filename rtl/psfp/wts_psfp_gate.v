@@ -34,6 +34,9 @@ module wts_psfp_gate (
   localparam integer GATES = WTS_NUM_SGATES;
   localparam integer TW = WTS_SGATE_TIME_W;
   localparam integer NSW = WTS_SGATE_NS_W;
+  localparam integer SECW = WTS_SGATE_SEC_W;
+  localparam integer LOW_W = WTS_SGATE_SEC_LOW_W;
+  localparam integer NEXT_W = WTS_SGATE_NEXT_W;
   localparam [5:0] LAST_REG = WTS_SGATE_REG_STATUS;
 
   input wire clk;
@@ -61,8 +64,10 @@ module wts_psfp_gate (
   output reg [GATES*WTS_SGATE_OCTETS_W-1:0] gate_restart_octets;
   output wire gate_init_done;
 
-  // Per-gate event registers
-  reg [TW-1:0] next_time[0:GATES-1];
+  // Per-gate event registers. A far event waits for a reload before it can fire.
+  reg [NEXT_W-1:0] next_time[0:GATES-1];
+  reg [GATES-1:0] far_q;
+  reg [GATES-1:0] reload_req;
   reg [WTS_SGATE_STATE_W-1:0] next_state[0:GATES-1];
   reg [WTS_SGATE_STATE_W-1:0] state_q[0:GATES-1];
   reg [WTS_SGATE_OCTETS_W-1:0] next_octets[0:GATES-1];
@@ -82,9 +87,44 @@ module wts_psfp_gate (
   endgenerate
 
   // Event compare against the distributed time, fraction ignored
-  wire [TW-1:0] now = {ptp_time[WTS_TIME_SEC_LSB+:WTS_SGATE_SEC_W], ptp_time[WTS_TIME_NS_LSB+:NSW]};
+  wire [LOW_W-1:0] now_sec_low = ptp_time[WTS_TIME_SEC_LSB+:LOW_W];
+  wire [NSW-1:0] now_ns = ptp_time[WTS_TIME_NS_LSB+:NSW];
   reg [GATES-1:0] fire;
   integer k;
+
+  // An event within 4 s of the time base is reached once its seconds lie
+  // behind, or they match and its nanoseconds are reached
+  function event_reached;
+    input [NEXT_W-1:0] next;
+    input [LOW_W-1:0] sec_low;
+    input [NSW-1:0] ns;
+    reg [LOW_W-1:0] sec_behind;
+    begin
+      sec_behind = sec_low - next[NSW+:LOW_W];
+      if (sec_behind == {LOW_W{1'b0}}) begin
+        event_reached = (ns >= next[NSW-1:0]);
+      end else begin
+        event_reached = !sec_behind[LOW_W-1];
+      end
+    end
+  endfunction
+
+  // Seconds of the time base, registered, for the full time of an event and
+  // the far check
+  reg [ SECW-1:0] now_sec_q;
+  reg [LOW_W-1:0] now_sec_prev_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_sec_q <= {SECW{1'b0}};
+      now_sec_prev_q <= {LOW_W{1'b0}};
+    end else begin
+      now_sec_q <= ptp_time[WTS_TIME_SEC_LSB+:SECW];
+      now_sec_prev_q <= now_sec_q[LOW_W-1:0];
+    end
+  end
+
+  wire sec_tick = (now_sec_q[LOW_W-1:0] != now_sec_prev_q);
 
   wire unused_time = &{
     1'b0,
@@ -121,7 +161,8 @@ module wts_psfp_gate (
   // A held gate waits for its re-anchor and fires nothing
   always @(*) begin
     for (k = 0; k < GATES; k = k + 1) begin
-      fire[k] = next_valid[k] && !hold_q[k] && (next_time[k] <= now);
+      fire[k] = next_valid[k] && !hold_q[k] && !far_q[k] &&
+          event_reached(next_time[k], now_sec_low, now_ns);
     end
   end
 
@@ -159,6 +200,7 @@ module wts_psfp_gate (
   reg [WTS_SGATE_C_W-1:0] eng_word;
   reg [TW-1:0] eng_time;
   reg [TW-1:0] eng_event;
+  reg eng_reload;
   reg [1:0] eng_kind;
   reg eng_load;
   reg eng_err;
@@ -179,7 +221,7 @@ module wts_psfp_gate (
     for (j = GATES - 1; j >= 0; j = j - 1) begin
       if (refill_req[j]) refill_gate = j[WTS_SGATE_W-1:0];
       if (copy_req[j]) copy_lowest = j[WTS_SGATE_W-1:0];
-      if (step_req[j]) step_gate = j[WTS_SGATE_W-1:0];
+      if (step_req[j] || reload_req[j]) step_gate = j[WTS_SGATE_W-1:0];
     end
   end
 
@@ -189,7 +231,7 @@ module wts_psfp_gate (
 
   wire eng_idle = gate_init_done && (eng_state == WTS_SGATE_ENG_IDLE);
   wire pick_refill = eng_idle && (|refill_req);
-  wire pick_step = eng_idle && !pick_refill && (|step_req);
+  wire pick_step = eng_idle && !pick_refill && (|(step_req | reload_req));
   wire pick_reg = eng_idle && !pick_refill && !pick_step && reg_pending && reg_mapped &&
       !copy_req[reg_gate];
   wire pick_copy = eng_idle && !pick_refill && !pick_step && !pick_reg && (|copy_req);
@@ -251,12 +293,23 @@ module wts_psfp_gate (
   wire [TW-1:0] eng_next_min;
   wire [TW-1:0] eng_end_min;
 
+  // Full time of the picked gate's event, which lies within 4 s of the time
+  // base unless it is far
+  wire [LOW_W-1:0] eng_sec_apart = eng_time[NSW+:LOW_W] - now_sec_q[LOW_W-1:0];
+  wire [TW-1:0] eng_full = {
+    now_sec_q + {{(SECW - LOW_W) {eng_sec_apart[LOW_W-1]}}, eng_sec_apart}, eng_time[NSW-1:0]
+  };
+
+  // Far check of a loaded event
+  wire [SECW-1:0] event_ahead = eng_event[NSW+:SECW] - now_sec_q;
+  wire event_far = !event_ahead[SECW-1] && (event_ahead >= WTS_SGATE_FAR_SEC);
+
   wts_psfp_gate_time u_time (
       .clk(clk),
       .time_add_ns(eng_state == WTS_SGATE_ENG_CONTEXT),
       .time_add_carry(eng_state == WTS_SGATE_ENG_ADD),
       .time_add_min(eng_state == WTS_SGATE_ENG_ADD_MIN),
-      .next_base(eng_time),
+      .next_base(eng_full),
       .next_delta(next_delta),
       .end_base(end_base),
       .end_delta(end_delta),
@@ -314,6 +367,9 @@ module wts_psfp_gate (
       copy_req <= {GATES{1'b0}};
       bank_q <= {GATES{1'b0}};
       step_req <= {GATES{1'b0}};
+      reload_req <= {GATES{1'b0}};
+      far_q <= {GATES{1'b0}};
+      eng_reload <= 1'b0;
       hold_q <= {GATES{1'b0}};
       next_valid <= {GATES{1'b0}};
       fire_q <= {GATES{1'b0}};
@@ -333,14 +389,21 @@ module wts_psfp_gate (
         state_q[k] <= WTS_SGATE_STATE_RESET;
         next_state[k] <= WTS_SGATE_STATE_RESET;
         next_octets[k] <= {WTS_SGATE_OCTETS_W{1'b0}};
-        next_time[k] <= {TW{1'b0}};
+        next_time[k] <= {NEXT_W{1'b0}};
       end
     end else begin
       gate_reg_ack <= 1'b0;
       gate_tbl_ack <= 1'b0;
 
-      // Fire the gates whose event time is reached
+      // Fire the gates whose event time is reached, and reload the far ones
+      // whose seconds come near
       fire_q <= fire;
+      for (k = 0; k < GATES; k = k + 1) begin
+        if (sec_tick && far_q[k] &&
+            (next_time[k][NSW+:LOW_W] - now_sec_q[LOW_W-1:0] == WTS_SGATE_RELOAD_SEC)) begin
+          reload_req[k] <= 1'b1;
+        end
+      end
       next_valid <= next_valid & ~fire;
       refill_req <= refill_req | fire;
       for (k = 0; k < GATES; k = k + 1) begin
@@ -377,19 +440,21 @@ module wts_psfp_gate (
           if (pick_refill) begin
             eng_job <= WTS_SGATE_JOB_REFILL;
             eng_gate <= refill_gate;
-            eng_time <= next_time[refill_gate];
+            eng_time <= {{(TW - NEXT_W) {1'b0}}, next_time[refill_gate]};
             refill_req[refill_gate] <= 1'b0;
             eng_state <= WTS_SGATE_ENG_CONTEXT;
           end else if (pick_step) begin
             eng_job <= WTS_SGATE_JOB_STEP;
             eng_gate <= step_gate;
-            eng_time <= next_time[step_gate];
+            eng_time <= {{(TW - NEXT_W) {1'b0}}, next_time[step_gate]};
+            eng_reload <= !step_req[step_gate];
             step_req[step_gate] <= 1'b0;
+            reload_req[step_gate] <= 1'b0;
             eng_state <= WTS_SGATE_ENG_CONTEXT;
           end else if (pick_reg) begin
             eng_job   <= WTS_SGATE_JOB_REG;
             eng_gate  <= reg_gate;
-            eng_time  <= next_time[reg_gate];
+            eng_time  <= {{(TW - NEXT_W) {1'b0}}, next_time[reg_gate]};
             eng_state <= WTS_SGATE_ENG_CONTEXT;
           end else if (pick_copy) begin
             eng_job <= WTS_SGATE_JOB_COPY;
@@ -405,6 +470,7 @@ module wts_psfp_gate (
 
         WTS_SGATE_ENG_CONTEXT: begin
           eng_word  <= ctx_rdata;
+          eng_time  <= eng_full;
           eng_state <= (eng_job == WTS_SGATE_JOB_TABLE) ? WTS_SGATE_ENG_TABLE : WTS_SGATE_ENG_ADD;
         end
 
@@ -449,6 +515,13 @@ module wts_psfp_gate (
               eng_kind <= WTS_SGATE_KIND_CYCLE;
               eng_event <= eng_end;
               eng_word[WTS_SGATE_C_START_LSB+:TW] <= eng_end;
+            end
+          end else if (step_job && eng_reload) begin
+            // Load a far switch again, now that its seconds are near
+            if (word_pending) begin
+              eng_load  <= 1'b1;
+              eng_kind  <= WTS_SGATE_KIND_SWITCH;
+              eng_event <= word_change;
             end
           end else if (step_job) begin
             // A pending change moves to the new time, a running list starts over
@@ -504,7 +577,8 @@ module wts_psfp_gate (
         WTS_SGATE_ENG_LOAD: begin
           eng_state <= WTS_SGATE_ENG_IDLE;
           if (eng_load) begin
-            next_time[eng_gate] <= eng_event;
+            next_time[eng_gate] <= {eng_event[NSW+:LOW_W], eng_event[NSW-1:0]};
+            far_q[eng_gate] <= event_far;
             next_state[eng_gate] <= list_state;
             next_octets[eng_gate] <= list_octets;
             next_valid[eng_gate] <= 1'b1;
