@@ -484,19 +484,72 @@ copy-back. After a tracker read in a cycle in which a table request or the
 copy-back waits, the tracker stays off the port until the waiting access
 has been served, so their wait grows by at most one cycle per access.
 
+Schedule offsets
+~~~~~~~~~~~~~~~~
+
+The generators and the tracker hold no full schedule time. ``wts_tas``
+counts the lead time as a 36-bit nanosecond offset, which all ports share:
+the offset follows the nanoseconds of ``ptp_lead_time`` and gains 10^9 at
+every wrap into the next second. Its origin is the anchor of every walk. It
+moves forward by 2^36 ns whenever the count wraps, and it moves by an
+arbitrary amount at a time step. Every walk position, entry start, cycle end,
+lookahead slot, change time and skip point is held as an offset, and two
+offsets are compared through the sign of their difference. The compare is
+exact while the two lie less than 2^35 ns (34 s) apart. An interval or a
+cycle time is at most 2^32 - 1 ns, so the four lookahead slots reach at most
+about 21 s ahead of the lead time, and every compare stays inside that
+window. The hold and release runs add their advance to the offset of the
+lead time in a register, so they walk one cycle behind it, and their hold
+request takes one delay stage less on its way to ``tas_gate_hold``.
+
+A time step moves the offset of the lead time by a different amount than its
+full time, so the offsets of a schedule are only valid between two steps.
+This costs nothing, because a step already flushes every walk and re-anchors
+the schedule through the divider. The divider still computes the change
+time and the skip point as full times, which ``STATUS`` and ``CHANGE_TIME``
+read back. The converter ``wts_tas_offset`` turns them into offsets against
+the lead time of the same cycle, in two stages (whole seconds from -16 to 15,
+then nanoseconds), one time in each cycle in turn, so both offsets are known
+5 cycles after the divider's result. The tracker then takes the change, and
+``STATUS.CHANGE_KNOWN`` rises with it.
+
+The event generators, the hold and release runs among them, take the change
+only once its skip point lies less than 2^20 ns (about 1 ms) ahead of the
+lead time, and the converter runs on until then. Until that cycle no
+generator and no tracker context compares with the change time. The tracker
+reads no further than the horizon of 65,536 ns, so every event it reads
+before then lies before the skip point. A generator may by then hold
+lookahead slots at or after the skip point, and it drops them as it does for
+every change (trim). A change time or skip point 16 s or more ahead is not
+converted until it comes nearer.
+
+The held closes of the tracker lie within the horizon and are let go once
+passed, so a context keeps only the low 18 bits of its held close offset and
+a flag that the distributed time has passed it. The flag is set when the
+close is read behind the distributed time, or by the compare of the low bits
+once the context is next free to read, which is at most a few cycles later.
+The reports to the guard band carry 20 bits per class: the low 18 bits of
+the close offset, a flag for a close that has passed and one for a close at
+or beyond the horizon. The guard band subtracts the low bits of its own time
+offset, so the unflagged reports, which lie within 2^17 ns of it, give the
+exact distance. A class whose report says beyond the horizon gets the whole
+budget, and one whose close has passed gets none. The hold and release runs
+order two actions of one cycle by the low 18 bits of their entry offsets.
+
 Close tracker
 ~~~~~~~~~~~~~
 
 The tracker has nine walk contexts, one per traffic class and an anchor.
 Each context holds a position in the list as the generator does (bank,
-length, cycle time, entry index, start of the next entry and end of the
-cycle) and decides its next event with the generator's rules: the next entry
-while it starts before the cycle end, else the start of a new cycle, and the
-change event once a change time is armed, with the same truncation and
-extension. A context advances one event per read. The classes share one
-pipeline of issue, RAM data, add and normalize, and their compares with the
-change time, the skip point, the read limit and the distributed time are
-registered. A context can therefore read again 6 cycles after its last read.
+entry index, start of the next entry and end of the cycle). The length and
+cycle time are those of the list that the anchor walked at the last restart,
+or those of the change once the context has taken it. A context decides its
+next event with the generator's rules: the next entry while it starts before
+the cycle end, else the start of a new cycle, and the change event once a
+change time is armed, with the same truncation and extension. A context
+advances one event per read. The classes share one pipeline of issue, RAM
+data and add, and their compares with the change time, the skip point, the
+read limit and the distributed time are registered. A context can therefore read again 6 cycles after its last read.
 The anchor goes first, and the classes take the remaining reads in round
 robin. A class that the scan found open in every entry never closes and does
 not read.
@@ -523,8 +576,8 @@ the gates of the anchor's last event as the class state. Until the change
 time is known, the limit is the request time plus the setup time, 2,000 ns.
 No event before that time can be changed by the new list, because both the
 change time and the skip point of the extension lie at or after it. When
-the divider returns the change time, every context is armed and takes the
-change event the way the generator does. The compares settle for 5 cycles
+both offsets of the change are known, every context is armed and takes the
+change event the way the generator does, once the generators have it. The compares settle for 5 cycles
 after a restart or an arm, during which the closes are reported as unknown
 and no express class fits. A time step clears all contexts together with the
 generators, and the change time of the re-anchored list arms them with the
@@ -540,6 +593,33 @@ and during a table request, the tracker gets fewer reads. After a restart, a
 class that must see ``D`` ns ahead for a frame therefore needs at most about
 ``D`` ns to get there, and frames of that class wait meanwhile. This rate is
 reasoned from the grant order and has not been measured.
+
+Stream gate events
+------------------
+
+``wts_psfp_gate`` keeps the context of its 64 stream gates in one RAM word
+each, full schedule times included, and one engine computes every next
+event from it. Only the next event of each gate stays in flops, because all
+64 are compared with ``ptp_time`` in every cycle. It is held as an offset
+from the last boundary of 8 s: the low 3 bits of its seconds and its
+nanoseconds, 33 bits in all. An event is reached once its seconds lie 1 to
+3 s behind those of ``ptp_time`` (modulo 8), or they are equal and its
+nanoseconds are reached. This is exact while the event lies less than 4 s
+from the time base. The engine rebuilds the full time of an event from the
+registered seconds of the time base when it picks the gate. A refill reads
+its event a few microseconds after it fired, and a step or register job
+reads one that still lies ahead, so every rebuilt time is exact. The jobs
+of a gate whose event is far (see below) do not use its time.
+
+Entries, cycle ends and the switch of a running list lie less than 1 s ahead,
+because intervals and cycle times stay below 1 s. Only the first switch of a
+gate, or a switch moved by a time step, can lie further ahead, when its base
+time does. An event loaded 3 s or more ahead is marked far and never fires.
+At every change of the seconds of ``ptp_time``, a far gate whose event
+seconds lie 2 ahead modulo 8 asks the engine to load its switch again from
+the change time in its context word, with the job of a time step that
+leaves ``STATUS.HOLD`` alone. The reload finds the switch near, or marks it
+far again for another 8 s.
 
 Registers, tables and counters
 ------------------------------

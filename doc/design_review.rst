@@ -416,16 +416,20 @@ that covers it. A test named here as not written yet is listed in
        starts into class 7's window) or saturates at the wrong side (classes
        0 to 6 are held back for the whole window).
      - high
-     - Walk positions, entry and cycle ends and the change time are held as
-       offsets at the full width of an interval and a cycle time, and only
-       the held, reported and guard-band closes narrow to the 65,536 ns
-       horizon, saturating to "beyond the horizon". The landed RTL still
-       holds these times as full schedule times, so no close can wrap yet.
+     - Walk positions, entry and cycle ends, lookahead slots and the change
+       time are 36-bit offsets on a count of the lead time, compared through
+       the sign of their difference, which is exact within 34 s. Only the
+       held and reported closes narrow, to the low 18 bits of their offset
+       with a flag for a passed close and one for a close at or beyond the
+       65,536 ns horizon, which gets the whole budget. A close 900,000 ns
+       ahead is reported as beyond the horizon and never wraps.
      - ``tas_gcl_long`` (port 3 at 1 Gb/s runs the 1 ms list with 1,518-byte
        heads on every class, and class 0 fits exactly as its true next close
        gives in every one of 345,401 cycles checked up to the close) and
        ``top_sched_long_cycle`` (the same list on the switch, guard-band
-       checker, line rate on the long window) pass on the full-width times.
+       checker with 2,095 express frames and no violation, 1,122,263 of
+       1,122,500 wire bytes of line rate in the long window) pass on the
+       offsets.
    * - A5
      - The flop budgets did not add up. ``wts_tas`` is about 11,900 flops a
        port, 4,200 of them the tracker, and rx, tx and tas at their budgets
@@ -433,6 +437,9 @@ that covers it. A test named here as not written yet is listed in
      - medium
      - ``wts_tas`` at most 7,000 flops a port, the full build at most 320,000,
        and an itemised flop count per unit in the implementation document.
-     - ``make flops-tas`` itemises ``wts_tas`` (11,796 flops a port at
-       layout size). ``make synth`` has not been run on the present RTL, and
-       the budgets are missed (see the known issues).
+     - ``make flops-tas`` itemises ``wts_tas`` at 6,741 flops a port at
+       layout size (11,804 with full schedule times), within its budget, and
+       ``make synth-tas`` maps 25,133 flops for four ports and meets
+       2,604 ps with 237 ps of slack after buffering. ``make synth`` has not
+       been run on the present RTL, and the budgets of ``wts_rx`` and
+       ``wts_tx`` are missed (see the known issues).

@@ -237,12 +237,12 @@ must change.
      - 1,100
      - 1,033
    * - ``wts_tas``
-     - ``make synth-units``
-     - 367,643
-     - 47,514
+     - ``make synth-tas``
+     - 206,309
+     - 25,133
      - 64
-     - 384
-     - 314
+     - 385
+     - 237
    * - ``wts_pre``
      - ``make synth-units``
      - 133
@@ -292,9 +292,10 @@ only on nets into macro pins, such as the write enable and address of the
 stream identification table in ``wts_prs``, which reach 112 and 56 macros.
 The layout build carried 697 macros in all before the read copies of
 ``wts_csr`` were removed, which saves 81, and ``wts_bm`` and ``wts_prs`` hold
-more than 100 each. ``wts_tas`` has grown from 11,098 to
-47,514 flops since its previous measurement, which was made before the start
-control, the hold runs and the close tracker were added.
+more than 100 each. ``wts_tas`` was measured on the present RTL, with its
+times held as offsets. It maps 25,133 flops, against 47,514 when its times
+were full schedule times, and its worst buffered path is still the one into
+the start control.
 
 Each counter engine of ``wts_csr`` keeps its counters in one RAM. At layout
 size its 81 macros are ``fakeregfile_128x64``: 40 for the per-filter
@@ -314,46 +315,65 @@ The budget of ``wts_tas`` is 7,000 flops a port (28,000 at layout size and
 instance after Yosys has inferred the registers and before mapping, so it
 also counts flops that synthesis later removes as unused, and it leaves out
 the list RAMs. The table gives the count of one port at layout size, with the
-shared parts (registers, divider and the time registers of ``wts_tas``)
-divided by the four ports.
+shared parts (registers, divider, the divider's arbiter and the lead time
+registers of ``wts_tas``) divided by the four ports. The first column is the
+count before the times of the sequencer became offsets (see the schedule
+offsets in the design document), when every time in the generators, the
+tracker and the guard band was a full schedule time of 78 bits.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
-     - Flops a port
+     - Full times
+     - Offsets
    * - Close tracker (``wts_tas_track``)
      - 4,230
+     - 1,581
    * - Event generator (``wts_tas_gen``)
      - 1,307
+     - 541
    * - Hold and release runs (``wts_tas_hold`` with two ``wts_tas_gen``)
      - 2,833
-   * - Gate list control (``wts_tas_gcl``)
+     - 1,155
+   * - Gate list control (``wts_tas_gcl``, with ``wts_tas_offset``)
      - 836
+     - 995
    * - Start control (``wts_tas_start``)
+     - 719
      - 719
    * - Guard band (``wts_tas_guard``)
      - 631
+     - 519
    * - Credit-based shapers (``wts_tas_cbs``)
+     - 380
      - 380
    * - Scan of a new list (``wts_tas_scan``)
      - 146
+     - 146
    * - Selector (``wts_tas_sel``) and the tracker's arbiter
-     - 79
-   * - Shared parts, a quarter of 2,538
+     - 87
+     - 87
+   * - Shared parts, a quarter of 2,538 and of 2,472
      - 635
+     - 618
    * - Total
-     - 11,796
+     - 11,804
+     - 6,741
 
-The generators no longer keep a fire time per lookahead slot. Every
-generator runs with an advance of zero (the hold runs walk on the advanced
-lead time instead), so the fire time always equalled the slot time. This
-took 411 flops from each of the three generators, and the count fell from
-13,028 to 11,796 a port. The budget is still missed by about 4,800 flops a
-port, because every time in the generators, the tracker and the guard band
-is a full schedule time of 78 bits. The synthesis figures of ``wts_tas`` in
-the table above were measured before this change and the preemptable start
-fix, and ``make synth-tas`` has not been run since.
+The layout build holds 26,964 flops of ``wts_tas`` in all, against 47,214
+before. Most of the saving comes from the widths: a walk position or an end
+is 36 bits instead of 78, a held close 18 bits with a flag, and a report to
+the guard band 20 bits. The lookahead slots keep no cycle end and the
+generators no separate sums, and the nine tracker contexts share the length
+and cycle time of their list. The conversion of the change and skip times
+and its offsets add 159 flops to each gate list control.
+
+``wts_psfp`` holds the next event of each of its 64 stream gates in 33 bits
+(an offset from the last boundary of 8 s) and a far flag, instead of a full
+schedule time of 78 bits. ``make flops-psfp`` counts 6,274 flops in
+``wts_psfp_gate`` against 8,974 before, and 11,784 in ``wts_psfp`` against
+14,484.
 
 The buffered paths with the least margin are listed below. They are timed
 without wires, so placement will take part of the margin.
@@ -368,7 +388,7 @@ without wires, so placement will take part of the margin.
    * - ``wts_tas``
      - ``csr_class_max_sdu`` (input)
      - ``g_port[*].u_start.push_slack_q``
-     - 314
+     - 237
    * - ``wts_psfp``
      - ``u_meter.u_meters`` read row
      - ``u_meter.word_p2``

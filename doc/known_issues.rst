@@ -19,9 +19,6 @@ Not built
   ``a_context_tag`` of the recovery checker), and with the beat store
   ``top_buffer_full`` and ``system_split_exhaust`` sent 65-byte frames with
   the error marker on the 10 Gb/s ports.
-- The held times of ``wts_tas`` and the next event times of the stream gates
-  of ``wts_psfp`` are full schedule times of 78 bits, not offsets from an
-  anchor narrowed to the horizon.
 - ``make pnr`` runs every unit through the layout flow, but only the units
   named in the implementation document have been laid out. The synthesized
   netlist has not been simulated in Icarus, and no netlist run of
@@ -47,13 +44,10 @@ Not built
 Failing tests and missed targets
 --------------------------------
 
-- ``wts_rx``, ``wts_tx`` and ``wts_tas`` miss their flop budgets (50,000,
-  50,000 and 7,000 a port). ``make flops-tas`` counts 11,796 flops a port at
-  layout size before mapping (47,182 in all), 4,230 of them in the close
-  tracker (see the flop count in the implementation document).
-  ``make synth-tas`` has not been run since the generators lost their fire
-  times and the preemptable start took the gates ahead, so its last figures
-  (47,514 flops, 314 ps of buffered slack) are from before these changes.
+- ``wts_rx`` and ``wts_tx`` miss their flop budgets (50,000 each).
+  ``wts_tas`` meets its budget of 7,000 flops a port at layout size
+  (``make flops-tas``, 6,741), but the full build has not been synthesized,
+  so its 84,000 at full size is not measured.
 - ``.ci/run`` is not shown to meet its budget of 60 minutes on two cores
   with a cold compiler cache. The last cold run, before the two whole-switch
   benches were folded into one, took 85 minutes and 161 minutes of CPU time
@@ -123,6 +117,19 @@ Weaknesses
   would fit waits. With entries of 64 ns a class needs about as long as the
   span it must cover, up to about 16 us for the longest frame at 1 Gb/s.
   This is reasoned from the grant order and has not been measured.
+- A stream gate switch loaded 3 s or more ahead of the time base (a first
+  change, or a change moved by a time step, with its base time that far
+  ahead) is marked far and loaded again by the engine whenever the seconds
+  of the time base change and its own seconds lie 2 ahead modulo 8.
+  ``hdr_sgate_far`` runs one such change with the time base at 1 ms a cycle,
+  so the reload is simulated only on an idle engine. A far gate whose
+  change is dropped by a disable keeps its far event and never fires it.
+- The event generators of ``wts_tas`` take a change only once its skip point
+  lies within 2^20 ns of the lead time, and they then drop the lookahead
+  slots at or after it. ``tas_gcl`` runs this on four ports whose base time
+  lies beyond that distance. A change time or skip point 16 s or more ahead
+  is not converted until it comes nearer, which is reasoned from the
+  converter's range and not simulated.
 - ``a_held_close_exact`` matches a held close with the closing events that
   the generator applied only when the tracker lets it go, and it skips a
   close that lies behind the last 64 closing events of its class. No

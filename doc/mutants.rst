@@ -250,9 +250,9 @@ against ``egress_queues``, which never loads a gate list, and is killed by
 ``tas_gcl``, which counts configuration change errors. The line of M15 moved
 when stream gates joined the filter; the row follows it with the same fault
 and is killed by ``hdr_psfp`` (``make mutants MUTANTS=M15,M32``). The line of
-M32 moved again when the close tracker joined the gate list, and the row
-follows it and is still killed by ``tas_gcl`` (``make mutants
-MUTANTS=M32``).
+M32 moved again when the close tracker joined the gate list and when the
+times of the sequencer became offsets (now line 521), and the row follows it
+and is still killed by ``tas_gcl`` (``make mutants MUTANTS=M31,M32``).
 
 .. list-table:: Faults
    :header-rows: 1

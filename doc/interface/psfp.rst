@@ -615,6 +615,10 @@ Verification
        Gate closing on 8 gates with every pair of enables, octet limits in
        every list, the end record of every frame against the model, latches
        read and cleared three times under traffic
+   * - ``hdr_sgate_far``
+     - A first change whose base time lies 20 s ahead, with the time base
+       running at 1 ms a cycle. The gate is compared with the model in every
+       cycle through the change and two cycles of its list
    * - ``hdr_meter``
      - 12 meters against a model, random lengths and arrival times, color
        blind and aware, coupled and not, drop on yellow, mark all frames red,

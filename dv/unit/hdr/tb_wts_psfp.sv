@@ -1076,6 +1076,66 @@ module tb_wts_psfp;
     check(exp_end.size() == 0, $sformatf("%0d end records missing", exp_end.size()));
   endtask
 
+  // A first change whose base time lies 20 s ahead. The time base runs at
+  // 1 ms a cycle, so the far switch is loaded again at a change of the
+  // seconds and must still take effect in the cycle the model gives.
+  localparam int FAR_GATE = 9;
+  localparam longint FAR_AHEAD = 64'd20_000_000_123;
+  localparam longint FAST_ADDEND = 64'd1_000_000 << 32;
+
+  task automatic test_sgate_far();
+    longint base;
+    int far_cycles = 0;
+    int far_loads = 0;
+    bit far_prev = 0;
+    $display("sgate_far: first change of gate %0d with its base time 20 s ahead", FAR_GATE);
+    reg_write(FAR_GATE, REG_ADMIN_STATE, 0);
+    gates[FAR_GATE].admin_state = 0;
+    gates_run(20);
+    gate_compare = 1;
+
+    // Write a list of two entries of 300 ms in a cycle of 900 ms
+    for (int e = 0; e < 2; e++) begin
+      entry_t en;
+      bit [127:0] d = '0;
+      en.open = (e == 0);
+      en.ipv_valid = 0;
+      en.ipv = 3'd0;
+      en.interval = 300_000_000;
+      en.octets = 0;
+      d[4:0] = entry_state(en);
+      d[32+:30] = 30'(en.interval);
+      tbl_write(WTS_TBL_SGATE_LIST, FAR_GATE * ENTRIES + e, d);
+      gates[FAR_GATE].admin_list[e] = en;
+    end
+    base = ns_of(ptp_time) + FAR_AHEAD;
+    gates[FAR_GATE].admin_len   = 2;
+    gates[FAR_GATE].admin_cycle = 900_000_000;
+    gates[FAR_GATE].admin_base  = base;
+    reg_write(FAR_GATE, REG_ADMIN_LIST_LEN, 2);
+    reg_write(FAR_GATE, REG_ADMIN_CYCLE_TIME, 32'd900_000_000);
+    reg_write(FAR_GATE, REG_ADMIN_BASE_NS, 32'(base % NS_PER_SEC));
+    reg_write(FAR_GATE, REG_ADMIN_BASE_SEC_LO, 32'(base / NS_PER_SEC));
+    reg_write(FAR_GATE, REG_ADMIN_BASE_SEC_HI, 0);
+    gate_request(FAR_GATE);
+
+    // Run the time base fast through the change and two list cycles
+    @(negedge clk);
+    addend = FAST_ADDEND;
+    while (ns_of(ptp_time) < base + 64'd2_000_000_000) begin
+      @(negedge clk);
+      if (u_psfp.u_gate.far_q[FAR_GATE]) far_cycles++;
+      if (far_prev && !u_psfp.u_gate.far_q[FAR_GATE]) far_loads++;
+      far_prev = u_psfp.u_gate.far_q[FAR_GATE];
+    end
+    addend = 64'h2_AAAA_AAAB;
+    gates_run(200);
+    $display("sgate_far: far for %0d cycles, near after %0d reloads, %0d cycles compared",
+             far_cycles, far_loads, gate_compares);
+    check(far_cycles > 10000 && far_loads == 1, "far switch waited and was loaded near once");
+    check(gates[FAR_GATE].running && !gates[FAR_GATE].pending, "far change took place");
+  endtask
+
   initial begin
     string test_name;
     int seed;
@@ -1097,6 +1157,7 @@ module tb_wts_psfp;
     $display("init sweep done at cycle %0d", cycle);
     if (test_name == "sgate") test_sgate();
     if (test_name == "meter") test_meter();
+    if (test_name == "sgate_far") test_sgate_far();
     repeat (20) @(negedge clk);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

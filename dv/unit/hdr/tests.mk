@@ -95,6 +95,13 @@ hdr_sgate_FLAGS := $(HDR_FLAGS)
 hdr_sgate_BUILD := hdr_psfp_unit
 hdr_sgate_ARGS := +seed=11 +test=sgate +verilator+rand+reset+2 +verilator+seed+11
 
+WTS_TESTS += hdr_sgate_far
+hdr_sgate_far_TOP := tb_wts_psfp
+hdr_sgate_far_SRCS := $(PSFP_SRCS)
+hdr_sgate_far_FLAGS := $(HDR_FLAGS)
+hdr_sgate_far_BUILD := hdr_psfp_unit
+hdr_sgate_far_ARGS := +seed=13 +test=sgate_far +verilator+rand+reset+2 +verilator+seed+13
+
 WTS_TESTS += hdr_meter
 hdr_meter_TOP := tb_wts_psfp
 hdr_meter_SRCS := $(PSFP_SRCS)
