@@ -361,8 +361,8 @@ tracker and the guard band was a full schedule time of 78 bits.
      - 11,804
      - 6,741
 
-The layout build holds 26,964 flops of ``wts_tas`` in all, against 47,214
-before. Most of the saving comes from the widths: a walk position or an end
+``make flops-tas`` counts 26,964 flops of ``wts_tas`` in all at layout
+size, against 47,214 before. Most of the saving comes from the widths: a walk position or an end
 is 36 bits instead of 78, a held close 18 bits with a flag, and a report to
 the guard band 20 bits. The lookahead slots keep no cycle end and the
 generators no separate sums, and the nine tracker contexts share the length
