@@ -117,6 +117,11 @@ Weaknesses
   would fit waits. With entries of 64 ns a class needs about as long as the
   span it must cover, up to about 16 us for the longest frame at 1 Gb/s.
   This is reasoned from the grant order and has not been measured.
+- ``a_report_only_later`` compares only two consecutive reports of a class
+  that carry neither the passed nor the beyond flag, so a report that moves
+  from a time to one of the flags, or back, is not judged. A wrong passed
+  flag can only hold a frame back, and ``a_close_announced`` judges every
+  beyond flag as a close at the lead time plus 65,536 ns.
 - A stream gate switch loaded 3 s or more ahead of the time base (a first
   change, or a change moved by a time step, with its base time that far
   ahead) is marked far and loaded again by the engine whenever the seconds

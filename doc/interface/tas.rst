@@ -746,7 +746,9 @@ Verification
        reads past the request time plus the setup time before the change
        time is known, a held close is released only after the distributed
        time has passed it, and a reported close moves earlier only after a
-       restart, a step or a new change time
+       restart, a step or a new change time. A report flagged as passed
+       claims nothing, and one flagged as beyond the horizon claims the lead
+       time plus 65,536 ns
    * - ``wts_tas_chk`` (bound)
      - In every test, an express frame sent under the guard band never finds
        its gate closed before ``t_start + W * 8 / R``
