@@ -625,7 +625,6 @@ module wts_tas_gcl (
   end
 
   // Convert until the generators are armed
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       convert_busy_q <= 1'b0;
