@@ -216,12 +216,12 @@ must change.
      - -1,208
      - 1,335
    * - ``wts_psfp``
-     - ``make synth-units``
-     - 126,904
-     - 14,236
+     - ``make synth-psfp``
+     - 94,449
+     - 11,536
      - 93
-     - 499
-     - 476
+     - 295
+     - 420
    * - ``wts_frer``
      - ``make synth-units``
      - 17,116
@@ -373,7 +373,8 @@ and its offsets add 159 flops to each gate list control.
 (an offset from the last boundary of 8 s) and a far flag, instead of a full
 schedule time of 78 bits. ``make flops-psfp`` counts 6,274 flops in
 ``wts_psfp_gate`` against 8,974 before, and 11,784 in ``wts_psfp`` against
-14,484.
+14,484. ``make synth-psfp`` maps 11,536 flops, and the compare of the 64
+events into ``u_gate.fire_q`` has 561 ps of buffered slack.
 
 The buffered paths with the least margin are listed below. They are timed
 without wires, so placement will take part of the margin.
@@ -392,7 +393,7 @@ without wires, so placement will take part of the margin.
    * - ``wts_psfp``
      - ``u_meter.u_meters`` read row
      - ``u_meter.word_p2``
-     - 476
+     - 420
    * - ``wts_bm``
      - ``qm_deq_valid`` (input)
      - ``u_read.u_held`` held-copy state, ``u_read.ctx_ct``
