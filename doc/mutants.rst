@@ -251,9 +251,9 @@ against ``egress_queues``, which never loads a gate list, and is killed by
 ``tas_gcl``, which counts configuration change errors. The line of M15 moved
 when stream gates joined the filter; the row follows it with the same fault
 and is killed by ``hdr_psfp`` (``make mutants MUTANTS=M15,M32``). The line of
-M32 moved again when the close tracker joined the gate list, and the row
-follows it and is still killed by ``tas_gcl`` (``make mutants
-MUTANTS=M32``).
+M32 moved again when the close tracker joined the gate list and when the
+times of the sequencer became offsets (now line 521), and the row follows it
+and is still killed by ``tas_gcl`` (``make mutants MUTANTS=M31,M32``).
 
 .. list-table:: Faults
    :header-rows: 1
@@ -607,15 +607,15 @@ test fails for another reason, or passes, fails the run.
      - fired
    * - C04
      - ``rtl/tas/wts_tas_track.v``
-     - ``passed_q[c] <= now_time >= ctx_close_q[c];``
-     - ``passed_q[c] <= lead_time >= ctx_close_q[c];``
+     - ``passed_q[c] <= close_passed(now_off[...], ...``
+     - ``passed_q[c] <= close_passed(lead_off[...], ...``
      - ``tas_gcl``
      - ``a_close_held_until_passed``
      - fired
    * - C05
      - ``rtl/tas/wts_tas_track.v``
-     - ``report_q[c] <= (ctx_pending_q[c] || ...``
-     - ``report_q[c] <= !ctx_open_q[c] ? ...``
+     - ``if (ctx_pending_q[c] || !ctx_open_q[c]) begin``
+     - ``if (!ctx_open_q[c]) begin``
      - ``tas_gcl``
      - ``a_close_announced``
      - fired
