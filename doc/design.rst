@@ -635,6 +635,114 @@ own initialization sweep. Statistics arrive as one-cycle event records from
 ``wts_rx``, ``wts_tx``, ``wts_bm``, ``wts_psfp`` and ``wts_frer``, at most one
 per cycle from each source, and ``wts_csr`` counts every one.
 
+Counter engines
+~~~~~~~~~~~~~~~
+
+A counter engine has one RAM read port for two users. An event needs a read
+for its read-modify-write, and a management read takes the port for one
+cycle. A read whose ``arvalid`` is high in cycle ``r`` reaches its engine in
+cycle ``r + 4`` and answers in ``r + 7``. The slave starts the next read only
+after ``rvalid`` has been taken, so the next engine read comes in cycle
+``r + 11`` at the earliest, and reads take at most one cycle in 7. Runts at
+line rate end 0.93 frames per cycle, so a receive engine that must also serve
+reads needs 0.93 + 0.14 = 1.07 RAM reads per cycle. A plain event FIFO grows
+by 0.07 entries per cycle then and overflows within about 150 cycles. No
+finite FIFO helps, because the port is short of cycles, so the engines with
+few counters merge events instead.
+
+Pending store
+^^^^^^^^^^^^^
+
+The engines with at most 8 * ``NUM_PORTS`` counters keep a pending count per
+counter in flops and a queue of counter addresses. An event adds to the
+count of its counter and queues the address when the count leaves zero. A
+cycle without a read pops the head and sends its whole count down the
+pipeline as one update, with the increment of an event for the same counter
+in that cycle added in. Because an address is queued at most once, the queue
+needs ``N`` entries for ``N`` counters and cannot overflow, whatever the
+events and reads.
+
+An address waits behind at most ``N - 1`` others, so it is popped in the
+``N``-th cycle without a read after it was queued. In ``m`` consecutive
+cycles at most ``ceil(m / 7)`` are reads, and ``m - ceil(m / 7) >= N`` holds
+for ``m = N + ceil(N / 6)``. A count is therefore applied within
+``N + ceil(N / 6)`` cycles, which gives the bound ``L`` of the specification.
+During the sweep after reset nothing is applied for ``N`` cycles. The count
+is sized for the events of ``3 * N + 8`` cycles at the largest increment:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - ``N``
+     - Largest increment
+     - Count bits
+   * - ``RX_OCTETS``, ``TX_OCTETS``
+     - 12
+     - 4,095
+     - 18
+   * - Other per-port engines
+     - 12
+     - 1
+     - 6
+   * - ``QUEUE_DROP`` of one port
+     - 8
+     - 1
+     - 6
+   * - ``TX_OVERRUN``
+     - 96
+     - 1
+     - 9
+   * - ``LEARN_FAIL``
+     - 1
+     - 1
+     - 4
+
+The checker of the engine asserts that no count wraps and that the queue
+never overflows.
+
+Event FIFO
+^^^^^^^^^^
+
+The drop, filter and FRER engines have too many counters for a pending count
+each, and they keep the event FIFO. A new event for the counter of the newest
+entry is added to it, unless that entry is popped in the same cycle. The
+merged increment is 5 bits wider than the event increment, which covers the
+19 cycles that an entry of a 16-entry FIFO can wait. An event FIFO holds its
+backlog as long as, over any ``n`` consecutive cycles, its entries plus the
+reads, ``ceil(n / 7)``, exceed ``n`` by no more than its depth.
+
+* Filters: ``psfp_stat`` sends at most one event in two cycles, so the
+  backlog is at most ``ceil(n / 2) + ceil(n / 7) - n <= 1`` for every ``n``.
+  The 8 entries are never more than 2 full.
+* Drops: a frame is dropped at most once. 60 Gb/s of 64-byte frames (84 bytes
+  on the wire) end ``60e9 / (84 * 8) / 384e6 = 0.233`` frames per cycle, and a
+  run of ``n`` cycles can also hold the drops of the 24 frames in progress on
+  the receive streams and one more frame per port, so at most
+  ``0.233 * n + 36`` drops. With at most one event per cycle the backlog is
+  at most ``min(ceil(n / 7), 36 + 0.233 * n + ceil(n / 7) - n)``, which peaks
+  at 8 near ``n = 47``. The FIFO has 16 entries.
+* FRER: a recovered frame takes at most 3 entries (its kind,
+  ``OUT_OF_ORDER`` and one merged run of ``LOST``) and a generated frame 1,
+  so frames at line rate give at most 0.70 entries per cycle, and 0.84 with
+  the reads. A burst of the 16 frames that the recovery queue of ``wts_frer``
+  holds is 48 entries, which the reads lengthen by 7 cycles. The FIFO has 16
+  entries. The timer events (``RESET``, ``LATENT_ERROR`` and
+  ``LATENT_RESET``) are left out of this sum.
+
+The drop and FRER figures rest on the frame rate of the ports, not on a
+property of the sources at their ports, and are listed among the known
+issues.
+
+Latency and cost
+^^^^^^^^^^^^^^^^
+
+A counter read still takes 7 cycles from ``arvalid`` to ``rvalid``, against
+the bound of 8, because a read never waits for the event side. One RAM per
+engine remains, with no read copy. The pending stores add about 4,400 flops
+at full size (1,600 of them in ``TX_OVERRUN``) and remove the 8-entry FIFOs
+of the 25 small engines, about 1,300 flops.
+
 Per-port reset
 --------------
 

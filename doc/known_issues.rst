@@ -199,6 +199,15 @@ Weaknesses
   receive counter engine back to back (one read in 8 cycles in ``csr_unit``)
   for more than about 150 cycles of such traffic overflows its event FIFO
   and loses counts. This is reasoned from the rates and is not run.
+- The drop, filter and FRER counter engines keep an event FIFO, and their
+  bounds rest on the frame rate of the ports (see the counter engines section
+  of the design document). The filter bound follows from one end token per
+  slot. The drop bound is reasoned and not run at its worst case. For FRER,
+  the timer events are left out, and frames that are both generated and
+  recovered out of order with losses, or latent error tests of many
+  functions with a period of a few microseconds, can reach one entry per
+  cycle, so back-to-back reads of the FRER window could then overflow its
+  FIFO. The engine checker flags such a loss.
 - While a stream identification or MAC table command waits, the management
   slot takes one header slot in 16, so the header slots carry at most 15/32
   headers per cycle, and it adds up to 2 cycles to the header slot wait of a

@@ -548,41 +548,106 @@ windows not listed here answer SLVERR.
 Counter engines
 ~~~~~~~~~~~~~~~
 
-Each counter kind has its own engine with one two-port RAM, an 8-entry event
-FIFO and a three-stage read-modify-write pipeline with forwarding, so every
-source can deliver an event to any counter in any cycle, repeated counters
-included, in the same cycle as every other source. The queue drop counters
-have one engine per egress port, so one ``bm_drop`` event updates a queue of
-every port at once.
+Each counter kind has its own engine with one two-port RAM and a three-stage
+read-modify-write pipeline with forwarding, which applies one update per
+cycle and writes the whole 64-bit value. A management read takes the RAM read
+port in the cycle it reaches the engine, so a counter read takes the same
+time at any event load, and the update due in that cycle waits. The slave
+starts a read only after the previous read response has been taken, so two
+counter reads reach the engines at least 7 cycles apart. Every source can
+deliver an event to any counter in any cycle, repeated counters included, in
+the same cycle as every other source. The queue drop counters have one
+engine per egress port, so one ``bm_drop`` event updates a queue of every
+port at once.
 
-A management read shares the RAM read port with the events. It takes the
-port in the cycle it reaches the engine, so it never waits for the event
-pipeline and reads take the same time at any event load. The event due in
-that cycle waits in the FIFO and is issued in the next free cycle. An engine
-therefore issues one event per cycle except in a cycle taken by a read of one
-of its own counters, and it catches up in every cycle without an event. The
-FIFO holds the difference, so no event is lost as long as, over every run of
-consecutive cycles, the events for an engine exceed the cycles of the run
-without a read of that engine by at most 7. Sources that leave one cycle
-without an event for every read of the engine meet this rule. Because the
-slave executes one access at a time, an engine serves at most one read per
-access, and a master that waits for each response reads an engine at most
-once in 8 cycles (``csr_unit``).
+Events wait for the pipeline in one of two stores, chosen by the number of
+counters of the engine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - Counters
+     - Store
+   * - ``RX_FRAMES``, ``RX_OCTETS``, ``RX_FCS_ERRORS``, ``RX_RUNTS``,
+       ``RX_OVERSIZE``, ``RX_MAC_ERRORS``, ``RX_OVERFLOW``,
+       ``DROP[PORT_DOWN]``, ``TX_FRAMES``, ``TX_OCTETS``, ``TX_ERRORS``,
+       ``TX_DISCARDS``
+     - ``NUM_PORTS`` each
+     - Pending store
+   * - ``QUEUE_DROP``, one engine per egress port
+     - 8 each
+     - Pending store
+   * - ``TX_OVERRUN``
+     - 8 * ``NUM_PORTS``
+     - Pending store
+   * - ``LEARN_FAIL``
+     - 1
+     - Pending store
+   * - ``DROP[r]`` other than ``PORT_DOWN``
+     - 32 * ``NUM_PORTS``
+     - Event FIFO of 16 entries
+   * - ``MATCHING``, ``PASSING``, ``GATE_DROP``, ``SDU_DROP``,
+       ``METER_DROP``
+     - 1,024 each
+     - Event FIFO of 8 entries
+   * - Recovery and generation
+     - 5,120
+     - Event FIFO of 16 entries
+
+A pending store keeps one pending count per counter and a queue of the
+counters whose count is not zero. An event adds its increment to the count of
+its counter, and the counter joins the end of the queue when its count leaves
+zero. In every cycle without a read of the engine, the counter at the head of
+the queue leaves it and its whole count enters the pipeline as one update,
+together with an event for the same counter in that cycle. A counter is in
+the queue at most once, so the queue never holds more entries than the engine
+has counters. A pending store therefore takes an event in every cycle, to any
+counter, whatever the sequence of reads, and no event is lost.
+
+An event FIFO keeps events in order of arrival and issues the oldest in every
+cycle without a read of the engine. An event for the counter of the newest
+entry is added to that entry, unless the entry is issued in that cycle, so a
+run of events to one counter takes one entry. Its sources stay below one
+entry per cycle over time:
+
+* ``psfp_stat`` sends at most one event in any two consecutive cycles, one
+  per end token, so the filter FIFOs never hold more than 2 entries.
+* ``bm_drop`` sends at most one frame drop per frame, and frames of 64 bytes
+  and more end at most 0.233 times per cycle at line rate.
+* ``frer_stat`` sends per frame at most one generation event and the events
+  of one recovery operation, of which a run of ``LOST`` events takes one
+  entry.
+
+The design document gives the arithmetic for each. The drop and FRER bounds
+are reasoned from the frame rate of the ports and are listed among the known
+issues.
 
 Each update writes the whole 64-bit value in one RAM write, so a read returns
-a value the counter has held, never one with a carry half applied. The value
-includes every event that reached the ``wts_csr`` inputs at least 16 cycles
-before the read request was accepted (one input register, at most 8 events
-queued ahead in the FIFO, the pipeline, and one cycle taken by an earlier
-read) and none that arrived after the response. Two reads of one counter
-never go backwards.
+a value the counter has held, never one with a carry half applied. A read
+returns the counter as the RAM holds it, so it includes every event that
+reached the ``wts_csr`` inputs at least ``L`` cycles before the read request
+was accepted, and none that arrived after the response. Two reads of one
+counter never go backwards.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - ``L`` in cycles
+   * - Pending store of ``N`` counters
+     - ``N + ceil(N / 6)`` (14 for ``NUM_PORTS`` = 12, 10 for a queue drop
+       engine, 112 for ``TX_OVERRUN`` at 12 ports, 2 for ``LEARN_FAIL``)
+   * - Event FIFO of ``F`` entries
+     - ``F + ceil(F / 6)`` (10 for ``F`` = 8, 19 for ``F`` = 16)
 
 After ``rst_n`` every engine clears its RAM, one counter per cycle. The
 largest engine (FRER, 5,120 counters) takes 5,120 cycles, after which
 ``STATUS.CSR_INIT`` is set and counter reads are answered. A counter
 read issued earlier is answered when the sweep is done. Events that arrive
-during the sweep wait in the FIFO, which holds 8, so sources must not send
-more before ``csr_init_done``.
+during the sweep wait in the store of their engine. A pending store takes
+any number of them. An event FIFO takes 8 or 16, so sources must not send
+more than 8 events before ``csr_init_done``.
 
 Interrupts
 ~~~~~~~~~~
