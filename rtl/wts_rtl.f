@@ -69,6 +69,8 @@ rtl/tx/wts_tx_ts.v
 rtl/csr/wts_csr.v
 rtl/csr/wts_csr_axil.v
 rtl/csr/wts_csr_bus.v
+rtl/csr/wts_csr_pend.v
+rtl/csr/wts_csr_evq.v
 rtl/csr/wts_csr_counter.v
 rtl/csr/wts_csr_regs.v
 rtl/csr/wts_csr_stat.v

@@ -2,7 +2,6 @@
 
 module wts_csr_counter_chk #(
     parameter  int DEPTH  = 16,
-    parameter  int INC_W  = 1,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk,
@@ -12,18 +11,13 @@ module wts_csr_counter_chk #(
     input logic read_valid,
     input logic read_ack,
     input logic issue_event,
-    input logic fifo_full,
+    input logic issue_ready,
     input logic sweep_done
 );
 
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);
-
-  // Nothing is lost
-  a_no_event_lost :
-  assert property (event_valid |-> !fifo_full)
-  else $error("wts_csr_counter: event for counter %0d lost, FIFO full", event_addr);
 
   a_event_in_range :
   assert property (event_valid |-> event_addr < DEPTH)
@@ -43,8 +37,16 @@ module wts_csr_counter_chk #(
   assert property (read_valid |-> !issue_event)
   else $error("wts_csr_counter: event issued in the cycle of a read");
 
+  // Every free cycle applies an update
+  a_issue_when_free :
+  assert property (sweep_done && issue_ready && !read_valid |-> issue_event)
+  else $error("wts_csr_counter: update held in a free cycle");
+
   c_read_under_load :
   cover property (read_valid && event_valid);
+
+  c_read_with_backlog :
+  cover property (read_valid && issue_ready);
 
   a_ack_after_sweep :
   assert property (read_ack |-> sweep_done)
@@ -53,8 +55,7 @@ module wts_csr_counter_chk #(
 endmodule
 
 bind wts_csr_counter wts_csr_counter_chk #(
-    .DEPTH(DEPTH),
-    .INC_W(INC_W)
+    .DEPTH(DEPTH)
 ) u_wts_csr_counter_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -63,6 +64,6 @@ bind wts_csr_counter wts_csr_counter_chk #(
     .read_valid(read_valid),
     .read_ack(read_ack),
     .issue_event(issue_event),
-    .fifo_full(fifo_full),
+    .issue_ready(issue_ready),
     .sweep_done(sweep_done)
 );

@@ -13,15 +13,18 @@ module wts_csr_counter (
     init_done
 );
 
-  parameter integer DEPTH = 16;
-  parameter integer INC_W = 1;
-
   `include "wts_csr.vh"
 
+  parameter integer DEPTH = 16;
+  parameter integer INC_W = 1;
+  parameter integer STORE = WTS_CNT_STORE_PENDING;
+  parameter integer ENTRIES = WTS_CNT_FIFO_DEPTH;
+
   localparam integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam integer ENTRY_W = ADDR_W + INC_W;
   localparam [ADDR_W-1:0] LAST_ADDR = DEPTH[ADDR_W-1:0] - 1'b1;
-  localparam integer COUNT_W = $clog2(WTS_CNT_FIFO_DEPTH + 1);
+  localparam integer PEND_EVENTS = WTS_CNT_PEND_SPAN * DEPTH + WTS_CNT_PEND_EXTRA;
+  localparam integer PEND_W = $clog2(PEND_EVENTS * ((1 << INC_W) - 1) + 1);
+  localparam integer OP_W = (STORE == WTS_CNT_STORE_FIFO) ? INC_W + WTS_CNT_MERGE_W : PEND_W;
 
   input wire clk;
   input wire rst_n;
@@ -34,16 +37,10 @@ module wts_csr_counter (
   output wire [WTS_CNT_W-1:0] read_data;
   output wire init_done;
 
-  // Fullness and level are watched by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire fifo_full;
-  wire [COUNT_W-1:0] fifo_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire fifo_empty;
-  wire [ENTRY_W-1:0] fifo_head;
+  wire issue_ready;
   wire issue_event;
-  wire [ADDR_W-1:0] head_addr = fifo_head[INC_W+:ADDR_W];
-  wire [INC_W-1:0] head_inc = fifo_head[0+:INC_W];
+  wire [ADDR_W-1:0] head_addr;
+  wire [OP_W-1:0] head_inc;
 
   reg sweep_done;
   reg [ADDR_W-1:0] sweep_addr;
@@ -51,7 +48,7 @@ module wts_csr_counter (
 
   reg op_valid_s1;
   reg [ADDR_W-1:0] op_addr_s1;
-  reg [INC_W-1:0] op_inc_s1;
+  reg [OP_W-1:0] op_inc_s1;
   reg op_valid_s2;
   reg [ADDR_W-1:0] op_addr_s2;
   reg [WTS_CNT_HALF_W-1:0] low_s2;
@@ -64,25 +61,47 @@ module wts_csr_counter (
 
   wire [WTS_CNT_W-1:0] ram_rd_data;
 
-  // Queue events ahead of the update pipeline
-  wts_fifo #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(WTS_CNT_FIFO_DEPTH)
-  ) u_event_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push(event_valid),
-      .push_data({event_addr, event_inc}),
-      .full(fifo_full),
-      .pop(issue_event),
-      .pop_data(fifo_head),
-      .empty(fifo_empty),
-      .count(fifo_count)
-  );
+  // Hold events ahead of the update pipeline
+  generate
+    if (STORE == WTS_CNT_STORE_FIFO) begin : g_fifo
+      wts_csr_evq #(
+          .DEPTH(DEPTH),
+          .INC_W(INC_W),
+          .ENTRIES(ENTRIES),
+          .MERGE_W(OP_W)
+      ) u_store (
+          .clk(clk),
+          .rst_n(rst_n),
+          .event_valid(event_valid),
+          .event_addr(event_addr),
+          .event_inc(event_inc),
+          .issue(issue_event),
+          .issue_ready(issue_ready),
+          .issue_addr(head_addr),
+          .issue_inc(head_inc)
+      );
+    end else begin : g_pending
+      wts_csr_pend #(
+          .DEPTH (DEPTH),
+          .INC_W (INC_W),
+          .PEND_W(OP_W)
+      ) u_store (
+          .clk(clk),
+          .rst_n(rst_n),
+          .event_valid(event_valid),
+          .event_addr(event_addr),
+          .event_inc(event_inc),
+          .issue(issue_event),
+          .issue_ready(issue_ready),
+          .issue_addr(head_addr),
+          .issue_inc(head_inc)
+      );
+    end
+  endgenerate
 
-  // Issue the oldest event, one per cycle. A management read takes the RAM
-  // read port in its own cycle, and the event due then waits in the FIFO.
-  assign issue_event = sweep_done && !fifo_empty && !read_valid;
+  // Issue one update per cycle. A management read takes the RAM read port in
+  // its own cycle, and the update due then waits in the store.
+  assign issue_event = sweep_done && issue_ready && !read_valid;
 
   // Answer management reads one cycle after the request
   always @(posedge clk or negedge rst_n) begin
@@ -130,7 +149,7 @@ module wts_csr_counter (
   wire [WTS_CNT_HALF_W-1:0] high_base_s1 = forward_s3 ? high_s3
       : ram_rd_data[WTS_CNT_HALF_W+:WTS_CNT_HALF_W];
   wire [WTS_CNT_HALF_W:0] low_sum_s1 = {1'b0, low_base_s1} +
-      {{(WTS_CNT_HALF_W + 1 - INC_W) {1'b0}}, op_inc_s1};
+      {{(WTS_CNT_HALF_W + 1 - OP_W) {1'b0}}, op_inc_s1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

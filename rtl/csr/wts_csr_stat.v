@@ -364,7 +364,9 @@ module wts_csr_stat (
   // Frame drops per ingress port and reason
   wts_csr_counter #(
       .DEPTH(DROP_DEPTH),
-      .INC_W(1)
+      .INC_W(1),
+      .STORE(WTS_CNT_STORE_FIFO),
+      .ENTRIES(WTS_CNT_FIFO_DEEP)
   ) u_drops (
       .clk(clk),
       .rst_n(rst_n),
@@ -424,7 +426,9 @@ module wts_csr_stat (
   // Stream filter lanes
   wts_csr_counter #(
       .DEPTH(WTS_STAT_FILTERS),
-      .INC_W(1)
+      .INC_W(1),
+      .STORE(WTS_CNT_STORE_FIFO),
+      .ENTRIES(WTS_CNT_FIFO_DEPTH)
   ) u_filter_matching (
       .clk(clk),
       .rst_n(rst_n),
@@ -440,7 +444,9 @@ module wts_csr_stat (
 
   wts_csr_counter #(
       .DEPTH(WTS_STAT_FILTERS),
-      .INC_W(1)
+      .INC_W(1),
+      .STORE(WTS_CNT_STORE_FIFO),
+      .ENTRIES(WTS_CNT_FIFO_DEPTH)
   ) u_filter_passing (
       .clk(clk),
       .rst_n(rst_n),
@@ -456,7 +462,9 @@ module wts_csr_stat (
 
   wts_csr_counter #(
       .DEPTH(WTS_STAT_FILTERS),
-      .INC_W(1)
+      .INC_W(1),
+      .STORE(WTS_CNT_STORE_FIFO),
+      .ENTRIES(WTS_CNT_FIFO_DEPTH)
   ) u_filter_gate_drop (
       .clk(clk),
       .rst_n(rst_n),
@@ -472,7 +480,9 @@ module wts_csr_stat (
 
   wts_csr_counter #(
       .DEPTH(WTS_STAT_FILTERS),
-      .INC_W(1)
+      .INC_W(1),
+      .STORE(WTS_CNT_STORE_FIFO),
+      .ENTRIES(WTS_CNT_FIFO_DEPTH)
   ) u_filter_sdu_drop (
       .clk(clk),
       .rst_n(rst_n),
@@ -488,7 +498,9 @@ module wts_csr_stat (
 
   wts_csr_counter #(
       .DEPTH(WTS_STAT_FILTERS),
-      .INC_W(1)
+      .INC_W(1),
+      .STORE(WTS_CNT_STORE_FIFO),
+      .ENTRIES(WTS_CNT_FIFO_DEPTH)
   ) u_filter_meter_drop (
       .clk(clk),
       .rst_n(rst_n),
@@ -505,7 +517,9 @@ module wts_csr_stat (
   // Replication and elimination lane
   wts_csr_counter #(
       .DEPTH(FRER_DEPTH),
-      .INC_W(1)
+      .INC_W(1),
+      .STORE(WTS_CNT_STORE_FIFO),
+      .ENTRIES(WTS_CNT_FIFO_DEEP)
   ) u_frer (
       .clk(clk),
       .rst_n(rst_n),

@@ -43,7 +43,13 @@ localparam integer WTS_CSR_TARGET_STAT = 3;
 localparam integer WTS_CSR_TARGET_NONE = 4;
 
 // Counter engines
+localparam integer WTS_CNT_STORE_PENDING = 0;
+localparam integer WTS_CNT_STORE_FIFO = 1;
 localparam integer WTS_CNT_FIFO_DEPTH = 8;
+localparam integer WTS_CNT_FIFO_DEEP = 16;
+localparam integer WTS_CNT_MERGE_W = 5;
+localparam integer WTS_CNT_PEND_SPAN = 3;
+localparam integer WTS_CNT_PEND_EXTRA = 8;
 localparam integer WTS_CNT_W = 64;
 localparam integer WTS_CNT_HALF_W = 32;
 localparam integer WTS_CNT_ADDR_W = 13;

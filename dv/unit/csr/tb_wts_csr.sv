@@ -19,6 +19,12 @@ module tb_wts_csr;
   // Events that reach the inputs this many cycles before a counter read is
   // accepted are in the value it returns
   localparam int INCLUDE_CYCLES = 16;
+  // The same under any load, by the store of the engine
+  localparam int PENDING_INCLUDE = 16;
+  localparam int OVERRUN_INCLUDE = NUM_PORTS * 8 + (NUM_PORTS * 8 + 5) / 6;
+  localparam int DEEP_FIFO_INCLUDE = 19;
+  // Cycles of back-to-back reads of each engine under the worst load
+  localparam int LOAD_CYCLES = 10000;
 
   longint unsigned cycle;
 
@@ -391,9 +397,27 @@ module tb_wts_csr;
     return WTS_WIN_STAT_PORT + port * WTS_STAT_PORT_STRIDE + offset;
   endfunction
 
+  // Counts after each change, kept while the load test runs
+  bit keep_history;
+  longint unsigned history_cycle[logic [19:0]][$];
+  longint unsigned history_value[logic [19:0]][$];
+
   function automatic void count(input logic [19:0] addr, input longint unsigned amount);
     if (model.exists(addr)) model[addr] += amount;
     else model[addr] = amount;
+    if (keep_history) begin
+      history_cycle[addr].push_back(cycle);
+      history_value[addr].push_back(model[addr]);
+    end
+  endfunction
+
+  // Model count of a counter after the events driven up to cycle c
+  function automatic longint unsigned model_at(input logic [19:0] addr, input longint unsigned c);
+    if (!history_cycle.exists(addr)) return 0;
+    for (int i = history_cycle[addr].size() - 1; i >= 0; i--) begin
+      if (history_cycle[addr][i] <= c) return history_value[addr][i];
+    end
+    return 0;
   endfunction
 
   // Counter whose value the read loop follows, and the share of its source's
@@ -420,6 +444,25 @@ module tb_wts_csr;
     @(negedge clk);
   endtask
 
+  // Load generator state. The frame drop and FRER rates and bursts are the
+  // bounds of the counter engines section of the design document.
+  localparam real DROP_RATE = 0.233;
+  localparam real DROP_BURST = 36.0;
+  localparam real FRER_RATE = 0.70;
+  localparam real FRER_BURST = 48.0;
+  bit load_on;
+  int load_tx_kind;
+  int load_rx_port;
+  int load_tx_port;
+  int load_queue_tc;
+  int load_filter;
+  int load_overrun;
+  bit load_psfp_turn;
+  real drop_credit;
+  real frer_credit;
+  int frer_lost_left;
+  logic [7:0] frer_lost_index;
+
   function automatic bit fire();
     return traffic_on && !read_takes_port && (($urandom % 100) < traffic_rate);
   endfunction
@@ -435,6 +478,12 @@ module tb_wts_csr;
       tas_overrun_valid <= 1'b0;
       last_rx_port <= '0;
       last_filter <= '0;
+      load_rx_port <= 0;
+      load_tx_port <= 0;
+      load_queue_tc <= 0;
+      load_filter <= 0;
+      load_overrun <= 0;
+      load_psfp_turn <= 1'b0;
     end else begin
       logic [3:0] port;
       logic [10:0] len;
@@ -629,6 +678,147 @@ module tb_wts_csr;
         tas_overrun_class <= tc;
         event_count++;
         if (port < NUM_PORTS) count(port_counter(port, WTS_STAT_TX_OVERRUN_BASE + 10'(tc) * 8), 1);
+      end
+
+      // Worst patterns of the sources, which replace the random traffic
+      if (load_on) begin
+        // Receive: every flag in every cycle, ports in turn and now and then
+        // a random one
+        port = ($urandom % 4 == 0) ? 4'($urandom % NUM_PORTS) : 4'(load_rx_port);
+        load_rx_port <= (load_rx_port + 1) % NUM_PORTS;
+        len = 11'($urandom);
+        rx = '0;
+        rx[WTS_RXS_PORT_LSB+:4] = port;
+        rx[WTS_RXS_LEN_LSB+:11] = len;
+        rx[WTS_RXS_GOOD_LSB] = 1'b1;
+        rx[WTS_RXS_FCS_LSB] = 1'b1;
+        rx[WTS_RXS_RUNT_LSB] = 1'b1;
+        rx[WTS_RXS_OVERSIZE_LSB] = 1'b1;
+        rx[WTS_RXS_MACERR_LSB] = 1'b1;
+        rx[WTS_RXS_OVERFLOW_LSB] = 1'b1;
+        rx[WTS_RXS_DOWN_LSB] = 1'b1;
+        rx_stat_valid <= 1'b1;
+        rx_stat <= rx;
+        event_count++;
+        count(port_counter(port, WTS_STAT_RX_FRAMES), 1);
+        count(port_counter(port, WTS_STAT_RX_OCTETS), len + 4);
+        count(port_counter(port, WTS_STAT_RX_FCS_ERRORS), 1);
+        count(port_counter(port, WTS_STAT_RX_RUNTS), 1);
+        count(port_counter(port, WTS_STAT_RX_OVERSIZE), 1);
+        count(port_counter(port, WTS_STAT_RX_MAC_ERRORS), 1);
+        count(port_counter(port, WTS_STAT_RX_OVERFLOW), 1);
+        count(port_counter(port, WTS_STAT_DROP_BASE + 8 * WTS_DROP_PORT_DOWN), 1);
+
+        // Transmit: one outcome in every cycle, the one of the engine read
+        port = ($urandom % 4 == 0) ? 4'($urandom % NUM_PORTS) : 4'(load_tx_port);
+        load_tx_port <= (load_tx_port + 1) % NUM_PORTS;
+        len = 11'($urandom);
+        pick = (load_tx_kind < 3) ? load_tx_kind : $urandom % 3;
+        tx = '0;
+        tx[WTS_TXS_PORT_LSB+:4] = port;
+        tx[WTS_TXS_PMAC_LSB] = 1'($urandom);
+        tx[WTS_TXS_LEN_LSB+:11] = (pick == 2) ? 11'd0 : len;
+        tx[WTS_TXS_ERR_LSB] = (pick == 1);
+        tx[WTS_TXS_DISCARD_LSB] = (pick == 2);
+        tx_stat_valid <= 1'b1;
+        tx_stat <= tx;
+        event_count++;
+        if (pick == 2) begin
+          count(port_counter(port, WTS_STAT_TX_DISCARDS), 1);
+        end else if (pick == 1) begin
+          count(port_counter(port, WTS_STAT_TX_ERRORS), 1);
+        end else begin
+          count(port_counter(port, WTS_STAT_TX_FRAMES), 1);
+          count(port_counter(port, WTS_STAT_TX_OCTETS), len + 4);
+        end
+
+        // Drops: a copy drop on every port in every cycle, and frame drops
+        // as fast as the frame rate of the ports allows
+        drop = '0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          drop[WTS_DROPS_QMASK_LSB+p] = 1'b1;
+          drop[WTS_DROPS_QTC_LSB+3*p+:3] = ($urandom % 4 == 0) ? 3'($urandom) : 3'(load_queue_tc);
+          drop[WTS_DROPS_QREASON_LSB+5*p+:5] = WTS_DROP_ADMIT_CELLS;
+          count(port_counter(p, WTS_STAT_QUEUE_DROP_BASE + drop[WTS_DROPS_QTC_LSB+3*p+:3] * 8), 1);
+        end
+        load_queue_tc <= (load_queue_tc + 1) % 8;
+        if (drop_credit >= 1.0) begin
+          drop[WTS_DROPS_PORT_LSB+:4] = 4'($urandom % NUM_PORTS);
+          drop[WTS_DROPS_REASON_LSB+:5] = 5'($urandom % WTS_NUM_REASONS);
+          if (drop[WTS_DROPS_REASON_LSB+:5] == WTS_DROP_PORT_DOWN) drop[WTS_DROPS_REASON_LSB+:5] = '0;
+          drop[WTS_DROPS_FRAME_LSB] = 1'b1;
+          count(port_counter(
+                drop[WTS_DROPS_PORT_LSB+:4], WTS_STAT_DROP_BASE + drop[WTS_DROPS_REASON_LSB+:5] * 8
+                ), 1);
+          drop_credit = drop_credit - 1.0;
+        end
+        drop_credit = (drop_credit + DROP_RATE > DROP_BURST) ? DROP_BURST : drop_credit + DROP_RATE;
+        bm_drop_valid <= 1'b1;
+        bm_drop <= drop;
+        event_count++;
+
+        // Stream filters: one event in two cycles, every flag set
+        if (load_psfp_turn) begin
+          filter = ($urandom % 4 == 0) ? 10'($urandom % TEST_FILTERS) : 10'(load_filter);
+          load_filter <= (load_filter + 1) % TEST_FILTERS;
+          ps = '0;
+          ps[WTS_PSFPS_FILTER_LSB+:10] = filter;
+          ps[WTS_PSFPS_MATCH_LSB] = 1'b1;
+          ps[WTS_PSFPS_PASS_LSB] = 1'b1;
+          ps[WTS_PSFPS_GATE_DROP_LSB] = 1'b1;
+          ps[WTS_PSFPS_SDU_DROP_LSB] = 1'b1;
+          ps[WTS_PSFPS_METER_DROP_LSB] = 1'b1;
+          psfp_stat_valid <= 1'b1;
+          psfp_stat <= ps;
+          event_count++;
+          for (int k = 0; k < 5; k++) count(WTS_WIN_STAT_FILTER + filter * WTS_STAT_FILTER_STRIDE +
+                                            k * 8, 1);
+        end
+        load_psfp_turn <= !load_psfp_turn;
+
+        // Replication and elimination: runs of LOST to one counter, and
+        // other events as fast as the frame rate allows
+        if (frer_lost_left > 0 || frer_credit >= 1.0) begin
+          if (frer_lost_left > 0) begin
+            index = frer_lost_index;
+            kind  = WTS_FRER_LOST;
+            frer_lost_left = frer_lost_left - 1;
+          end else begin
+            index = 8'($urandom % TEST_FRER);
+            kind  = 4'(1 + $urandom % WTS_STAT_FRER_KINDS);
+            if (kind == WTS_STAT_FRER_KINDS) kind = WTS_FRER_GEN_FRAME;
+            if (kind == WTS_FRER_LOST) begin
+              frer_lost_index = index;
+              frer_lost_left  = $urandom % 24;
+            end
+            frer_credit = frer_credit - 1.0;
+          end
+          fr = '0;
+          fr[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] = 10'(index);
+          fr[WTS_FRERS_RECOVERY_LSB] = (kind != WTS_FRER_GEN_FRAME);
+          fr[WTS_FRERS_KIND_LSB+:4] = kind;
+          frer_stat_valid <= 1'b1;
+          frer_stat <= fr;
+          event_count++;
+          if (kind == WTS_FRER_GEN_FRAME) count(WTS_WIN_STAT_GEN + index * WTS_STAT_GEN_STRIDE, 1);
+          else count(WTS_WIN_STAT_FRER + index * WTS_STAT_FRER_STRIDE + kind * 8, 1);
+        end
+        frer_credit = (frer_credit + FRER_RATE > FRER_BURST) ? FRER_BURST : frer_credit + FRER_RATE;
+
+        // Learning failures in every cycle
+        fdb_learn_fail <= 1'b1;
+        event_count++;
+        count({8'h00, WTS_REG_LEARN_FAIL_LO}, 1);
+
+        // Transmission overruns in every cycle, queues in turn
+        port = ($urandom % 4 == 0) ? 4'($urandom % NUM_PORTS) : 4'(load_overrun / 8);
+        tc = ($urandom % 4 == 0) ? 3'($urandom) : 3'(load_overrun % 8);
+        load_overrun <= (load_overrun + 1) % (NUM_PORTS * 8);
+        tas_overrun_valid <= 1'b1;
+        tas_overrun_port <= port;
+        tas_overrun_class <= tc;
+        event_count++;
+        count(port_counter(port, WTS_STAT_TX_OVERRUN_BASE + 10'(tc) * 8), 1);
       end
 
       // Follow one counter for the read loop
@@ -1182,6 +1372,230 @@ module tb_wts_csr;
     compare_counters(name);
   endtask
 
+  // Read one engine back to back, low words only, with a new address taken
+  // in the cycle after each one is accepted. Every value must lie between the
+  // count of the events that reached the inputs include cycles before its
+  // request was accepted and the count at the response, and never go back.
+  task automatic read_stream(input logic [19:0] addrs[$], input int cycles, input int include_cycles,
+                             input string name);
+    logic [19:0] sent[$];
+    longint unsigned sent_at[$];
+    longint unsigned last_value[logic [19:0]];
+    longint unsigned stop_at;
+    bit next_address = 1'b0;
+    int pick = 0;
+    int reads = 0;
+    int wrong = 0;
+    int worst_lag = -1000;
+
+    stop_at = cycle + longint'(cycles);
+    s_axil_rready  = 1'b1;
+    s_axil_araddr  = addrs[0];
+    s_axil_arvalid = 1'b1;
+    while (s_axil_arvalid || sent.size() != 0) begin
+      // Note an address taken at the coming edge
+      if (s_axil_arvalid && s_axil_arready) begin
+        sent.push_back(s_axil_araddr);
+        sent_at.push_back(cycle);
+        next_address = 1'b1;
+      end
+      @(negedge clk);
+
+      // Take a response
+      if (s_axil_rvalid) begin
+        logic [19:0] addr;
+        longint unsigned start;
+        longint unsigned low_bound;
+        longint unsigned high_bound;
+        addr = sent.pop_front();
+        start = sent_at.pop_front();
+        value = {32'd0, s_axil_rdata};
+        low_bound = model_at(addr, start - longint'(include_cycles) - 1);
+        high_bound = model.exists(addr) ? model[addr] : 0;
+        if (s_axil_rresp != WTS_AXI_OKAY || high_bound > 64'hFFFF_FFFF || value < low_bound ||
+            value > high_bound || (last_value.exists(addr) && value < last_value[addr])) begin
+          wrong++;
+          if (wrong < 5)
+            $display("  read of 0x%05x accepted in cycle %0d got %0d, expected %0d to %0d", addr,
+                     start, value, low_bound, high_bound);
+        end
+        for (int i = history_cycle[addr].size() - 1; i >= 0; i--) begin
+          if (history_value[addr][i] <= value) begin
+            if (i + 1 < history_cycle[addr].size() &&
+                int'(start) - int'(history_cycle[addr][i+1] + 1) > worst_lag)
+              worst_lag = int'(start) - int'(history_cycle[addr][i+1] + 1);
+            break;
+          end
+        end
+        last_value[addr] = value;
+        reads++;
+      end
+
+      // Move to the next address once the last one was taken
+      if (next_address) begin
+        next_address = 1'b0;
+        pick = (pick + 1) % addrs.size();
+        s_axil_araddr = addrs[pick];
+        if (cycle >= stop_at) s_axil_arvalid = 1'b0;
+      end
+    end
+    // Let the last response be taken
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+    $display("  %0d reads in %0d cycles, latest event left out arrived %0d cycles before its read",
+             reads, cycles, worst_lag);
+    $display("  (bound %0d), closest two reads of any engine so far %0d cycles apart", include_cycles,
+             port_gap_min);
+    check(wrong == 0, $sformatf("%s: %0d reads outside the counted events", name, wrong));
+    check(reads * 8 >= cycles, $sformatf("%s: only %0d reads", name, reads));
+  endtask
+
+  // Deepest backlog of a few stores under the load
+  int rx_queue_max;
+  int overrun_queue_max;
+  int drop_fifo_max;
+  int frer_fifo_max;
+
+  always @(posedge clk) begin
+    if (load_on) begin
+      if (int'(dut.u_stat.u_rx_runts.g_pending.u_store.queue_count) > rx_queue_max)
+        rx_queue_max <= int'(dut.u_stat.u_rx_runts.g_pending.u_store.queue_count);
+      if (int'(dut.u_stat.u_tx_overrun.g_pending.u_store.queue_count) > overrun_queue_max)
+        overrun_queue_max <= int'(dut.u_stat.u_tx_overrun.g_pending.u_store.queue_count);
+      if (int'(dut.u_stat.u_drops.g_fifo.u_store.entry_count) > drop_fifo_max)
+        drop_fifo_max <= int'(dut.u_stat.u_drops.g_fifo.u_store.entry_count);
+      if (int'(dut.u_stat.u_frer.g_fifo.u_store.entry_count) > frer_fifo_max)
+        frer_fifo_max <= int'(dut.u_stat.u_frer.g_fifo.u_store.entry_count);
+    end
+  end
+
+  // Run every source at its worst pattern while one engine is read back to
+  // back, then compare the counters of that engine
+  task automatic load_phase(input logic [19:0] addrs[$], input int tx_kind, input int include_cycles,
+                            input string name);
+    int mismatches = 0;
+    $display("test: %s read back to back under the worst event load", name);
+    load_tx_kind = tx_kind;
+    drop_credit = DROP_BURST;
+    frer_credit = FRER_BURST;
+    frer_lost_left = 0;
+    keep_history = 1'b1;
+    load_on = 1'b1;
+    read_stream(addrs, LOAD_CYCLES, include_cycles, name);
+    load_on = 1'b0;
+    keep_history = 1'b0;
+    history_cycle.delete();
+    history_value.delete();
+    wait_cycles(200);
+    foreach (addrs[i]) begin
+      axil_read64(addrs[i], value, resp);
+      if (resp != WTS_AXI_OKAY || value != (model.exists(addrs[i]) ? model[addrs[i]] : 0)) begin
+        mismatches++;
+        if (mismatches < 5)
+          $display("  counter 0x%05x read %0d, model %0d", addrs[i], value,
+                   model.exists(addrs[i]) ? model[addrs[i]] : 0);
+      end
+    end
+    check(mismatches == 0, $sformatf("%s: %0d of %0d counters differ", name, mismatches,
+                                     addrs.size()));
+  endtask
+
+  task automatic test_counter_load();
+    logic [19:0] addrs[$];
+    logic [9:0] rx_offsets[8] = '{
+        WTS_STAT_RX_FRAMES,
+        WTS_STAT_RX_OCTETS,
+        WTS_STAT_RX_FCS_ERRORS,
+        WTS_STAT_RX_RUNTS,
+        WTS_STAT_RX_OVERSIZE,
+        WTS_STAT_RX_MAC_ERRORS,
+        WTS_STAT_RX_OVERFLOW,
+        10'(WTS_STAT_DROP_BASE + 8 * WTS_DROP_PORT_DOWN)
+    };
+    string rx_names[8] = '{
+        "RX_FRAMES",
+        "RX_OCTETS",
+        "RX_FCS_ERRORS",
+        "RX_RUNTS",
+        "RX_OVERSIZE",
+        "RX_MAC_ERRORS",
+        "RX_OVERFLOW",
+        "DROP[PORT_DOWN]"
+    };
+    logic [9:0] tx_offsets[4] = '{
+        WTS_STAT_TX_FRAMES,
+        WTS_STAT_TX_OCTETS,
+        WTS_STAT_TX_ERRORS,
+        WTS_STAT_TX_DISCARDS
+    };
+    string tx_names[4] = '{"TX_FRAMES", "TX_OCTETS", "TX_ERRORS", "TX_DISCARDS"};
+    int tx_kinds[4] = '{0, 0, 1, 2};
+    string filter_names[5] = '{"MATCHING", "PASSING", "GATE_DROP", "SDU_DROP", "METER_DROP"};
+
+    // Per-port engines of the receive and transmit sources
+    for (int e = 0; e < 8; e++) begin
+      addrs.delete();
+      for (int p = 0; p < NUM_PORTS; p++) addrs.push_back(port_counter(p, rx_offsets[e]));
+      load_phase(addrs, 3, PENDING_INCLUDE, rx_names[e]);
+    end
+    for (int e = 0; e < 4; e++) begin
+      addrs.delete();
+      for (int p = 0; p < NUM_PORTS; p++) addrs.push_back(port_counter(p, tx_offsets[e]));
+      load_phase(addrs, tx_kinds[e], PENDING_INCLUDE, tx_names[e]);
+    end
+
+    // Queue drop engines, one per egress port
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      addrs.delete();
+      for (int tc = 0; tc < 8; tc++) begin
+        addrs.push_back(port_counter(p, WTS_STAT_QUEUE_DROP_BASE + 10'(tc) * 8));
+      end
+      load_phase(addrs, 3, PENDING_INCLUDE, $sformatf("port %0d QUEUE_DROP", p));
+    end
+
+    // Transmission overruns and learning failures
+    addrs.delete();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int tc = 0; tc < 8; tc++) begin
+        addrs.push_back(port_counter(p, WTS_STAT_TX_OVERRUN_BASE + 10'(tc) * 8));
+      end
+    end
+    load_phase(addrs, 3, OVERRUN_INCLUDE, "TX_OVERRUN");
+    addrs.delete();
+    addrs.push_back({8'h00, WTS_REG_LEARN_FAIL_LO});
+    load_phase(addrs, 3, PENDING_INCLUDE, "LEARN_FAIL");
+
+    // Engines with an event FIFO
+    addrs.delete();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int r = 0; r < WTS_NUM_REASONS; r++) begin
+        if (r != WTS_DROP_PORT_DOWN) addrs.push_back(port_counter(p, WTS_STAT_DROP_BASE + 10'(r) * 8));
+      end
+    end
+    load_phase(addrs, 3, DEEP_FIFO_INCLUDE, "DROP");
+    for (int k = 0; k < 5; k++) begin
+      addrs.delete();
+      for (int f = 0; f < TEST_FILTERS; f++) begin
+        addrs.push_back(WTS_WIN_STAT_FILTER + 20'(f) * WTS_STAT_FILTER_STRIDE + 20'(k) * 8);
+      end
+      load_phase(addrs, 3, PENDING_INCLUDE, filter_names[k]);
+    end
+    addrs.delete();
+    for (int i = 0; i < TEST_FRER; i++) begin
+      for (int k = 1; k < WTS_STAT_FRER_KINDS; k++) begin
+        addrs.push_back(WTS_WIN_STAT_FRER + 20'(i) * WTS_STAT_FRER_STRIDE + 20'(k) * 8);
+      end
+      addrs.push_back(WTS_WIN_STAT_GEN + 20'(i) * WTS_STAT_GEN_STRIDE);
+    end
+    load_phase(addrs, 3, DEEP_FIFO_INCLUDE, "FRER");
+
+    wait_cycles(200);
+    compare_counters("worst load");
+    $display("  deepest backlog: RX_RUNTS queue %0d of %0d, TX_OVERRUN queue %0d of %0d,",
+             rx_queue_max, NUM_PORTS, overrun_queue_max, NUM_PORTS * 8);
+    $display("  DROP FIFO %0d of 16, FRER FIFO %0d of 16", drop_fifo_max, frer_fifo_max);
+  endtask
+
   // Read a counter whose low word is all ones while one event carries into
   // the high word, with the event moved across the read cycle by cycle. Each
   // read returns the value before or after the carry, never one half of it,
@@ -1377,9 +1791,25 @@ module tb_wts_csr;
     bm_port_flushed = '0;
     pre_active = '0;
     mac_verify_status = '0;
+    load_on = 1'b0;
+    keep_history = 1'b0;
+    rx_queue_max = 0;
+    overrun_queue_max = 0;
+    drop_fifo_max = 0;
+    frer_fifo_max = 0;
     $display("tb_wts_csr: reset");
     wait_cycles(5);
     rst_n = 1'b1;
+
+    // The load test runs alone
+    if ($test$plusargs("load")) begin
+      wait (dut.u_stat.init_done_q);
+      wait_cycles(1);
+      test_counter_load();
+      $display("tb_wts_csr: %0d events injected", event_count);
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
 
     test_init_wait();
     test_order();
