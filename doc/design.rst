@@ -739,9 +739,11 @@ Latency and cost
 
 A counter read still takes 7 cycles from ``arvalid`` to ``rvalid``, against
 the bound of 8, because a read never waits for the event side. One RAM per
-engine remains, with no read copy. The pending stores add about 4,400 flops
-at full size (1,600 of them in ``TX_OVERRUN``) and remove the 8-entry FIFOs
-of the 25 small engines, about 1,300 flops.
+engine remains, with no read copy. Counted from the widths at full size, the
+pending stores of the 26 small engines hold about 4,800 flops (1,650 of them
+in ``TX_OVERRUN``) in place of about 1,400 flops of 8-entry FIFOs, and the
+larger FIFOs of the drop and FRER engines and the wider entries of the
+filter engines add about 550.
 
 Per-port reset
 --------------

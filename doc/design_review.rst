@@ -13,7 +13,8 @@ cache line by line against the specification. The cases E1 to E4 were found
 by reasoning about the egress path for faults that would hang a port or
 keep a copy for good. The cases A1 to A5 come from a review of the move of
 the receive staging, the output FIFOs and the held times into RAM and
-offsets. The table keeps every
+offsets. The case K1 was found by reasoning about the counter engines
+against the event rates of the receive unit. The table keeps every
 finding with its failing case, its severity, the fix and the test or run
 that covers it. A test named here as not written yet is listed in
 ``doc/known_issues.rst`` as well.
@@ -443,3 +444,25 @@ that covers it. A test named here as not written yet is listed in
        2,604 ps with 237 ps of slack after buffering. ``make synth`` has not
        been run on the present RTL, and the budgets of ``wts_rx`` and
        ``wts_tx`` are missed (see the known issues).
+   * - K1
+     - A counter read takes its engine's RAM read port for one cycle, and the
+       engine caught up only in a cycle without an event. Runts at line rate
+       on every port give a receive engine 0.93 events per cycle, so a master
+       that reads one receive counter back to back (one read in 7 cycles)
+       needs 1.07 RAM reads per cycle. The 8-entry event FIFO overflowed
+       after about 150 cycles and counts were lost.
+     - high
+     - The engines of up to 8 * ``NUM_PORTS`` counters keep a pending count
+       per counter and a queue of the counters with a count, so each update
+       carries every event of its counter since the last one and the queue
+       never holds more than the engine's counters. The drop, filter and FRER
+       engines keep an event FIFO (16, 8 and 16 entries) that merges a run of
+       events to one counter, sized from the frame rate of the ports. The
+       read path is unchanged, so a counter read still takes 7 cycles.
+     - ``csr_counter_load`` reads each of the 33 engines back to back for
+       10,000 cycles while every source sends its worst pattern (an event
+       with every flag in every cycle on the receive, transmit, queue drop,
+       overrun and learning inputs), checks every value against the events
+       sent and every counter exactly, and passes with no store overflow
+       (``a_queue_room``, ``a_no_event_lost``). Checker faults C09 and C10
+       drop a merged event and fire ``a_increments_kept``.

@@ -193,12 +193,6 @@ Weaknesses
   ``ADMIN_BASE_SEC_LO`` = time / 2,000,000 and ``ADMIN_BASE_NS`` = time mod
   2,000,000, which is right only for base times below 2 ms. The tests that use
   it stay below that.
-- A counter read takes its engine's RAM port for one cycle, and the engine
-  catches up only in a cycle without an event. Runts at line rate on every
-  port reach 0.93 receive events per cycle, so a master that reads one
-  receive counter engine back to back (one read in 8 cycles in ``csr_unit``)
-  for more than about 150 cycles of such traffic overflows its event FIFO
-  and loses counts. This is reasoned from the rates and is not run.
 - The drop, filter and FRER counter engines keep an event FIFO, and their
   bounds rest on the frame rate of the ports (see the counter engines section
   of the design document). The filter bound follows from one end token per

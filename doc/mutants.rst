@@ -628,8 +628,8 @@ test fails for another reason, or passes, fails the run.
      - fired
    * - C07
      - ``rtl/csr/wts_csr_counter.v``
-     - ``assign issue_event = sweep_done && !fifo_empty && !read_valid;``
-     - ``assign issue_event = sweep_done && !fifo_empty;``
+     - ``assign issue_event = sweep_done && issue_ready && !read_valid;``
+     - ``assign issue_event = sweep_done && issue_ready;``
      - ``csr_unit``
      - ``a_read_holds_event``
      - fired
@@ -639,6 +639,20 @@ test fails for another reason, or passes, fails the run.
      - ``event_latent_reset = 1'b0;``
      - ``hdr_frer_latent``
      - ``a_latent_reset_event``
+     - fired
+   * - C09
+     - ``rtl/csr/wts_csr_pend.v``
+     - ``(merge_head ? event_inc_wide : ...``
+     - ``{(PEND_W + 1) {1'b0}};``
+     - ``csr_unit``
+     - ``a_increments_kept``
+     - fired
+   * - C10
+     - ``rtl/csr/wts_csr_evq.v``
+     - ``entry_inc[tail_ptr] <= merge_sum[...];``
+     - ``entry_inc[tail_ptr] <= entry_inc[tail_ptr];``
+     - ``csr_counter_load``
+     - ``a_increments_kept``
      - fired
 
 C01 leaves a late number unmarked in the vector history, so its next copy
@@ -654,5 +668,9 @@ holds every close found 1 ns early, so the report of a class moves back
 from the event it reads to the close it holds. C07 lets a counter engine
 issue an event in the cycle of a management read, so the event reads the
 counter that the read asked for. C08 drops the latent error reset event.
+C09 drops an event that reaches a pending store in the cycle its counter's
+count leaves, and C10 drops every event merged into the newest entry of an
+event FIFO. Both lose counts, which ``a_increments_kept`` of the store's
+checker sees as increments taken but neither issued nor held.
 The results are those of one
 run of ``make checker-faults``.

@@ -1495,6 +1495,61 @@ The system tests were run on the full build with the seeds in
        table request and 46 for a stream identification request, against
        16 and 88
 
+Counter engine load
+-------------------
+
+The whole switch cannot drive a counter engine at the worst rate of its
+source, so ``csr_counter_load`` does it in the unit testbench of ``wts_csr``
+(``tb_wts_csr`` with ``+load``). Every source sends its worst pattern at
+once, and the AXI4-Lite master reads the low words of one engine's counters
+back to back, a new read accepted while the previous one runs, for 10,000
+cycles per engine. All 33 engines take their turn.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Input
+     - Pattern
+   * - ``rx_stat``
+     - An event in every cycle with every flag set, ports in turn and one
+       event in four on a random port, lengths up to 2,047
+   * - ``tx_stat``
+     - An event in every cycle, with the outcome of the engine being read
+   * - ``bm_drop``
+     - A copy drop on every port in every cycle, and frame drops from a
+       bucket of 36 filled at 0.233 per cycle
+   * - ``psfp_stat``
+     - An event in every second cycle with every flag set
+   * - ``frer_stat``
+     - Events from a bucket of 48 filled at 0.70 per cycle, and runs of up to
+       23 ``LOST`` events to one counter in every cycle
+   * - ``fdb_learn_fail``, ``tas_overrun``
+     - A pulse in every cycle, the overruns on the queues in turn
+
+Each read must lie between the model's count ``L`` cycles (the bound of the
+specification) before the read was accepted and the count at the response,
+and never go back. After each engine's turn its counters are compared
+exactly, and at the end every counter that the model touched. The checkers
+of the stores assert that no event is lost (``a_queue_room``,
+``a_no_event_lost``) and that every increment taken is issued or held
+(``a_increments_kept``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measured
+     - Result
+   * - Reads of each engine
+     - 1,431 in 10,000 cycles, one in 7 cycles
+   * - Deepest backlog
+     - ``RX_RUNTS`` queue 11 of 12, ``TX_OVERRUN`` queue 40 of 96, ``DROP``
+       FIFO 8 of 16, FRER FIFO 11 of 16
+   * - Latest event left out of a read
+     - 36 cycles before the read for ``TX_OVERRUN`` (bound 112), at most 6
+       for the other engines (bound 16 or 19)
+   * - Counters compared at the end
+     - 781, all exact, and no assertion failed
+
 Formal proofs
 -------------
 

@@ -636,10 +636,11 @@ counter never go backwards.
    * - Store
      - ``L`` in cycles
    * - Pending store of ``N`` counters
-     - ``N + ceil(N / 6)`` (14 for ``NUM_PORTS`` = 12, 10 for a queue drop
-       engine, 112 for ``TX_OVERRUN`` at 12 ports, 2 for ``LEARN_FAIL``)
+     - The larger of 16 and ``N + ceil(N / 6)``, so 16 for every engine
+       except ``TX_OVERRUN``, which has 112 at 12 ports
    * - Event FIFO of ``F`` entries
-     - ``F + ceil(F / 6)`` (10 for ``F`` = 8, 19 for ``F`` = 16)
+     - The larger of 16 and ``F + ceil(F / 6)``, so 16 for the filter
+       engines and 19 for the drop and FRER engines
 
 After ``rst_n`` every engine clears its RAM, one counter per cycle. The
 largest engine (FRER, 5,120 counters) takes 5,120 cycles, after which
