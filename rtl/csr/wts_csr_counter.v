@@ -65,8 +65,8 @@ module wts_csr_counter (
   generate
     if (STORE == WTS_CNT_STORE_FIFO) begin : g_fifo
       wts_csr_evq #(
-          .DEPTH(DEPTH),
-          .INC_W(INC_W),
+          .DEPTH  (DEPTH),
+          .INC_W  (INC_W),
           .ENTRIES(ENTRIES),
           .MERGE_W(OP_W)
       ) u_store (

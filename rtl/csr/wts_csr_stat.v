@@ -363,9 +363,9 @@ module wts_csr_stat (
 
   // Frame drops per ingress port and reason
   wts_csr_counter #(
-      .DEPTH(DROP_DEPTH),
-      .INC_W(1),
-      .STORE(WTS_CNT_STORE_FIFO),
+      .DEPTH  (DROP_DEPTH),
+      .INC_W  (1),
+      .STORE  (WTS_CNT_STORE_FIFO),
       .ENTRIES(WTS_CNT_FIFO_DEEP)
   ) u_drops (
       .clk(clk),
@@ -425,9 +425,9 @@ module wts_csr_stat (
 
   // Stream filter lanes
   wts_csr_counter #(
-      .DEPTH(WTS_STAT_FILTERS),
-      .INC_W(1),
-      .STORE(WTS_CNT_STORE_FIFO),
+      .DEPTH  (WTS_STAT_FILTERS),
+      .INC_W  (1),
+      .STORE  (WTS_CNT_STORE_FIFO),
       .ENTRIES(WTS_CNT_FIFO_DEPTH)
   ) u_filter_matching (
       .clk(clk),
@@ -443,9 +443,9 @@ module wts_csr_stat (
   );
 
   wts_csr_counter #(
-      .DEPTH(WTS_STAT_FILTERS),
-      .INC_W(1),
-      .STORE(WTS_CNT_STORE_FIFO),
+      .DEPTH  (WTS_STAT_FILTERS),
+      .INC_W  (1),
+      .STORE  (WTS_CNT_STORE_FIFO),
       .ENTRIES(WTS_CNT_FIFO_DEPTH)
   ) u_filter_passing (
       .clk(clk),
@@ -461,9 +461,9 @@ module wts_csr_stat (
   );
 
   wts_csr_counter #(
-      .DEPTH(WTS_STAT_FILTERS),
-      .INC_W(1),
-      .STORE(WTS_CNT_STORE_FIFO),
+      .DEPTH  (WTS_STAT_FILTERS),
+      .INC_W  (1),
+      .STORE  (WTS_CNT_STORE_FIFO),
       .ENTRIES(WTS_CNT_FIFO_DEPTH)
   ) u_filter_gate_drop (
       .clk(clk),
@@ -479,9 +479,9 @@ module wts_csr_stat (
   );
 
   wts_csr_counter #(
-      .DEPTH(WTS_STAT_FILTERS),
-      .INC_W(1),
-      .STORE(WTS_CNT_STORE_FIFO),
+      .DEPTH  (WTS_STAT_FILTERS),
+      .INC_W  (1),
+      .STORE  (WTS_CNT_STORE_FIFO),
       .ENTRIES(WTS_CNT_FIFO_DEPTH)
   ) u_filter_sdu_drop (
       .clk(clk),
@@ -497,9 +497,9 @@ module wts_csr_stat (
   );
 
   wts_csr_counter #(
-      .DEPTH(WTS_STAT_FILTERS),
-      .INC_W(1),
-      .STORE(WTS_CNT_STORE_FIFO),
+      .DEPTH  (WTS_STAT_FILTERS),
+      .INC_W  (1),
+      .STORE  (WTS_CNT_STORE_FIFO),
       .ENTRIES(WTS_CNT_FIFO_DEPTH)
   ) u_filter_meter_drop (
       .clk(clk),
@@ -516,9 +516,9 @@ module wts_csr_stat (
 
   // Replication and elimination lane
   wts_csr_counter #(
-      .DEPTH(FRER_DEPTH),
-      .INC_W(1),
-      .STORE(WTS_CNT_STORE_FIFO),
+      .DEPTH  (FRER_DEPTH),
+      .INC_W  (1),
+      .STORE  (WTS_CNT_STORE_FIFO),
       .ENTRIES(WTS_CNT_FIFO_DEEP)
   ) u_frer (
       .clk(clk),
