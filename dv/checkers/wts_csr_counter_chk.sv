@@ -17,7 +17,10 @@ module wts_csr_counter_chk #(
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_event_in_range :
+  default disable iff (!rst_n);
+
+  // Events name a counter of the engine
+  a_event_in_range :
   assert property (event_valid |-> event_addr < DEPTH)
   else $error("wts_csr_counter: event address %0d out of range", event_addr);
 
