@@ -89,7 +89,7 @@ and the full-size timing of the present RTL.
 | `wts_tas` | Gate control lists with double-buffered banks and copy-back, configuration change at a set time, re-anchoring on every time step, queueMaxSDU guard bands with a latest start time for every guarded frame, classes open in every entry never closing, the next close of every class tracked ahead of time, express frames planned behind the bytes still on the MAC, hold and release at any advance, strict priority, credit-based shapers, a preemptable start decided on the gate of the cycle of its first word, a head above queueMaxSDU discarded at the head of its queue and counted as a transmission overrun, a class map change that drains only the stream that loses a class |
 | `wts_pre` | Preemptable classes on the preemptable stream while preemption is active, changed at frame boundaries, a preemptable frame started only under an open gate |
 | `wts_tx` | Tag push, pop and rewrite, R-TAG insert and strip, one-step correction, two-step timestamp FIFO, error marker, MAC transmit contract, a held express frame for the prefetch, one edit of a shared beat for every stream that takes it |
-| `wts_csr` | AXI4-Lite slave, register map, table engine, 64-bit statistics counters in one RAM per engine, where a read takes the RAM port for a cycle of its own so that every access has a bound, transmission overrun and latent error reset counters, management slots for the header-time tables, interrupts, a generated register header |
+| `wts_csr` | AXI4-Lite slave, register map, table engine, 64-bit statistics counters in one RAM per engine, where a read takes the RAM port for a cycle of its own so that every access has a bound and pending stores merge the events held back so that none is lost, transmission overrun and latent error reset counters, management slots for the header-time tables, interrupts, a generated register header |
 
 ## Results
 
