@@ -668,7 +668,8 @@ cycles at most ``ceil(m / 7)`` are reads, and ``m - ceil(m / 7) >= N`` holds
 for ``m = N + ceil(N / 6)``. A count is therefore applied within
 ``N + ceil(N / 6)`` cycles, which gives the bound ``L`` of the specification.
 During the sweep after reset nothing is applied for ``N`` cycles. The count
-is sized for the events of ``3 * N + 8`` cycles at the largest increment:
+is sized for the events of ``3 * N + 8`` cycles at the largest increment
+that the event field can carry:
 
 .. list-table::
    :header-rows: 1
