@@ -259,11 +259,11 @@ must change.
      - 983
    * - ``wts_csr``
      - ``make synth-csr``
-     - 104,748
-     - 17,625
+     - 116,176
+     - 19,028
      - 81
-     - 23
-     - 1,553
+     - 551
+     - 1,357
    * - ``wts_fdb``
      - ``make synth-units``
      - 20,586
@@ -306,6 +306,11 @@ stay in flops. Against the engines with a read copy, ``make synth-csr`` counts
 ``TX_OVERRUN`` and its engine are added, and the read registers of the copies
 (64 flops in each of 17 small engines) are gone. In the full build the copies
 held 695,360 bits.
+The pending stores of the small engines, which keep a merged count per
+counter so that no event is lost under back-to-back reads, raised ``make
+synth-csr`` from 104,748 cells and 17,625 flops to 116,176 cells and 19,028
+flops, with the same 81 macros, and the worst buffered slack went from 1,553
+to 1,357 ps.
 
 Flops of wts_tas
 ~~~~~~~~~~~~~~~~

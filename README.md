@@ -109,7 +109,7 @@ unless the row says otherwise.
 | Management accesses during 64-byte frames at line rate on every port, request valid to response valid | counter read 7, register read 5, register write 8, MAC table command 40, stream identification command 46 cycles at most | 16 cycles for a register or counter access, 88 for a table command | `make test TESTS=system_mgmt_bound` |
 | 64-byte cut-through frames at line rate on every port | 9,340 copies, none lost or reordered, every first word within 57 cycles of byte 64, release walker busy in 50.8 % of the cycles | none lost or reordered | `make test TESTS=system_ct_walker` |
 | Twelve aligned express frames, last header token after the first | 11 slots, 12 while a table command waits for its management slot | 11 slots | `make test TESTS=rx_unit` |
-| Every unit alone at the layout size (4 ports, 1,024 cells), worst slack at 2,604 ps after buffering, slow corner, before placement | 237 ps or more (`wts_tas`). `wts_tas`, `wts_psfp` (419.7 ps) and `wts_csr` (1,552.6 ps) were measured on the present RTL, the other units before the latest changes of their neighbours | 0 ps or more | `make synth-units` |
+| Every unit alone at the layout size (4 ports, 1,024 cells), worst slack at 2,604 ps after buffering, slow corner, before placement | 237 ps or more (`wts_tas`). `wts_tas`, `wts_psfp` (419.7 ps) and `wts_csr` (1,357.3 ps, `make synth-csr`) were measured on the present RTL, the other units before the latest changes of their neighbours | 0 ps or more | `make synth-units` |
 | Whole switch at full size, worst slack after buffering, slow corner, before placement | 191.4 ps, on the RTL before the close tracker, the read-side fixes and the split of `wts_bm_read`. The present RTL is not yet measured at full size | 0 ps or more | `make synth` |
 | Layout of the units at both corners (WC, BC), routed, router DRC, worst setup and hold slack | `wts_pre`: routed, 0 DRC, setup 1,937.0 ps (WC) and 2,017.2 ps (BC), hold 116.1 ps (WC) and 55.4 ps (BC). The other units are not laid out yet | every net routed, no DRC, no negative slack | `make pnr` |
 | `wts_tas` flops per port at layout size, before mapping | 6,741 (25,133 flops after mapping for 4 ports, `make synth-tas`) | 7,000 | `make flops-tas` |
