@@ -426,9 +426,10 @@ module tb_wts_csr;
   int watch_share;
   longint unsigned watch_at[longint unsigned];
 
-  // A counter read takes its engine's RAM port for one cycle, and the engine
-  // asks its sources for one cycle without an event in return. The sources
-  // leave out the cycle in which a read starts.
+  // The random traffic leaves out the cycle in which a read starts, so no
+  // engine falls behind and the read loops can hold every engine, the
+  // overrun engine included, to 16 cycles. The load test sends in every
+  // cycle instead.
   wire read_takes_port = dut.u_stat.read_start && dut.u_stat.init_done_q;
 
   // One event sent by a test outside the random traffic, counted by the test
