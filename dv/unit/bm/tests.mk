@@ -7,7 +7,7 @@ BM_RTL := rtl/common/wts_ram_1r1w.v rtl/common/wts_fifo.v rtl/common/wts_fifo_ra
 BM_CHECKERS := dv/checkers/wts_fifo_chk.sv dv/checkers/wts_fifo_ram_chk.sv \
   dv/checkers/wts_ram_1r1w_chk.sv dv/checkers/wts_rr_arb_chk.sv dv/checkers/wts_bm_chk.sv \
   dv/checkers/wts_bm_admit_chk.sv dv/checkers/wts_bm_free_chk.sv \
-  dv/checkers/wts_bm_open_chk.sv
+  dv/checkers/wts_bm_open_chk.sv dv/checkers/wts_bm_cells_chk.sv
 BM_SRCS := $(BM_RTL) $(BM_CHECKERS) dv/unit/bm/tb_wts_bm.sv
 
 # The shared include files declare every field of the design and each module

@@ -6,7 +6,7 @@ EGRESS_SRCS := rtl/common/wts_rr_arb.v rtl/common/wts_fifo_ram.v rtl/common/wts_
   rtl/tas/wts_tas_div.v \
   rtl/pre/wts_pre.v \
   dv/checkers/wts_rr_arb_chk.sv dv/checkers/wts_fifo_ram_chk.sv dv/checkers/wts_ram_1r1w_chk.sv \
-  dv/checkers/wts_qm_chk.sv dv/checkers/wts_tas_sel_chk.sv dv/checkers/wts_pre_chk.sv \
+  dv/checkers/wts_qm_chk.sv dv/checkers/wts_qm_order_chk.sv dv/checkers/wts_tas_sel_chk.sv dv/checkers/wts_pre_chk.sv \
   dv/checkers/wts_tas_gcl_chk.sv dv/checkers/wts_tas_close_chk.sv dv/checkers/wts_tas_track_chk.sv \
   dv/checkers/wts_tas_gen_chk.sv dv/checkers/wts_tas_chk.sv dv/checkers/wts_tas_start_chk.sv \
   dv/unit/egress/tb_wts_egress.sv
