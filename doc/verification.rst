@@ -1498,7 +1498,7 @@ The system tests were run on the full build with the seeds in
 Formal proofs
 -------------
 
-SymbiYosys runs three proofs at small sizes, on logic where random simulation
+SymbiYosys runs five proofs at small sizes, on logic where random simulation
 is least likely to reach a fault. Each proof has a harness under
 ``dv/formal/<unit>`` that drives the unit's own RTL from free inputs. The
 harness states its properties as clocked immediate assertions, because the
@@ -1520,6 +1520,23 @@ system tests at the size of the build.
        cell is free
      - ``wts_bm_free_chk.sv`` at full size, ``a_no_duplicate``,
        ``a_conservation`` and ``a_ready_when_free``
+   * - ``dv/formal/bm/wts_bm_cells.sby``
+     - ``wts_bm_free`` and ``wts_bm_release``, 4 cells, 2 ports
+     - Free and held cells add up to 4, a cell is freed once per allocation,
+       exactly when the copies counted out of it reach its copy count, and
+       no free cell is counted, walked or handed out
+     - ``wts_bm_cells_chk.sv``, ``a_zero_frees``, ``a_count_bound``,
+       ``a_done_held``, ``a_drop_held`` and ``a_walk_held``, with
+       ``a_conservation``, ``a_no_double_free`` and ``a_free_at_zero`` of
+       ``wts_bm_chk.sv``
+   * - ``dv/formal/qm/wts_qm.sby``
+     - ``wts_qm``, 2 ports (16 queues), 4 descriptors
+     - Two descriptors enqueued in order to one queue leave it in that order,
+       each once and only after every older descriptor of the queue, a grant
+       hands out its head in the next cycle, and the head cache shows the
+       oldest descriptor and is valid when it is due
+     - ``wts_qm_order_chk.sv``, ``a_deq_in_order``, ``a_grant_hands_out``,
+       ``a_head_in_order`` and ``a_head_due``
    * - ``dv/formal/frer/wts_frer_rcv.sby``
      - One function, history 4, 4-bit sequence numbers
      - Vector recovery never delivers a number twice within the history since
@@ -1662,6 +1679,161 @@ tracks the held cells itself and asserts the caller's rules
 top-level and system tests bind it with every other checker. The unit-level
 sum of free, used and in-flight cells is ``a_conservation`` in
 ``wts_bm_chk.sv``, which the bm unit tests run.
+
+Cell accounting proof
+~~~~~~~~~~~~~~~~~~~~~
+
+The harness ``wts_bm_cells_fv`` takes the free list and the release of
+``wts_bm`` as one sub-assembly: ``wts_bm_free`` and ``wts_bm_release`` with
+the count RAM, the finished-cell FIFO, the drop and return FIFOs and the
+walker, at 2 ports and 4 cells. The whole ``wts_bm`` was not taken, because a
+bounded run of the whole unit does not get past the count sweep and one
+frame at a depth that finishes in CI. The harness plays the writer, the
+admission commit, the read side and retirement, and it holds the link and
+share records in two ``wts_ram_1r1w`` instances as ``wts_bm`` does. Its free
+inputs are limited by the contracts between these modules, as the buffer
+manager section of the interface specification states them:
+
+- A cell is taken only while ``alloc_ready`` is high. A frame has one or two
+  cells, and its link is written when its second cell is taken.
+- After ``init_done`` the frame is committed. A frame with copies writes its
+  copy count (1 to 15, a cut-through frame's count already holding its extra
+  walk) and pool into the share record at its head cell. A frame without
+  copies is returned uncounted through the return FIFO.
+- A finished-cell record is sent only while ``done_ready`` is high, for a
+  held cell of a committed frame, with the frame's copy count and pool and
+  with 1 to as many copies as have not yet finished the cell.
+- A drop job or a counted return job is sent for the head of a committed
+  frame whose every cell still has a copy that has not finished it, with the
+  frame's cell count. Each stream has at most one drop job until
+  ``drop_job_done`` names it, and a return job is sent only while
+  ``return_ready`` is high.
+- Nothing is finished before ``init_done``. Reset can be asserted in any
+  cycle, and it starts asserted.
+
+The harness keeps per cell whether it is held, its copy count, the copies
+sent to the release and the copies that the count stage has counted, and
+checks these properties in every cycle out of reset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_conservation``
+     - Free cells (``free_count``) and held cells add up to 4
+   * - ``a_alloc_free_cell``, ``a_free_held``
+     - Only a free cell is handed out, and only a held cell is freed, so a
+       cell is freed at most once per allocation
+   * - ``a_count_bound``
+     - The copies counted out of a cell never pass its copy count
+   * - ``a_free_at_zero``, ``a_zero_frees``
+     - A counted cell is freed exactly in the cycle its count reaches the
+       copy count, which is its reference count reaching zero
+   * - ``a_direct_unused``
+     - A cell is freed without a count only if its frame has no copies
+   * - ``a_free_unreferenced``
+     - A cell is freed only when no copy has a finish of it pending
+   * - ``a_count_held``, ``a_walk_held``
+     - The count stage and the walker never touch a free cell
+
+The in-flight and used split is made in ``wts_bm`` itself, from the enqueue
+and commit moves, so the proof covers the sum of free and held cells, and
+held cells are in flight or used. The three-way sum is ``a_conservation`` of
+``wts_bm_chk.sv`` in simulation.
+
+The ``bmc`` task is bounded at 14 steps with ``abc bmc3``. The count sweep
+takes 5 of them after reset, so the release runs for 9 cycles with
+records, jobs and frees of the 4 cells, which are reused within that
+depth. A step past 14 took several minutes more, and ``abc pdr`` (the
+``prove`` task, not in ``make formal``) had not closed the proof after 40
+minutes. No strengthening invariants for k-induction have been written. The
+``cover`` task reaches a free by a record of several copies, the walker
+following a link to a frame's second cell, and a direct free. As a check of
+the harness, the bypass of the count RAM was limited to direct records in a
+copy of ``wts_bm_release.v``, and the ``bmc`` task failed ``a_zero_frees``
+at step 10.
+
+In simulation, ``wts_bm_cells_chk.sv`` is bound to ``wts_bm`` in the bm
+unit tests and in the top-level and system builds. It tracks the held cells
+and the copies counted out of each at the count stage, and asserts
+``a_count_bound``, ``a_zero_frees`` (the count reaching the copies implies
+``free_valid`` for that cell in the same cycle), and ``a_done_held``,
+``a_drop_held`` and ``a_walk_held`` (no free cell is finished by the read
+side, dropped or walked). Checker fault ``C09`` limits the bypass as above,
+and ``a_zero_frees`` fires in ``bm_multicast``.
+
+Queue order proof
+~~~~~~~~~~~~~~~~~
+
+The harness ``wts_qm_fv`` instantiates the whole ``wts_qm`` at 2 ports, the
+smallest size that elaborates, with 16 queues and 4 descriptors, so the head
+cache, the link RAM, the index free list and the grant path are all in the
+proof. It uses the two-descriptor argument. Two descriptor values of one
+queue are chosen while reset is asserted (they are held in flops, because the
+Yosys front end ignores the ``anyconst`` attribute), and each may be
+enqueued at most once, the second only after the first. The harness counts
+the descriptors of that queue, and when the first is enqueued it notes how
+many are ahead of it. Every descriptor of the queue on ``qm_deq_valid``
+while the first waits lowers that number.
+
+The free inputs are limited by the contract of the queue manager section of
+the interface specification:
+
+- A descriptor is enqueued only while fewer than 4 are held, counting every
+  descriptor seen on ``qm_deq_valid`` as free again, and its port is below
+  ``NUM_PORTS``.
+- A stream requests only a class whose head is valid in the same cycle. The
+  specification asks for the cycle before, so the proof allows more.
+- ``bm_rd_ctx_free``, ``tas_deq_drop``, ``csr_port_rst`` and the prefetch
+  inputs are free in every cycle. Reset can be asserted in any cycle.
+
+Only the queue fields, the lowest length bit and the cut-through bit of an
+enqueued descriptor are free, and the other bits are tied to zero.
+``wts_qm`` moves those bits without looking at them, and the free bits let
+the two chosen descriptors differ from each other and from every other
+descriptor. These properties are checked in every cycle out of reset:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_first_once``, ``a_second_once``
+     - Each chosen descriptor leaves once, and only after it was enqueued
+   * - ``a_second_after_first``
+     - The second leaves only after the first
+   * - ``a_first_in_turn``, ``a_first_not_skipped``
+     - The first leaves exactly when every older descriptor of its queue has
+       left, so none is lost or passed over
+   * - ``a_grant_hands_out``
+     - A grant of the queue on ``qm_deq_grant`` gives ``qm_deq_valid`` of
+       that queue and stream in the next cycle
+   * - ``a_head_shows_first``
+     - While the first is the oldest, a valid head shows its length and
+       cut-through bit
+   * - ``a_head_loaded``
+     - While the first is the oldest, its head is valid unless the queue
+       had a grant in the last two cycles
+
+The ``bmc`` task is bounded at 8 steps with ``abc bmc3``, which is enough
+for a queue to fill (step 6) and for both chosen descriptors to leave
+(step 7). Each further step took about three times as long, and ``abc pdr``
+(the ``prove`` task, not in ``make formal``) had not closed the proof after
+10 minutes. The ``cover`` task reaches the second descriptor leaving, a full
+list and a flush of the first descriptor. As a check of the harness,
+forwarding an enqueue into a queue whose dequeue leaves another descriptor
+behind, instead of one that empties it, was put into a copy of
+``wts_qm.v``, and the ``bmc`` task failed.
+
+In simulation, ``wts_qm_order_chk.sv`` is bound to ``wts_qm`` in the egress
+unit tests and in the top-level and system builds. It keeps every queue's
+descriptors in enqueue order as seen on ``bm_enq`` and asserts
+``a_deq_in_order`` (every ``qm_deq_valid`` carries the oldest descriptor of
+its queue), ``a_grant_hands_out`` (a grant implies the dequeue of its queue
+and stream in the next cycle), ``a_head_in_order`` and ``a_head_due``. Checker
+fault ``C10`` puts the forwarding fault above into ``wts_qm.v``, and
+``a_deq_in_order`` fires in ``egress_queues``.
 
 Switchover proof
 ~~~~~~~~~~~~~~~~
