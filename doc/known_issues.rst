@@ -37,9 +37,13 @@ Not built
   ``rtl/include`` (57.8 % of their lines) were below 90 %, and 9 cover
   points of the test plan were not hit, most of them by unit tests that did
   not run. No test was added for the holes yet.
-- The formal proofs cover the free list of ``wts_bm_free``, vector recovery
-  and the gate-list copy-back. The cell accounting of ``wts_bm`` and the
-  order of the queues of ``wts_qm`` have no proof.
+- The proofs of the cell accounting of ``wts_bm`` and of the queue order of
+  ``wts_qm`` are bounded, at 14 and 8 steps from reset. Neither ``abc pdr``
+  nor a deeper bounded run finished in the time that ``make formal`` allows,
+  and no strengthening invariants for k-induction have been written. The
+  cell accounting proof takes ``wts_bm_free`` and ``wts_bm_release`` with
+  the rest of ``wts_bm`` played by the harness, so the split of the held
+  cells into in flight and used is checked in simulation only.
 
 Failing tests and missed targets
 --------------------------------

@@ -640,6 +640,20 @@ test fails for another reason, or passes, fails the run.
      - ``hdr_frer_latent``
      - ``a_latent_reset_event``
      - fired
+   * - C09
+     - ``rtl/bm/wts_bm_release.v``
+     - ``(last_wr_valid && last_wr_cell == c1_cell) ? ...``
+     - ``(last_wr_valid && last_wr_cell == c1_cell && c1_direct) ? ...``
+     - ``bm_multicast``
+     - ``a_zero_frees``
+     - fired
+   * - C10
+     - ``rtl/qm/wts_qm.v``
+     - ``wire enq_forward_s1 = enq_same_s1 && deq_last_s1;``
+     - ``wire enq_forward_s1 = enq_same_s1 && !deq_last_s1;``
+     - ``egress_queues``
+     - ``a_head_in_order``
+     - fired
 
 C01 leaves a late number unmarked in the vector history, so its next copy
 passes as well. C02 makes match recovery pass every repeat. Both break the
@@ -654,5 +668,11 @@ holds every close found 1 ns early, so the report of a class moves back
 from the event it reads to the close it holds. C07 lets a counter engine
 issue an event in the cycle of a management read, so the event reads the
 counter that the read asked for. C08 drops the latent error reset event.
+C09 takes the count bypass of the release only for direct frees, so a cell
+finished in two cycles in a row loses a count and is never freed. C10
+forwards an enqueue into the head of a queue whose dequeue leaves an older
+descriptor behind, and appends it behind a freed descriptor when the dequeue
+empties the queue. Both are also found by the bounded proofs of the
+verification document.
 The results are those of one
 run of ``make checker-faults``.

@@ -1575,6 +1575,14 @@ about 15 s), which ``make formal`` leaves out:
 
    cd dv/formal/bm && sby -f -d ../../../build/formal/bm/wts_bm_free_bmc wts_bm_free.sby bmc
 
+The cell accounting and queue order files also hold a ``prove`` task with
+``abc pdr``, which ``make formal`` leaves out because it does not finish. You
+can start it the same way to try a longer run:
+
+.. code-block:: sh
+
+   cd dv/formal/qm && sby -f -d ../../../build/formal/qm/wts_qm_prove wts_qm.sby prove
+
 Results
 ~~~~~~~
 
@@ -1746,7 +1754,7 @@ The ``bmc`` task is bounded at 14 steps with ``abc bmc3``. The count sweep
 takes 5 of them after reset, so the release runs for 9 cycles with
 records, jobs and frees of the 4 cells, which are reused within that
 depth. A step past 14 took several minutes more, and ``abc pdr`` (the
-``prove`` task, not in ``make formal``) had not closed the proof after 40
+``prove`` task, not in ``make formal``) had not closed the proof after 10
 minutes. No strengthening invariants for k-induction have been written. The
 ``cover`` task reaches a free by a record of several copies, the walker
 following a link to a frame's second cell, and a direct free. As a check of
@@ -1824,7 +1832,7 @@ for a queue to fill (step 6) and for both chosen descriptors to leave
 list and a flush of the first descriptor. As a check of the harness,
 forwarding an enqueue into a queue whose dequeue leaves another descriptor
 behind, instead of one that empties it, was put into a copy of
-``wts_qm.v``, and the ``bmc`` task failed.
+``wts_qm.v``, and the ``bmc`` task failed ``a_head_shows_first`` at step 6.
 
 In simulation, ``wts_qm_order_chk.sv`` is bound to ``wts_qm`` in the egress
 unit tests and in the top-level and system builds. It keeps every queue's
@@ -1833,7 +1841,8 @@ descriptors in enqueue order as seen on ``bm_enq`` and asserts
 its queue), ``a_grant_hands_out`` (a grant implies the dequeue of its queue
 and stream in the next cycle), ``a_head_in_order`` and ``a_head_due``. Checker
 fault ``C10`` puts the forwarding fault above into ``wts_qm.v``, and
-``a_deq_in_order`` fires in ``egress_queues``.
+``a_head_in_order`` fires in ``egress_queues`` when the wrong head reaches
+the cache, before it is dequeued.
 
 Switchover proof
 ~~~~~~~~~~~~~~~~

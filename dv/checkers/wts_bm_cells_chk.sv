@@ -52,10 +52,7 @@ module wts_bm_cells_chk #(
   // Count never passes the copies, and frees the cell when it reaches them
   a_count_bound :
   assert property (count_valid && !count_direct |-> counted_next <= int'(count_copies))
-  else
-    $error(
-        "wts_bm: cell %0d counted %0d copies of %0d", count_cell, counted_next, count_copies
-    );
+  else $error("wts_bm: cell %0d counted %0d copies of %0d", count_cell, counted_next, count_copies);
 
   a_zero_frees :
   assert property (count_valid && !count_direct && counted_next == int'(count_copies) |->

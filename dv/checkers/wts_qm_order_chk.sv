@@ -44,9 +44,9 @@ module wts_qm_order_chk #(
 
   always_comb begin
     deq_queue = queue_of(qm_deq_desc);
-    left_now = '0;
+    left_now  = '0;
     if (qm_deq_valid && deq_queue < NUM_QUEUES) left_now[deq_queue] = 1'b1;
-    deq_known = qm_deq_valid && deq_queue < NUM_QUEUES && order[deq_queue].size() != 0;
+    deq_known  = qm_deq_valid && deq_queue < NUM_QUEUES && order[deq_queue].size() != 0;
     deq_expect = deq_known ? order[deq_queue][0] : '0;
   end
 
@@ -87,8 +87,11 @@ module wts_qm_order_chk #(
   // A grant hands out the head of the requested class in the next cycle
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
     a_grant_hands_out :
-    assert property (qm_deq_grant[s] |=> qm_deq_valid && qm_deq_stream == 5'(s) &&
-        queue_of(qm_deq_desc) == (s / 2) * 8 + int'($past(tas_deq_tc[s*3+:3])))
+    assert property (qm_deq_grant[s] |=> qm_deq_valid && qm_deq_stream == 5'(s) && queue_of(
+        qm_deq_desc
+    ) == (s / 2) * 8 + int'($past(
+        tas_deq_tc[s*3+:3]
+    )))
     else $error("wts_qm: grant of stream %0d not handed out in the next cycle", s);
   end
 

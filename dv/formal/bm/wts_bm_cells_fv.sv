@@ -97,12 +97,16 @@ module wts_bm_cells_fv #(
 
   // Drop a copy at the queue head, one per stream at a time
   wire drop_valid = rst_n && init_done && want_drop && int'(pick_stream) < NUM_STREAMS &&
-      !stream_busy[pick_stream] && pass_ok(pick_head) && !(done_valid && (pick_cell == pick_head ||
-      (two_cells[pick_head] && pick_cell == next_cell[pick_head])));
+      !stream_busy[pick_stream] && pass_ok(
+      pick_head
+  ) && !(done_valid &&
+         (pick_cell == pick_head || (two_cells[pick_head] && pick_cell == next_cell[pick_head])));
 
   // Walk a retired cut-through frame once more, or return an unused one
-  wire counted_head_ok = pass_ok(pick_head) && !(done_valid && (pick_cell == pick_head ||
-      (two_cells[pick_head] && pick_cell == next_cell[pick_head]))) && !drop_valid;
+  wire counted_head_ok = pass_ok(
+      pick_head
+  ) && !(done_valid && (pick_cell == pick_head || (
+                        two_cells[pick_head] && pick_cell == next_cell[pick_head]))) && !drop_valid;
   wire return_valid = rst_n && init_done && return_ready &&
       (commit_unused || (want_return && !commit && counted_head_ok));
   wire [CELL_W-1:0] return_head = commit_unused ? build_head : pick_head;
@@ -216,9 +220,9 @@ module wts_bm_cells_fv #(
     end else begin
       if (alloc_take && !build_valid) begin
         build_valid <= 1'b1;
-        build_two <= 1'b0;
-        build_head <= alloc_cell;
-        build_last <= alloc_cell;
+        build_two   <= 1'b0;
+        build_head  <= alloc_cell;
+        build_last  <= alloc_cell;
       end else if (alloc_extend) begin
         build_two <= 1'b1;
         build_last <= alloc_cell;
@@ -300,12 +304,14 @@ module wts_bm_cells_fv #(
     end
   end
 
-  // Reach a shared finish, a walked two-cell frame and a reused cell
+  // Reach a shared finish, a walked two-cell frame, a direct free and a
+  // reused cell
   always @(posedge clk) begin
     if (rst_n) begin
       c_group_free : cover (free_valid && !free_direct && c1_count > KW'(1));
       c_walk_second : cover (walk_emit && !dut.walk_direct && dut.walk_from_ram);
       c_direct_free : cover (free_valid && free_direct);
+      c_reuse : cover (alloc_take && u_free.free_from_fifo);
     end
   end
 

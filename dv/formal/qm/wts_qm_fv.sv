@@ -150,11 +150,11 @@ module wts_qm_fv #(
       end else if (first_queued && deq_here && ahead != '0) begin
         ahead <= ahead - 1'b1;
       end
-      first_in <= first_in || enq_first;
-      first_out <= first_out || deq_first;
-      second_in <= second_in || enq_second;
+      first_in   <= first_in || enq_first;
+      first_out  <= first_out || deq_first;
+      second_in  <= second_in || enq_second;
       second_out <= second_out || deq_second;
-      since_deq <= deq_here ? 2'd0 : (since_deq == 2'd3 ? 2'd3 : since_deq + 1'b1);
+      since_deq  <= deq_here ? 2'd0 : (since_deq == 2'd3 ? 2'd3 : since_deq + 1'b1);
     end
   end
 
@@ -197,10 +197,10 @@ module wts_qm_fv #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      grant_here_1 <= 1'b0;
+      grant_here_1   <= 1'b0;
       grant_stream_1 <= '0;
     end else begin
-      grant_here_1 <= grant_here;
+      grant_here_1   <= grant_here;
       grant_stream_1 <= grant_stream;
     end
   end
@@ -213,7 +213,8 @@ module wts_qm_fv #(
     if (rst_n) begin
       a_first_once : assert (!deq_first || first_queued);
       a_first_in_turn : assert (!deq_first || ahead == '0);
-      a_first_not_skipped : assert (!(deq_here && first_queued && ahead == '0) || deq_desc == first);
+      a_first_not_skipped :
+      assert (!(deq_here && first_queued && ahead == '0) || deq_desc == first);
       a_second_once : assert (!deq_second || (second_in && !second_out));
       a_second_after_first : assert (!deq_second || first_out);
       a_grant_hands_out : assert (!grant_here_1 || (deq_here && deq_stream == grant_stream_1));

@@ -61,8 +61,8 @@ also be run one by one.
 | `make test-long` | The long runs that repeat a check of `make test` at length, left out of CI to keep it within its budget: aging over two periods (`top_aging`), whose rules `fdb_aging` checks at unit level, and ten more seeds of the random gate-list test (`top_sched_random_long_*`) |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | The mutant rows of the landed units, each against its test |
-| `make formal` | Every SymbiYosys proof under `dv/formal`: the free list, vector recovery with latent error detection, and the gate-list copy-back |
-| `make checker-faults` | Deliberate test bugs applied to a copy of the RTL, each of which must fire a named assertion (the no-duplicate and latent error checks of recovery, the announced close of the gate lists) |
+| `make formal` | Every SymbiYosys proof under `dv/formal`: the free list, the cell accounting of the buffer manager and the queue order (both bounded), vector recovery with latent error detection, and the gate-list copy-back |
+| `make checker-faults` | Deliberate test bugs applied to a copy of the RTL, each of which must fire a named assertion (the no-duplicate and latent error checks of recovery, the announced close of the gate lists, the freeing of a cell at zero references, the queue order) |
 | `make linerate` | The line-rate runs (express, express and preemptable, gate lists on every port) at twice the traffic of `make test`, with their figures, left out of CI because `make test` runs the same checks on shorter traffic |
 | `make coverage` | The tests of `make test` in builds with Verilator line, branch and cover point coverage, merged and reported. Fails below 90 % of the lines or branches of the RTL or of one unit, or when a cover point of the test plan is not hit. Not yet part of `make ci`, because two units are below 90 % |
 | `make synth`, `make synth-units` | Synthesis for ASAP7 with the OpenROAD flow scripts and timing at the slow corner, see `doc/implementation.rst` |
@@ -113,7 +113,7 @@ unless the row says otherwise.
 | Whole switch at full size, worst slack after buffering, slow corner, before placement | 191.4 ps, on the RTL before the close tracker, the read-side fixes and the split of `wts_bm_read`. The present RTL is not yet measured at full size | 0 ps or more | `make synth` |
 | Layout of the units at both corners (WC, BC), routed, router DRC, worst setup and hold slack | `wts_pre`: routed, 0 DRC, setup 1,937.0 ps (WC) and 2,017.2 ps (BC), hold 116.1 ps (WC) and 55.4 ps (BC). The other units are not laid out yet | every net routed, no DRC, no negative slack | `make pnr` |
 | `wts_tas` flops per port at layout size, before mapping | 6,741 (25,133 flops after mapping for 4 ports, `make synth-tas`) | 7,000 | `make flops-tas` |
-| Formal proofs: free list (unbounded), vector recovery, gate-list copy-back | 6 of 6 tasks pass | all pass | `make formal` |
+| Formal proofs: free list (unbounded), cell accounting (14 steps), queue order (8 steps), vector recovery, gate-list copy-back | 10 of 10 tasks pass | all pass | `make formal` |
 | Mutants: 30 one-line faults | 28 killed, 1 proved equivalent, 1 waived | each killed, proved or waived | `make mutants` |
 | Lint and elaboration of both builds | clean | clean | `make lint elab` |
 | CI on two cores with a cold compiler cache | 85 minutes, 161 minutes of CPU time, on a shared machine before the close tracker and the read-side fixes were added (missed) | 60 minutes | `.ci/run` under `taskset -c 4,5` |
