@@ -10,8 +10,9 @@ cover: mode cover
 cover: depth 14
 prove: mode prove
 
-# Neither abc pdr nor bit-level BMC past 14 steps finished within ten
-# minutes, so the default task is bounded
+# abc pdr does not close the proof in the time of make formal, and every
+# BMC step past 11 takes about four times as long as the one before, so the
+# default task is bounded
 [engines]
 bmc: abc bmc3
 cover: smtbmc yices

@@ -10,11 +10,12 @@ cover: mode cover
 cover: depth 8
 prove: mode prove
 
-# Neither abc pdr nor bit-level BMC past 8 steps finished within ten minutes,
-# so the default task is bounded
+# abc pdr does not close the proof in the time of make formal, and every
+# BMC step past 6 takes about three times as long as the one before, so the
+# default task is bounded
 [engines]
 bmc: abc bmc3
-cover: smtbmc yices
+cover: smtbmc boolector
 prove: abc pdr
 
 [script]
