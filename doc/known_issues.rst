@@ -38,9 +38,10 @@ Not built
   points of the test plan were not hit, most of them by unit tests that did
   not run. No test was added for the holes yet.
 - The proofs of the cell accounting of ``wts_bm`` and of the queue order of
-  ``wts_qm`` are bounded, at 14 and 8 steps from reset. Neither ``abc pdr``
-  nor a deeper bounded run finished in the time that ``make formal`` allows,
-  and no strengthening invariants for k-induction have been written. The
+  ``wts_qm`` are bounded, at 14 and 8 steps from reset. ``abc pdr`` ran for
+  25 minutes on each without closing the proof, a deeper bounded run does not
+  fit the time of ``make formal``, and no strengthening invariants for
+  k-induction have been written. The
   cell accounting proof takes ``wts_bm_free`` and ``wts_bm_release`` with
   the rest of ``wts_bm`` played by the harness, so the split of the held
   cells into in flight and used is checked in simulation only.

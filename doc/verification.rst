@@ -1586,9 +1586,10 @@ can start it the same way to try a longer run:
 Results
 ~~~~~~~
 
-These times were measured with ``make formal`` on the shared 8-core build
-machine under a load of about 20. The whole target took 92 s, so it fits in
-CI.
+These times were measured with one run of ``make formal`` on the shared
+8-core build machine under a load of 25 to 33, which is about twice the load
+of the earlier runs. The whole target took about 19 minutes, and no task
+took more than 250 s.
 
 .. list-table::
    :header-rows: 1
@@ -1598,40 +1599,56 @@ CI.
      - Bound
      - Result
      - Time
+   * - ``wts_bm_cells`` ``bmc``
+     - ``abc bmc3``
+     - 14 steps
+     - Pass
+     - 154 s
+   * - ``wts_bm_cells`` ``cover``
+     - ``smtbmc yices``
+     - 14 steps
+     - All 4 cover points reached
+     - 142 s
    * - ``wts_bm_free`` ``prove``
      - ``smtbmc bitwuzla``, k-induction
      - Unbounded (induction depth 2)
      - Pass
-     - 38 s
+     - 249 s
    * - ``wts_bm_free`` ``cover``
      - ``smtbmc bitwuzla``
      - 24 steps
      - All 4 cover points reached
-     - 11 s
+     - 85 s
    * - ``wts_frer_rcv`` ``prove``
      - ``abc pdr``
      - Unbounded
      - Pass
-     - 2 s
+     - 16 s
    * - ``wts_frer_rcv`` ``bmc``
      - ``smtbmc yices``
      - 10 steps
      - Pass
-     - 9 s
+     - 71 s
+   * - ``wts_qm`` ``bmc``
+     - ``abc bmc3``
+     - 8 steps
+     - Pass
+     - 136 s
+   * - ``wts_qm`` ``cover``
+     - ``smtbmc boolector``
+     - 8 steps
+     - All 3 cover points reached
+     - 46 s
    * - ``wts_tas_gcl`` ``prove``
      - ``abc pdr``
      - Unbounded
      - Pass
-     - 12 s
+     - 50 s
    * - ``wts_tas_gcl`` ``bmc``
      - ``smtbmc yices``
      - 30 steps
      - Pass
-     - 73 s
-
-The two tasks of ``wts_tas_gcl`` were measured again on their own with
-``sby`` after the close tracker joined the gate list, under a lighter load,
-and the whole target has not been timed since.
+     - 161 s
 
 Free list proof
 ~~~~~~~~~~~~~~~
@@ -1694,9 +1711,10 @@ Cell accounting proof
 The harness ``wts_bm_cells_fv`` takes the free list and the release of
 ``wts_bm`` as one sub-assembly: ``wts_bm_free`` and ``wts_bm_release`` with
 the count RAM, the finished-cell FIFO, the drop and return FIFOs and the
-walker, at 2 ports and 4 cells. The whole ``wts_bm`` was not taken, because a
-bounded run of the whole unit does not get past the count sweep and one
-frame at a depth that finishes in CI. The harness plays the writer, the
+walker, at 2 ports and 4 cells. A proof of the whole ``wts_bm`` was not
+tried, because the sub-assembly alone reaches only 14 steps in the time that
+``make formal`` allows, and the whole unit adds the writer, admission,
+replication and the read side. The harness plays the writer, the
 admission commit, the read side and retirement, and it holds the link and
 share records in two ``wts_ram_1r1w`` instances as ``wts_bm`` does. Its free
 inputs are limited by the contracts between these modules, as the buffer
@@ -1753,14 +1771,15 @@ held cells are in flight or used. The three-way sum is ``a_conservation`` of
 The ``bmc`` task is bounded at 14 steps with ``abc bmc3``. The count sweep
 takes 5 of them after reset, so the release runs for 9 cycles with
 records, jobs and frees of the 4 cells, which are reused within that
-depth. A step past 14 took several minutes more, and ``abc pdr`` (the
-``prove`` task, not in ``make formal``) had not closed the proof after 10
-minutes. No strengthening invariants for k-induction have been written. The
-``cover`` task reaches a free by a record of several copies, the walker
-following a link to a frame's second cell, and a direct free. As a check of
-the harness, the bypass of the count RAM was limited to direct records in a
-copy of ``wts_bm_release.v``, and the ``bmc`` task failed ``a_zero_frees``
-at step 10.
+depth. Every step past 11 took about four times as long as the one before,
+and ``abc pdr`` (the ``prove`` task, not in ``make formal``) had not closed
+the proof after 25 minutes. No strengthening invariants for k-induction
+have been written. The ``cover`` task reaches a free by a record of several
+copies (step 9), a direct free (step 9), a freed cell handed out again
+(step 10) and the walker following a link to a frame's second cell
+(step 11). As a check of the harness, the bypass of the count RAM was
+limited to direct records in a copy of ``wts_bm_release.v``, and the ``bmc``
+task failed ``a_zero_frees`` at step 10.
 
 In simulation, ``wts_bm_cells_chk.sv`` is bound to ``wts_bm`` in the bm
 unit tests and in the top-level and system builds. It tracks the held cells
@@ -1826,11 +1845,12 @@ descriptor. These properties are checked in every cycle out of reset:
 
 The ``bmc`` task is bounded at 8 steps with ``abc bmc3``, which is enough
 for a queue to fill (step 6) and for both chosen descriptors to leave
-(step 7). Each further step took about three times as long, and ``abc pdr``
-(the ``prove`` task, not in ``make formal``) had not closed the proof after
-10 minutes. The ``cover`` task reaches the second descriptor leaving, a full
-list and a flush of the first descriptor. As a check of the harness,
-forwarding an enqueue into a queue whose dequeue leaves another descriptor
+(step 7). Every step past 6 took about three times as long as the one
+before, and ``abc pdr`` (the ``prove`` task, not in ``make formal``) had not
+closed the proof after 25 minutes. The ``cover`` task reaches a flush of
+the first descriptor (step 4), a full list (step 6) and the second
+descriptor leaving (step 7). As a check of the harness, a fault that
+forwards an enqueue into a queue whose dequeue leaves another descriptor
 behind, instead of one that empties it, was put into a copy of
 ``wts_qm.v``, and the ``bmc`` task failed ``a_head_shows_first`` at step 6.
 
