@@ -654,6 +654,20 @@ test fails for another reason, or passes, fails the run.
      - ``csr_counter_load``
      - ``a_increments_kept``
      - fired
+   * - C11
+     - ``rtl/bm/wts_bm_release.v``
+     - ``(last_wr_valid && last_wr_cell == c1_cell) ? ...``
+     - ``(last_wr_valid && last_wr_cell == c1_cell && c1_direct) ? ...``
+     - ``bm_multicast``
+     - ``a_zero_frees``
+     - fired
+   * - C12
+     - ``rtl/qm/wts_qm.v``
+     - ``wire enq_forward_s1 = enq_same_s1 && deq_last_s1;``
+     - ``wire enq_forward_s1 = enq_same_s1 && !deq_last_s1;``
+     - ``egress_queues``
+     - ``a_head_in_order``
+     - fired
 
 C01 leaves a late number unmarked in the vector history, so its next copy
 passes as well. C02 makes match recovery pass every repeat. Both break the
@@ -672,5 +686,11 @@ C09 drops an event that reaches a pending store in the cycle its counter's
 count leaves, and C10 drops every event merged into the newest entry of an
 event FIFO. Both lose counts, which ``a_increments_kept`` of the store's
 checker sees as increments taken but neither issued nor held.
+C11 takes the count bypass of the release only for direct frees, so a cell
+finished in two cycles in a row loses a count and is never freed. C12
+forwards an enqueue into the head of a queue whose dequeue leaves an older
+descriptor behind, and appends it behind a freed descriptor when the dequeue
+empties the queue. Both are also found by the bounded proofs of the
+verification document.
 The results are those of one
 run of ``make checker-faults``.
