@@ -6,6 +6,7 @@ module wts_rx_arb_chk #(
     input logic clk,
     input logic rst_n,
     input logic [NUM_STREAMS-1:0] beat_req,
+    input logic [NUM_STREAMS-1:0] beat_backlog,
     input logic [NUM_STREAMS-1:0] beat_head_first,
     input logic [NUM_STREAMS-1:0] hdr_ready,
     input logic [NUM_STREAMS-1:0] end_req,
@@ -20,6 +21,8 @@ module wts_rx_arb_chk #(
     input logic rx_beat_valid,
     input logic [269:0] rx_beat
 );
+
+  localparam logic [NUM_STREAMS-1:0] EXPRESS = {(NUM_STREAMS / 2) {2'b01}};
 
   int hdr_count  [NUM_STREAMS];
   int end_count  [NUM_STREAMS];
@@ -66,6 +69,13 @@ module wts_rx_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (end_pop & ~end_req) == '0);
   a_stat_granted_req :
   assert property (@(posedge clk) disable iff (!rst_n) (stat_pop & ~stat_req) == '0);
+  a_express_beats_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (beat_pop & ~EXPRESS & ~beat_backlog) != '0 |-> (beat_req & EXPRESS) == '0);
+  a_backlog_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (beat_backlog & ~EXPRESS) != '0 && (beat_req & EXPRESS & (beat_head_first | beat_backlog)) == '0
+      |-> (beat_pop & beat_backlog) != '0);
   a_full_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
       rx_beat_valid && !rx_beat[262] |-> rx_beat[268:263] == 6'd32);
@@ -78,6 +88,9 @@ module wts_rx_arb_chk #(
     a_end_after_hdr :
     assert property (@(posedge clk) disable iff (!rst_n)
         end_pop[s] |-> end_count[s] < hdr_count[s]);
+    a_hdr_after_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hdr_pop[s] |-> end_count[s] == hdr_count[s]);
     a_hdr_after_first_beat :
     assert property (@(posedge clk) disable iff (!rst_n)
         hdr_pop[s] |-> first_count[s] + int'(beat_pop[s] && beat_head_first[s]) > hdr_count[s]);

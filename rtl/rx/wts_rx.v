@@ -152,10 +152,11 @@ module wts_rx (
   wire [NUM_STREAMS-1:0] end_pop;
   wire [NUM_STREAMS-1:0] stat_pop;
   wire [NUM_STREAMS-1:0] beat_req;
-  wire [NUM_STREAMS-1:0] beat_urgent;
+  wire [NUM_STREAMS-1:0] beat_backlog;
   wire [NUM_STREAMS-1:0] beat_head_first;
   wire [NUM_STREAMS*WTS_BEAT_W-1:0] beat_head;
   wire [NUM_STREAMS-1:0] hdr_ready;
+  wire [NUM_STREAMS-1:0] end_owed;
   wire [NUM_STREAMS*WTS_HDR_DATA_W-1:0] hdr_data;
   wire [NUM_STREAMS*WTS_TIME_W-1:0] hdr_ts;
   wire [NUM_STREAMS*WTS_RESID_W-1:0] hdr_resid;
@@ -198,10 +199,11 @@ module wts_rx (
           .end_pop(end_pop[s]),
           .stat_pop(stat_pop[s]),
           .beat_req(beat_req[s]),
-          .beat_urgent(beat_urgent[s]),
+          .beat_backlog(beat_backlog[s]),
           .beat_head(beat_head[s*WTS_BEAT_W+:WTS_BEAT_W]),
           .beat_head_first(beat_head_first[s]),
           .hdr_ready(hdr_ready[s]),
+          .end_owed(end_owed[s]),
           .hdr_data(hdr_data[s*WTS_HDR_DATA_W+:WTS_HDR_DATA_W]),
           .hdr_ts(hdr_ts[s*WTS_TIME_W+:WTS_TIME_W]),
           .hdr_resid(hdr_resid[s*WTS_RESID_W+:WTS_RESID_W]),
@@ -220,10 +222,11 @@ module wts_rx (
       .clk(clk),
       .rst_n(rst_n),
       .beat_req(beat_req),
-      .beat_urgent(beat_urgent),
+      .beat_backlog(beat_backlog),
       .beat_head(beat_head),
       .beat_head_first(beat_head_first),
       .hdr_ready(hdr_ready),
+      .end_owed(end_owed),
       .hdr_data(hdr_data),
       .hdr_ts(hdr_ts),
       .hdr_resid(hdr_resid),

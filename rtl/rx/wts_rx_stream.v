@@ -22,10 +22,11 @@ module wts_rx_stream (
     end_pop,
     stat_pop,
     beat_req,
-    beat_urgent,
+    beat_backlog,
     beat_head,
     beat_head_first,
     hdr_ready,
+    end_owed,
     hdr_data,
     hdr_ts,
     hdr_resid,
@@ -76,10 +77,11 @@ module wts_rx_stream (
   input wire end_pop;
   input wire stat_pop;
   output wire beat_req;
-  output wire beat_urgent;
+  output wire beat_backlog;
   output wire [WTS_BEAT_W-1:0] beat_head;
   output wire beat_head_first;
   output wire hdr_ready;
+  output wire end_owed;
   output wire [WTS_HDR_DATA_W-1:0] hdr_data;
   output wire [WTS_TIME_W-1:0] hdr_ts;
   output wire [WTS_RESID_W-1:0] hdr_resid;
@@ -629,7 +631,7 @@ module wts_rx_stream (
   // Requests to the arbiters
   wire [BEAT_COUNT_W-1:0] bq_issuable = bq_count - bq_uncommitted;
   assign beat_req = (bq_issuable != {BEAT_COUNT_W{1'b0}});
-  assign beat_urgent = beat_req && (bq_first[bq_rd] || bq_count >= BEAT_URGENT);
+  assign beat_backlog = beat_req && (bq_count >= BEAT_URGENT);
   assign beat_head_first = bq_first[bq_rd];
   assign beat_head[WTS_BEAT_DATA_LSB+:WTS_BEAT_DATA_W] = bq_data[bq_rd];
   assign beat_head[WTS_BEAT_STREAM_LSB+:WTS_STREAM_W] = {WTS_STREAM_W{1'b0}};
@@ -639,6 +641,9 @@ module wts_rx_stream (
   assign beat_head[WTS_BEAT_ERR_LSB] = bq_err[bq_rd];
 
   assign hdr_ready = (hq_first_done != {HDR_COUNT_W{1'b0}});
+
+  // Hold the next header until the end token of the frame before it is out
+  assign end_owed = (ea_count != {{(END_COUNT_W - HDR_COUNT_W) {1'b0}}, hq_count});
   assign hdr_data = hq_data[hq_rd];
   assign hdr_ts = hq_ts[hq_rd];
   assign hdr_resid = hq_resid[hq_rd];

@@ -447,6 +447,43 @@ module tb_wts_system;
     end
   end
 
+  // Stage trace of the cut-through path, enabled with +trace_ct
+  bit trace_ct;
+  logic [P-1:0] trace_tx_before;
+
+  initial begin
+    trace_ct = $test$plusargs("trace_ct");
+    trace_tx_before = '0;
+  end
+
+  always @(negedge clk) begin
+    if (trace_ct) begin
+      if (dut.rx_beat_valid)
+        note($sformatf("trace %0d: rx_beat stream %0d first %b last %b", cycle,
+                       dut.rx_beat[WTS_BEAT_STREAM_LSB+:5], dut.rx_beat[WTS_BEAT_FIRST_LSB],
+                       dut.rx_beat[WTS_BEAT_LAST_LSB]));
+      if (dut.rx_hdr_valid)
+        note($sformatf("trace %0d: rx_hdr stream %0d", cycle, dut.rx_hdr[WTS_HDR_STREAM_LSB+:5]));
+      if (dut.rx_end_valid)
+        note($sformatf("trace %0d: rx_end stream %0d", cycle, dut.rx_end[WTS_END_STREAM_LSB+:5]));
+      if (dut.frer_dec_valid)
+        note($sformatf("trace %0d: frer_dec stream %0d drop %b", cycle,
+                       dut.frer_dec[WTS_DEC_STREAM_LSB+:5], dut.frer_dec[WTS_DEC_DROP_LSB]));
+      if (dut.frer_end_valid)
+        note($sformatf("trace %0d: frer_end stream %0d", cycle, dut.frer_end[WTS_END_STREAM_LSB+:5]));
+      if (dut.bm_enq_valid)
+        note($sformatf("trace %0d: bm_enq port %0d stream %0d ct %b", cycle,
+                       dut.bm_enq_desc[WTS_DESC_PORT_LSB+:4], dut.bm_enq_desc[WTS_DESC_STREAM_LSB+:5],
+                       dut.bm_enq_desc[WTS_DESC_CT_LSB]));
+      if (dut.qm_deq_valid)
+        note($sformatf("trace %0d: qm_deq stream %0d", cycle, dut.qm_deq_stream));
+      for (int p = 0; p < NUM_PORTS; p++)
+        if (tx_e_tvalid[p] && !trace_tx_before[p])
+          note($sformatf("trace %0d: tx_e_tvalid port %0d", cycle, p));
+      trace_tx_before = tx_e_tvalid;
+    end
+  end
+
   // Cell conservation, counted here as well as asserted in the bound checker
   wts_system_tally tally;
 
