@@ -437,7 +437,7 @@ and is still killed by ``tas_gcl`` (``make mutants MUTANTS=M31,M32``).
      - killed
    * - M22
      - rx
-     - ``rtl/rx/wts_rx.v:166``
+     - ``rtl/rx/wts_rx.v:188``
      - ``wire preemptable = (s % 2) == 1;``
      - ``wire preemptable = (s % 2) != 1;``
      - data
@@ -453,7 +453,7 @@ and is still killed by ``tas_gcl`` (``make mutants MUTANTS=M31,M32``).
      - killed
    * - M25
      - rx
-     - ``rtl/rx/wts_rx_arb.v:114``
+     - ``rtl/rx/wts_rx_arb.v:145``
      - ``wire [STREAM_INDEX_W-1:0] beat_index = any_urgent ? urgent_index : normal_index;``
      - ``wire [STREAM_INDEX_W-1:0] beat_index = any_urgent ? normal_index : urgent_index;``
      - control
@@ -469,7 +469,7 @@ and is still killed by ``tas_gcl`` (``make mutants MUTANTS=M31,M32``).
      - waived
    * - M28
      - rx
-     - ``rtl/rx/wts_rx_stream.v:431``
+     - ``rtl/rx/wts_rx_stream.v:467``
      - ``hq_count <= {HDR_COUNT_W{1'b0}};``
      - ``hq_count <= {HDR_COUNT_W{1'b1}};``
      - control
@@ -477,9 +477,9 @@ and is still killed by ``tas_gcl`` (``make mutants MUTANTS=M31,M32``).
      - killed
    * - M29
      - rx
-     - ``rtl/rx/wts_rx_arb.v:141``
-     - ``.advance(hdr_phase && |express_req),``
-     - ``.advance(hdr_phase || |express_req),``
+     - ``rtl/rx/wts_rx_arb.v:196``
+     - ``.advance(hdr_confirm && hsel_express),``
+     - ``.advance(hdr_confirm || hsel_express),``
      - control
      - ``rx_unit``
      - killed
@@ -549,7 +549,7 @@ has lost its line.
      - Waived. The proof would need ``wts_rx`` in front of ``wts_bm_write``.
      - waived
    * - M29
-     - The express header arbiter also advances in the end phase, so an eligible express stream can be passed over, and the test checked header content but not order.
+     - The express header arbiter also advances in the choice cycle of a slot, so an eligible express stream can be passed over, and the test checked header content but not order.
      - ``rx_unit`` checks every header against round-robin from the port served last, with a stream eligible once its first beat is out, and sends bursts on six express ports.
      - killed
    * - M30

@@ -13,6 +13,7 @@ rtl/rx/wts_rx.v
 rtl/rx/wts_rx_arb.v
 rtl/rx/wts_rx_stamp.v
 rtl/rx/wts_rx_stream.v
+rtl/rx/wts_rx_write.v
 rtl/prs/wts_prs.v
 rtl/prs/wts_prs_hash.v
 rtl/prs/wts_prs_sid.v

@@ -4,9 +4,11 @@ wts_rx
 The receive unit takes the 24 MAC client streams (express and preemptable of
 every port), packs their 64-bit words into 256-bit beats, checks and removes
 the FCS, and issues beats, header tokens and end tokens to the rest of the
-switch. Each stream has its own front end with a header queue, an end queue, a
-beat queue and a timestamp pipeline. Shared arbiters put at most one beat per
-cycle on the beat bus and one header token and one end token per two-cycle
+switch. Each stream has its own front end with the packing word, the FCS
+check, a timestamp pipeline, an end queue and a few beats held in flops. Every
+beat is staged in a beat RAM shared by the 24 streams, and beats 0 and 1 of a
+frame are also staged in a header RAM. Shared arbiters put at most one beat
+per cycle on the beat bus and one header token and one end token per two-cycle
 slot.
 
 Normal operation
@@ -101,7 +103,7 @@ Latencies
    * - Word accepted to the first possible beat on the bus
      - 3 (input register, commit, registered grant)
    * - Word carrying byte 64 to the header token, no contention
-     - 3 or 4, depending on the slot phase
+     - 4 or 5, depending on the slot phase
    * - Last word to the last beat
      - 4 (FCS check over two cycles, then the queue)
    * - Strobe to timestamp ready
@@ -110,11 +112,20 @@ Latencies
 Arbitration
 -----------
 
-Beats use two-level round-robin. A stream is urgent while its beat queue holds
+The two staging RAMs share one write grant per cycle, and a beat that is
+granted is written to the beat RAM and, if it is beat 0 or 1 of its frame, to
+the header RAM in the same cycle. A stream that holds two beats goes first,
+then express streams, then preemptable streams, each level round-robin. Until
+it is written, a beat stays in the holding flops of its stream, and the beat
+bus and the header token take it from there.
+
+Beats on the bus use two-level round-robin. A stream is urgent while its beat queue holds
 4 or more beats or its head beat is a first beat. Urgent streams win over the
 rest. Header tokens use round-robin among express streams and, only when no
 express stream is eligible, round-robin among preemptable streams, so twelve
-aligned express frames are all issued within 11 slots of the first. While
+aligned express frames are all issued within 11 slots of the first. A header
+is chosen in the first cycle of the slot before its own, because its two rows
+of the header RAM are read one per cycle. While
 ``csr_tbl_slot_req`` is high (a table command of the parser or the forwarding
 unit waits), the first slot of every period of 16 slots is a management slot
 and carries no header, and the twelve are issued within 12 slots.
@@ -126,22 +137,34 @@ Staging sizes
 .. list-table::
    :header-rows: 1
 
-   * - Queue per stream
+   * - Storage
      - Entries
-   * - Header entries (64 bytes and timestamps)
-     - 4
-   * - End entries
-     - 8
+     - Where
+   * - Header rows (beats 0 and 1 with the timestamps)
+     - 4 headers per stream
+     - Header RAM, 2 rows of 432 bits per header
    * - Beats
-     - 8
+     - 8 per stream
+     - Beat RAM, 270 bits per beat
+   * - Beats waiting for the write port
+     - 3 per stream
+     - Flops
+   * - Timestamps of committed frames
+     - 2 per stream
+     - Flops
+   * - End entries
+     - 8 per stream
+     - Flops
    * - Statistics records
-     - 8
+     - 8 per stream
+     - Flops
 
-The sizes assume every port at its line rate, shared by its two streams, with
-each stream sized as if it alone carried the whole rate. At 384 MHz a 10 Gb/s
-stream delivers 3.26 bytes per cycle and a minimum frame every 25.8 cycles
-(84 bytes on the wire). With all ports at 60 Gb/s of 69-byte frames the beat
-bus carries 0.66 beats per cycle and the header slots are 46.5% busy.
+Each stream owns a fixed region of each RAM (8 beat rows and 8 header rows),
+addressed by its stream number and its own pointers, so each RAM holds 192
+rows in the full build. The sizes assume every port at its line rate, shared
+by its two streams, with each stream sized as if it alone carried the whole
+rate. At 384 MHz a 10 Gb/s stream delivers 3.26 bytes per cycle, a beat every
+9.8 cycles and a minimum frame every 25.8 cycles (84 bytes on the wire).
 
 Header slots: at most 12 express and about 12 preemptable headers become
 pending at once. The management slot, in the worst case of a table command
@@ -150,16 +173,27 @@ so they are ``0.465 * 16 / 15 = 49.6%`` busy, and any header is issued within
 one busy period of ``24 / (1 - 0.496) = 48`` slots, with 3 management slots
 among them, 51 slots (102 cycles) in all. In 102 cycles a 10 Gb/s stream
 commits at most 3.95 minimum frames, which the 4 header entries hold, because
-the frame in progress writes into a free entry only when it starts. Express
+the frame in progress takes a free entry only when it starts. Express
 headers wait at most 13 slots (26 cycles), so they use at most 2 entries.
 
-Beats: the aligned release of two beats on every stream is at most 48 beats,
-and the bus drains 0.34 beats per cycle net, so the backlog is gone within
-141 cycles. A stream reaching 4 beats becomes urgent. At most 12 streams can
-be urgent with 48 beats pending, so an urgent stream is served at least once
-every 12 cycles, while it gains at most 1.2 beats in that time. Its queue stays
-at or below 7 of 8 entries, and the last entry is kept for the closing beat of
-a frame cut by an overflow.
+Beats on the bus: the aligned release of two beats on every stream is at most
+48 beats, and the bus drains 0.34 beats per cycle net, so the backlog is gone
+within 141 cycles. A stream reaching 4 beats becomes urgent. At most 12
+streams can be urgent with 48 beats pending, so an urgent stream is served at
+least once every 12 cycles, while it gains at most 1.2 beats in that time. Its
+region stays at or below 7 of 8 beats, and the last one is kept for the
+closing beat of a frame cut by an overflow.
+
+Write port: the arithmetic of both staging RAMs and the bound on the holding
+flops are given in the receive staging section of the design document.
+
+Timestamps: a stream keeps the timestamps of two frames, indexed by the
+parity of their header entry. A frame's stamp is written when it completes,
+into the entry of the header that the frame will take, and it is read when
+beat 1 is written and when the header token leaves before that. The stamp
+of the frame two headers later is written only after the frame between has
+ended, at least 8 words after beat 1 was complete. Beat 1 must be written by
+then, which ``wts_rx_stream_chk`` asserts (``a_stamp_slot_free``).
 
 Statistics: a runt of n bytes occupies ``n + 20`` bytes on the wire, so with
 shared line rate all ports end at most 0.93 frames per cycle, below the one
@@ -187,5 +221,6 @@ Known limits
 ------------
 
 The staging sizes are derived for 10 Gb/s on every port, because the unit has
-no ``FAST_PORT_BASE`` parameter. The staging is built from flip-flops (about
-3.8 kbit per stream for headers alone).
+no ``FAST_PORT_BASE`` parameter. Traffic above the line rate, such as every
+stream sending a word in every cycle, overflows the holding flops within a few
+beats.

@@ -20,7 +20,13 @@ module wts_rx_stream_chk (
     input logic end_pop,
     input logic end_req,
     input logic stat_push,
-    input logic stat_full
+    input logic stat_full,
+    input logic [1:0] hold_count,
+    input logic wr_grant,
+    input logic wr_req,
+    input logic [3:0] bq_uncommitted,
+    input logic stamp_valid,
+    input logic stamp_clash
 );
 
   bit allow_overflow;
@@ -51,6 +57,14 @@ module wts_rx_stream_chk (
   a_full_words :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid_s1 && !in_last_s1 |-> in_keep_s1 == 8'hFF);
+  a_hold_room :
+  assert property (@(posedge clk) disable iff (!rst_n) bq_push |-> hold_count < 2'd3 || wr_grant);
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_grant |-> wr_req);
+  a_one_uncommitted :
+  assert property (@(posedge clk) disable iff (!rst_n) bq_uncommitted <= 4'd1);
+  a_stamp_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_valid |-> !stamp_clash);
   a_keep_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid_s1 |-> ((in_keep_s1 + 8'd1) & in_keep_s1) == 8'h00);
@@ -77,5 +91,15 @@ bind wts_rx_stream wts_rx_stream_chk u_wts_rx_stream_chk (
     .end_pop(end_pop),
     .end_req(end_req),
     .stat_push(e2_valid && e2_stat),
-    .stat_full(stat_full)
+    .stat_full(stat_full),
+    .hold_count(hold_count),
+    .wr_grant(wr_grant),
+    .wr_req(wr_req),
+    .bq_uncommitted(bq_uncommitted),
+    .stamp_valid(stamp_valid || stamp_resid_valid),
+    .stamp_clash((hold_valid[0] && hold_hdr[0] && hold_hdr_row[0][1:0] == {hq_wr[0], 1'b1})
+        || (hold_valid[1] && hold_hdr[1] && hold_hdr_row[1][1:0] == {hq_wr[0], 1'b1})
+        || (hold_valid[2] && hold_hdr[2] && hold_hdr_row[2][1:0] == {hq_wr[0], 1'b1})
+        || (frm_active && frm_committed && !frm_discard && frm_stored == 11'd32
+            && frm_pack_words == 2'd3 && frm_hdr_slot[0] == hq_wr[0]))
 );

@@ -7,6 +7,17 @@ localparam integer WTS_RX_BEAT_DEPTH = 8;
 localparam integer WTS_RX_BEAT_URGENT = 4;
 localparam integer WTS_RX_STAT_DEPTH = 8;
 
+// Beats held in flops until the staging write port takes them
+localparam integer WTS_RX_HOLD_DEPTH = 3;
+
+// Staging RAM rows: beat region and header region of each stream
+localparam integer WTS_RX_BEAT_SLOT_W = 3;
+localparam integer WTS_RX_HDR_SLOT_W = 2;
+localparam integer WTS_RX_HDR_ROW_W = WTS_RX_HDR_SLOT_W + 1;
+localparam integer WTS_RX_HDR_ROWS = 2 * WTS_RX_HDR_DEPTH;
+localparam integer WTS_RX_STAMP_W = WTS_TIME_W + WTS_RESID_W;
+localparam integer WTS_RX_HDR_RAM_W = WTS_BEAT_DATA_W + WTS_RX_STAMP_W;
+
 // Words of 8 bytes in a beat and in the header
 localparam integer WTS_RX_BEAT_WORDS = 4;
 localparam integer WTS_RX_HDR_WORDS = 8;

@@ -83,6 +83,9 @@ module wts_rx (
   output wire [WTS_RXS_W-1:0] rx_stat;
 
   localparam integer NUM_STREAMS = 2 * NUM_PORTS;
+  localparam integer STREAM_INDEX_W = $clog2(NUM_STREAMS);
+  localparam integer BEAT_ADDR_W = STREAM_INDEX_W + WTS_RX_BEAT_SLOT_W;
+  localparam integer HDR_ADDR_W = STREAM_INDEX_W + WTS_RX_HDR_ROW_W;
   localparam [WTS_LEN_W-1:0] LEN_MIN = WTS_MIN_FRAME[WTS_LEN_W-1:0];
   localparam [WTS_LEN_W-1:0] LEN_LIMIT = WTS_MAX_FRAME_LIMIT[WTS_LEN_W-1:0];
 
@@ -151,15 +154,27 @@ module wts_rx (
   wire [NUM_STREAMS-1:0] hdr_pop;
   wire [NUM_STREAMS-1:0] end_pop;
   wire [NUM_STREAMS-1:0] stat_pop;
+  wire [NUM_STREAMS-1:0] wr_grant;
   wire [NUM_STREAMS-1:0] beat_req;
-  wire [NUM_STREAMS-1:0] beat_backlog;
+  wire [NUM_STREAMS-1:0] beat_urgent;
   wire [NUM_STREAMS-1:0] beat_head_first;
-  wire [NUM_STREAMS*WTS_BEAT_W-1:0] beat_head;
+  wire [NUM_STREAMS*WTS_RX_BEAT_SLOT_W-1:0] beat_head_slot;
+  wire [NUM_STREAMS-1:0] beat_head_held;
+  wire [NUM_STREAMS*WTS_BEAT_W-1:0] beat_held;
+  wire [NUM_STREAMS-1:0] wr_req;
+  wire [NUM_STREAMS-1:0] wr_urgent;
+  wire [NUM_STREAMS*WTS_BEAT_W-1:0] wr_beat;
+  wire [NUM_STREAMS*WTS_RX_BEAT_SLOT_W-1:0] wr_slot;
+  wire [NUM_STREAMS-1:0] wr_hdr;
+  wire [NUM_STREAMS*WTS_RX_HDR_ROW_W-1:0] wr_hdr_row;
+  wire [NUM_STREAMS*WTS_RX_STAMP_W-1:0] wr_stamp;
   wire [NUM_STREAMS-1:0] hdr_ready;
-  wire [NUM_STREAMS-1:0] end_owed;
-  wire [NUM_STREAMS*WTS_HDR_DATA_W-1:0] hdr_data;
-  wire [NUM_STREAMS*WTS_TIME_W-1:0] hdr_ts;
-  wire [NUM_STREAMS*WTS_RESID_W-1:0] hdr_resid;
+  wire [NUM_STREAMS*WTS_RX_HDR_SLOT_W-1:0] hdr_slot;
+  wire [NUM_STREAMS-1:0] hdr_beat0_held;
+  wire [NUM_STREAMS*WTS_BEAT_DATA_W-1:0] hdr_beat0;
+  wire [NUM_STREAMS-1:0] hdr_beat1_held;
+  wire [NUM_STREAMS*WTS_BEAT_DATA_W-1:0] hdr_beat1;
+  wire [NUM_STREAMS*WTS_RX_STAMP_W-1:0] hdr_stamp;
   wire [NUM_STREAMS-1:0] end_req;
   wire [NUM_STREAMS*WTS_LEN_W-1:0] end_len;
   wire [NUM_STREAMS*WTS_RX_FLAG_W-1:0] end_flags;
@@ -198,15 +213,27 @@ module wts_rx (
           .hdr_pop(hdr_pop[s]),
           .end_pop(end_pop[s]),
           .stat_pop(stat_pop[s]),
+          .wr_grant(wr_grant[s]),
           .beat_req(beat_req[s]),
-          .beat_backlog(beat_backlog[s]),
-          .beat_head(beat_head[s*WTS_BEAT_W+:WTS_BEAT_W]),
+          .beat_urgent(beat_urgent[s]),
           .beat_head_first(beat_head_first[s]),
+          .beat_head_slot(beat_head_slot[s*WTS_RX_BEAT_SLOT_W+:WTS_RX_BEAT_SLOT_W]),
+          .beat_head_held(beat_head_held[s]),
+          .beat_held(beat_held[s*WTS_BEAT_W+:WTS_BEAT_W]),
+          .wr_req(wr_req[s]),
+          .wr_urgent(wr_urgent[s]),
+          .wr_beat(wr_beat[s*WTS_BEAT_W+:WTS_BEAT_W]),
+          .wr_slot(wr_slot[s*WTS_RX_BEAT_SLOT_W+:WTS_RX_BEAT_SLOT_W]),
+          .wr_hdr(wr_hdr[s]),
+          .wr_hdr_row(wr_hdr_row[s*WTS_RX_HDR_ROW_W+:WTS_RX_HDR_ROW_W]),
+          .wr_stamp(wr_stamp[s*WTS_RX_STAMP_W+:WTS_RX_STAMP_W]),
           .hdr_ready(hdr_ready[s]),
-          .end_owed(end_owed[s]),
-          .hdr_data(hdr_data[s*WTS_HDR_DATA_W+:WTS_HDR_DATA_W]),
-          .hdr_ts(hdr_ts[s*WTS_TIME_W+:WTS_TIME_W]),
-          .hdr_resid(hdr_resid[s*WTS_RESID_W+:WTS_RESID_W]),
+          .hdr_slot(hdr_slot[s*WTS_RX_HDR_SLOT_W+:WTS_RX_HDR_SLOT_W]),
+          .hdr_beat0_held(hdr_beat0_held[s]),
+          .hdr_beat0(hdr_beat0[s*WTS_BEAT_DATA_W+:WTS_BEAT_DATA_W]),
+          .hdr_beat1_held(hdr_beat1_held[s]),
+          .hdr_beat1(hdr_beat1[s*WTS_BEAT_DATA_W+:WTS_BEAT_DATA_W]),
+          .hdr_stamp(hdr_stamp[s*WTS_RX_STAMP_W+:WTS_RX_STAMP_W]),
           .end_req(end_req[s]),
           .end_len(end_len[s*WTS_LEN_W+:WTS_LEN_W]),
           .end_flags(end_flags[s*WTS_RX_FLAG_W+:WTS_RX_FLAG_W]),
@@ -216,20 +243,85 @@ module wts_rx (
     end
   endgenerate
 
+  // Staging write port and RAMs
+  wire beat_ram_wr_en;
+  wire [BEAT_ADDR_W-1:0] beat_ram_wr_addr;
+  wire [WTS_BEAT_W-1:0] beat_ram_wr_data;
+  wire beat_ram_rd_en;
+  wire [BEAT_ADDR_W-1:0] beat_ram_rd_addr;
+  wire [WTS_BEAT_W-1:0] beat_ram_rd_data;
+  wire hdr_ram_wr_en;
+  wire [HDR_ADDR_W-1:0] hdr_ram_wr_addr;
+  wire [WTS_RX_HDR_RAM_W-1:0] hdr_ram_wr_data;
+  wire hdr_ram_rd_en;
+  wire [HDR_ADDR_W-1:0] hdr_ram_rd_addr;
+  wire [WTS_RX_HDR_RAM_W-1:0] hdr_ram_rd_data;
+
+  wts_rx_write #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .wr_req(wr_req),
+      .wr_urgent(wr_urgent),
+      .wr_beat(wr_beat),
+      .wr_slot(wr_slot),
+      .wr_hdr(wr_hdr),
+      .wr_hdr_row(wr_hdr_row),
+      .wr_stamp(wr_stamp),
+      .wr_grant(wr_grant),
+      .beat_ram_wr_en(beat_ram_wr_en),
+      .beat_ram_wr_addr(beat_ram_wr_addr),
+      .beat_ram_wr_data(beat_ram_wr_data),
+      .hdr_ram_wr_en(hdr_ram_wr_en),
+      .hdr_ram_wr_addr(hdr_ram_wr_addr),
+      .hdr_ram_wr_data(hdr_ram_wr_data)
+  );
+
+  wts_ram_1r1w #(
+      .WIDTH(WTS_BEAT_W),
+      .DEPTH(NUM_STREAMS * WTS_RX_BEAT_DEPTH)
+  ) u_beat_ram (
+      .clk(clk),
+      .rd_en(beat_ram_rd_en),
+      .rd_addr(beat_ram_rd_addr),
+      .rd_data(beat_ram_rd_data),
+      .wr_en(beat_ram_wr_en),
+      .wr_addr(beat_ram_wr_addr),
+      .wr_data(beat_ram_wr_data)
+  );
+
+  wts_ram_1r1w #(
+      .WIDTH(WTS_RX_HDR_RAM_W),
+      .DEPTH(NUM_STREAMS * WTS_RX_HDR_ROWS)
+  ) u_hdr_ram (
+      .clk(clk),
+      .rd_en(hdr_ram_rd_en),
+      .rd_addr(hdr_ram_rd_addr),
+      .rd_data(hdr_ram_rd_data),
+      .wr_en(hdr_ram_wr_en),
+      .wr_addr(hdr_ram_wr_addr),
+      .wr_data(hdr_ram_wr_data)
+  );
+
   wts_rx_arb #(
       .NUM_STREAMS(NUM_STREAMS)
   ) u_arb (
       .clk(clk),
       .rst_n(rst_n),
       .beat_req(beat_req),
-      .beat_backlog(beat_backlog),
-      .beat_head(beat_head),
+      .beat_urgent(beat_urgent),
       .beat_head_first(beat_head_first),
+      .beat_head_slot(beat_head_slot),
+      .beat_head_held(beat_head_held),
+      .beat_held(beat_held),
       .hdr_ready(hdr_ready),
-      .end_owed(end_owed),
-      .hdr_data(hdr_data),
-      .hdr_ts(hdr_ts),
-      .hdr_resid(hdr_resid),
+      .hdr_slot(hdr_slot),
+      .hdr_beat0_held(hdr_beat0_held),
+      .hdr_beat0(hdr_beat0),
+      .hdr_beat1_held(hdr_beat1_held),
+      .hdr_beat1(hdr_beat1),
+      .hdr_stamp(hdr_stamp),
       .end_req(end_req),
       .end_len(end_len),
       .end_flags(end_flags),
@@ -240,6 +332,12 @@ module wts_rx (
       .hdr_pop(hdr_pop),
       .end_pop(end_pop),
       .stat_pop(stat_pop),
+      .beat_ram_rd_en(beat_ram_rd_en),
+      .beat_ram_rd_addr(beat_ram_rd_addr),
+      .beat_ram_rd_data(beat_ram_rd_data),
+      .hdr_ram_rd_en(hdr_ram_rd_en),
+      .hdr_ram_rd_addr(hdr_ram_rd_addr),
+      .hdr_ram_rd_data(hdr_ram_rd_data),
       .rx_beat_valid(rx_beat_valid),
       .rx_beat(rx_beat),
       .rx_hdr_valid(rx_hdr_valid),

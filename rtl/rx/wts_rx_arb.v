@@ -4,14 +4,18 @@ module wts_rx_arb (
     clk,
     rst_n,
     beat_req,
-    beat_backlog,
-    beat_head,
+    beat_urgent,
     beat_head_first,
+    beat_head_slot,
+    beat_head_held,
+    beat_held,
     hdr_ready,
-    end_owed,
-    hdr_data,
-    hdr_ts,
-    hdr_resid,
+    hdr_slot,
+    hdr_beat0_held,
+    hdr_beat0,
+    hdr_beat1_held,
+    hdr_beat1,
+    hdr_stamp,
     end_req,
     end_len,
     end_flags,
@@ -22,6 +26,12 @@ module wts_rx_arb (
     hdr_pop,
     end_pop,
     stat_pop,
+    beat_ram_rd_en,
+    beat_ram_rd_addr,
+    beat_ram_rd_data,
+    hdr_ram_rd_en,
+    hdr_ram_rd_addr,
+    hdr_ram_rd_data,
     rx_beat_valid,
     rx_beat,
     rx_hdr_valid,
@@ -41,18 +51,24 @@ module wts_rx_arb (
   localparam integer NUM_PORTS = NUM_STREAMS / 2;
   localparam integer STREAM_INDEX_W = $clog2(NUM_STREAMS);
   localparam integer PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam integer BEAT_ADDR_W = STREAM_INDEX_W + WTS_RX_BEAT_SLOT_W;
+  localparam integer HDR_ADDR_W = STREAM_INDEX_W + WTS_RX_HDR_ROW_W;
 
   input wire clk;
   input wire rst_n;
   input wire [NUM_STREAMS-1:0] beat_req;
-  input wire [NUM_STREAMS-1:0] beat_backlog;
-  input wire [NUM_STREAMS*WTS_BEAT_W-1:0] beat_head;
+  input wire [NUM_STREAMS-1:0] beat_urgent;
   input wire [NUM_STREAMS-1:0] beat_head_first;
+  input wire [NUM_STREAMS*WTS_RX_BEAT_SLOT_W-1:0] beat_head_slot;
+  input wire [NUM_STREAMS-1:0] beat_head_held;
+  input wire [NUM_STREAMS*WTS_BEAT_W-1:0] beat_held;
   input wire [NUM_STREAMS-1:0] hdr_ready;
-  input wire [NUM_STREAMS-1:0] end_owed;
-  input wire [NUM_STREAMS*WTS_HDR_DATA_W-1:0] hdr_data;
-  input wire [NUM_STREAMS*WTS_TIME_W-1:0] hdr_ts;
-  input wire [NUM_STREAMS*WTS_RESID_W-1:0] hdr_resid;
+  input wire [NUM_STREAMS*WTS_RX_HDR_SLOT_W-1:0] hdr_slot;
+  input wire [NUM_STREAMS-1:0] hdr_beat0_held;
+  input wire [NUM_STREAMS*WTS_BEAT_DATA_W-1:0] hdr_beat0;
+  input wire [NUM_STREAMS-1:0] hdr_beat1_held;
+  input wire [NUM_STREAMS*WTS_BEAT_DATA_W-1:0] hdr_beat1;
+  input wire [NUM_STREAMS*WTS_RX_STAMP_W-1:0] hdr_stamp;
   input wire [NUM_STREAMS-1:0] end_req;
   input wire [NUM_STREAMS*WTS_LEN_W-1:0] end_len;
   input wire [NUM_STREAMS*WTS_RX_FLAG_W-1:0] end_flags;
@@ -63,6 +79,12 @@ module wts_rx_arb (
   output wire [NUM_STREAMS-1:0] hdr_pop;
   output wire [NUM_STREAMS-1:0] end_pop;
   output wire [NUM_STREAMS-1:0] stat_pop;
+  output wire beat_ram_rd_en;
+  output wire [BEAT_ADDR_W-1:0] beat_ram_rd_addr;
+  input wire [WTS_BEAT_W-1:0] beat_ram_rd_data;
+  output wire hdr_ram_rd_en;
+  output wire [HDR_ADDR_W-1:0] hdr_ram_rd_addr;
+  input wire [WTS_RX_HDR_RAM_W-1:0] hdr_ram_rd_data;
   output wire rx_beat_valid;
   output wire [WTS_BEAT_W-1:0] rx_beat;
   output wire rx_hdr_valid;
@@ -76,9 +98,13 @@ module wts_rx_arb (
   reg arb_slot_first;
   reg [WTS_MGMT_SLOT_W-1:0] arb_slot_count;
   reg arb_beat_valid;
-  reg [WTS_BEAT_W-1:0] arb_beat;
+  reg [STREAM_INDEX_W-1:0] arb_beat_stream;
+  reg arb_beat_held;
+  reg [WTS_BEAT_W-1:0] arb_beat_snap;
   reg arb_hdr_valid;
-  reg [WTS_HDR_W-1:0] arb_hdr;
+  reg [STREAM_INDEX_W-1:0] arb_hdr_stream;
+  reg [WTS_FRAME_TAG_W-1:0] arb_hdr_tag_out;
+  reg [WTS_BEAT_DATA_W-1:0] arb_hdr_beat0_ram;
   reg arb_end_valid;
   reg [WTS_END_W-1:0] arb_end;
   reg arb_stat_valid;
@@ -86,25 +112,8 @@ module wts_rx_arb (
   reg [NUM_STREAMS*WTS_FRAME_TAG_W-1:0] arb_hdr_tag;
   reg [NUM_STREAMS*WTS_FRAME_TAG_W-1:0] arb_end_tag;
 
-  // Beats in four levels, round-robin within each: express streams with a
-  // first beat or a backlog, preemptable streams with a backlog, other express
-  // streams, other preemptable streams. Express headers wait for their first
-  // beats, and cut-through reads for the beats behind them, so no preemptable
-  // beat goes ahead of an express beat unless its stream nears overflow.
-  wire [NUM_STREAMS-1:0] express_mask;
-  genvar m;
-  generate
-    for (m = 0; m < NUM_STREAMS; m = m + 1) begin : g_express_mask
-      assign express_mask[m] = (m % 2) == 0;
-    end
-  endgenerate
-
-  wire [NUM_STREAMS-1:0] urgent_express = beat_req & express_mask & (beat_head_first | beat_backlog);
-  wire [NUM_STREAMS-1:0] urgent_preempt = beat_backlog & ~express_mask;
-  wire [NUM_STREAMS-1:0] normal_express = beat_req & express_mask;
-  wire [NUM_STREAMS-1:0] urgent_req = (|urgent_express) ? urgent_express : urgent_preempt;
-  wire [NUM_STREAMS-1:0] normal_req = (|normal_express) ? normal_express : beat_req;
-  wire any_urgent = (|urgent_express) || (|urgent_preempt);
+  // Beats: urgent streams first, round-robin within each level
+  wire any_urgent = |beat_urgent;
   wire [NUM_STREAMS-1:0] urgent_grant;
   wire [NUM_STREAMS-1:0] normal_grant;
   wire [STREAM_INDEX_W-1:0] urgent_index;
@@ -115,7 +124,7 @@ module wts_rx_arb (
   ) u_beat_urgent_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(urgent_req),
+      .req(beat_urgent),
       .advance(any_urgent),
       .grant(urgent_grant),
       .grant_index(urgent_index)
@@ -126,7 +135,7 @@ module wts_rx_arb (
   ) u_beat_normal_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(normal_req),
+      .req(beat_req),
       .advance(!any_urgent && |beat_req),
       .grant(normal_grant),
       .grant_index(normal_index)
@@ -135,13 +144,27 @@ module wts_rx_arb (
   assign beat_pop = any_urgent ? urgent_grant : normal_grant;
   wire [STREAM_INDEX_W-1:0] beat_index = any_urgent ? urgent_index : normal_index;
 
-  // Headers in the cycle before a slot, express streams first. While a table
-  // command of the parser or the forwarding unit waits, the first slot of every
-  // management period carries no header, so the command gets a free slot
-  // within a known time.
+  // Headers take two cycles of the header RAM. A header is chosen in the first
+  // cycle of a slot, express streams first, and its beat 0 row is read. In the
+  // second cycle its beat 1 row is read and the choice is confirmed, unless the
+  // slot is a management slot. While a table command of the parser or the
+  // forwarding unit waits, the first slot of every management period carries
+  // no header, so the command gets a free slot within a known time.
+  reg hsel_valid;
+  reg hsel_express;
+  reg [STREAM_INDEX_W-1:0] hsel_stream;
+  reg [NUM_PORTS-1:0] hsel_port_grant;
+  reg [WTS_RX_HDR_SLOT_W-1:0] hsel_slot;
+  reg hsel_beat0_held;
+  reg [WTS_BEAT_DATA_W-1:0] hsel_beat0;
+  reg hsel_beat1_held;
+  reg [WTS_BEAT_DATA_W-1:0] hsel_beat1;
+  reg [WTS_RX_STAMP_W-1:0] hsel_stamp;
+
   wire mgmt_slot = (arb_slot_count == {WTS_MGMT_SLOT_W{1'b0}}) && csr_tbl_slot_req;
-  wire hdr_phase = !arb_slot_first && !mgmt_slot;
-  wire [NUM_STREAMS-1:0] hdr_eligible = (hdr_ready | (beat_pop & beat_head_first)) & ~end_owed;
+  wire hdr_choose = arb_slot_first;
+  wire hdr_confirm = !arb_slot_first && hsel_valid && !mgmt_slot;
+  wire [NUM_STREAMS-1:0] hdr_eligible = hdr_ready | (beat_pop & beat_head_first);
   wire [NUM_PORTS-1:0] express_req;
   wire [NUM_PORTS-1:0] preempt_req;
   wire [NUM_PORTS-1:0] express_grant;
@@ -153,18 +176,24 @@ module wts_rx_arb (
     for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_port
       assign express_req[g] = hdr_eligible[2*g];
       assign preempt_req[g] = hdr_eligible[2*g+1];
-      assign hdr_pop[2*g]   = hdr_phase && express_grant[g];
-      assign hdr_pop[2*g+1] = hdr_phase && !(|express_req) && preempt_grant[g];
+      assign hdr_pop[2*g]   = hdr_confirm && hsel_express && hsel_port_grant[g];
+      assign hdr_pop[2*g+1] = hdr_confirm && !hsel_express && hsel_port_grant[g];
     end
   endgenerate
+
+  // The arbiters choose in the first cycle and move past the confirmed grant
+  // in the second
+  wire any_express = |express_req;
+  wire [NUM_PORTS-1:0] express_arb_req = hdr_choose ? express_req : hsel_port_grant;
+  wire [NUM_PORTS-1:0] preempt_arb_req = hdr_choose ? preempt_req : hsel_port_grant;
 
   wts_rr_arb #(
       .N(NUM_PORTS)
   ) u_hdr_express_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(express_req),
-      .advance(hdr_phase && |express_req),
+      .req(express_arb_req),
+      .advance(hdr_confirm && hsel_express),
       .grant(express_grant),
       .grant_index(express_index)
   );
@@ -174,13 +203,20 @@ module wts_rx_arb (
   ) u_hdr_preempt_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(preempt_req),
-      .advance(hdr_phase && !(|express_req) && |preempt_req),
+      .req(preempt_arb_req),
+      .advance(hdr_confirm && !hsel_express),
       .grant(preempt_grant),
       .grant_index(preempt_index)
   );
 
-  wire [STREAM_INDEX_W-1:0] hdr_index = (|express_req) ? {express_index, 1'b0} : {preempt_index, 1'b1};
+  wire [STREAM_INDEX_W-1:0] hdr_index = any_express ? {express_index, 1'b0} : {preempt_index, 1'b1};
+  wire [NUM_STREAMS-1:0] hdr_grant;
+  generate
+    for (g = 0; g < NUM_PORTS; g = g + 1) begin : g_hdr_grant
+      assign hdr_grant[2*g]   = any_express && express_grant[g];
+      assign hdr_grant[2*g+1] = !any_express && preempt_grant[g];
+    end
+  endgenerate
 
   // End tokens in the first cycle of a slot
   wire end_phase = arb_slot_first;
@@ -215,10 +251,15 @@ module wts_rx_arb (
   );
 
   // Select the granted entries
+  reg [WTS_RX_BEAT_SLOT_W-1:0] beat_slot_sel;
+  reg beat_held_sel;
   reg [WTS_BEAT_W-1:0] beat_sel;
-  reg [WTS_HDR_DATA_W-1:0] hdr_data_sel;
-  reg [WTS_TIME_W-1:0] hdr_ts_sel;
-  reg [WTS_RESID_W-1:0] hdr_resid_sel;
+  reg [WTS_RX_HDR_SLOT_W-1:0] hdr_slot_sel;
+  reg hdr_beat0_held_sel;
+  reg [WTS_BEAT_DATA_W-1:0] hdr_beat0_sel;
+  reg hdr_beat1_held_sel;
+  reg [WTS_BEAT_DATA_W-1:0] hdr_beat1_sel;
+  reg [WTS_RX_STAMP_W-1:0] hdr_stamp_sel;
   reg [WTS_FRAME_TAG_W-1:0] hdr_tag_sel;
   reg [WTS_LEN_W-1:0] end_len_sel;
   reg [WTS_RX_FLAG_W-1:0] end_flags_sel;
@@ -226,22 +267,35 @@ module wts_rx_arb (
   reg [WTS_RX_SREC_W-1:0] stat_sel;
   integer i;
   always @(*) begin
+    beat_slot_sel = {WTS_RX_BEAT_SLOT_W{1'b0}};
+    beat_held_sel = 1'b0;
     beat_sel = {WTS_BEAT_W{1'b0}};
-    hdr_data_sel = {WTS_HDR_DATA_W{1'b0}};
-    hdr_ts_sel = {WTS_TIME_W{1'b0}};
-    hdr_resid_sel = {WTS_RESID_W{1'b0}};
+    hdr_slot_sel = {WTS_RX_HDR_SLOT_W{1'b0}};
+    hdr_beat0_held_sel = 1'b0;
+    hdr_beat0_sel = {WTS_BEAT_DATA_W{1'b0}};
+    hdr_beat1_held_sel = 1'b0;
+    hdr_beat1_sel = {WTS_BEAT_DATA_W{1'b0}};
+    hdr_stamp_sel = {WTS_RX_STAMP_W{1'b0}};
     hdr_tag_sel = {WTS_FRAME_TAG_W{1'b0}};
     end_len_sel = {WTS_LEN_W{1'b0}};
     end_flags_sel = {WTS_RX_FLAG_W{1'b0}};
     end_tag_sel = {WTS_FRAME_TAG_W{1'b0}};
     stat_sel = {WTS_RX_SREC_W{1'b0}};
     for (i = 0; i < NUM_STREAMS; i = i + 1) begin
-      beat_sel = beat_sel | ({WTS_BEAT_W{beat_pop[i]}} & beat_head[i*WTS_BEAT_W+:WTS_BEAT_W]);
-      hdr_data_sel = hdr_data_sel
-          | ({WTS_HDR_DATA_W{hdr_pop[i]}} & hdr_data[i*WTS_HDR_DATA_W+:WTS_HDR_DATA_W]);
-      hdr_ts_sel = hdr_ts_sel | ({WTS_TIME_W{hdr_pop[i]}} & hdr_ts[i*WTS_TIME_W+:WTS_TIME_W]);
-      hdr_resid_sel = hdr_resid_sel
-          | ({WTS_RESID_W{hdr_pop[i]}} & hdr_resid[i*WTS_RESID_W+:WTS_RESID_W]);
+      beat_slot_sel = beat_slot_sel | ({WTS_RX_BEAT_SLOT_W{beat_pop[i]}}
+          & beat_head_slot[i*WTS_RX_BEAT_SLOT_W+:WTS_RX_BEAT_SLOT_W]);
+      beat_held_sel = beat_held_sel | (beat_pop[i] & beat_head_held[i]);
+      beat_sel = beat_sel | ({WTS_BEAT_W{beat_pop[i]}} & beat_held[i*WTS_BEAT_W+:WTS_BEAT_W]);
+      hdr_slot_sel = hdr_slot_sel
+          | ({WTS_RX_HDR_SLOT_W{hdr_grant[i]}} & hdr_slot[i*WTS_RX_HDR_SLOT_W+:WTS_RX_HDR_SLOT_W]);
+      hdr_beat0_held_sel = hdr_beat0_held_sel | (hdr_grant[i] & hdr_beat0_held[i]);
+      hdr_beat0_sel = hdr_beat0_sel
+          | ({WTS_BEAT_DATA_W{hdr_grant[i]}} & hdr_beat0[i*WTS_BEAT_DATA_W+:WTS_BEAT_DATA_W]);
+      hdr_beat1_held_sel = hdr_beat1_held_sel | (hdr_grant[i] & hdr_beat1_held[i]);
+      hdr_beat1_sel = hdr_beat1_sel
+          | ({WTS_BEAT_DATA_W{hdr_grant[i]}} & hdr_beat1[i*WTS_BEAT_DATA_W+:WTS_BEAT_DATA_W]);
+      hdr_stamp_sel = hdr_stamp_sel
+          | ({WTS_RX_STAMP_W{hdr_grant[i]}} & hdr_stamp[i*WTS_RX_STAMP_W+:WTS_RX_STAMP_W]);
       hdr_tag_sel = hdr_tag_sel
           | ({WTS_FRAME_TAG_W{hdr_pop[i]}} & arb_hdr_tag[i*WTS_FRAME_TAG_W+:WTS_FRAME_TAG_W]);
       end_len_sel = end_len_sel | ({WTS_LEN_W{end_pop[i]}} & end_len[i*WTS_LEN_W+:WTS_LEN_W]);
@@ -259,7 +313,9 @@ module wts_rx_arb (
       arb_slot_first <= 1'b1;
       arb_slot_count <= {WTS_MGMT_SLOT_W{1'b0}};
       arb_beat_valid <= 1'b0;
+      arb_beat_held <= 1'b0;
       arb_hdr_valid <= 1'b0;
+      hsel_valid <= 1'b0;
       arb_end_valid <= 1'b0;
       arb_stat_valid <= 1'b0;
       arb_hdr_tag <= {NUM_STREAMS * WTS_FRAME_TAG_W{1'b0}};
@@ -270,7 +326,11 @@ module wts_rx_arb (
         arb_slot_count <= arb_slot_count + 1'b1;
       end
       arb_beat_valid <= |beat_pop;
-      arb_hdr_valid  <= |hdr_pop;
+      arb_beat_held  <= beat_held_sel;
+      arb_hdr_valid  <= hdr_confirm;
+      if (hdr_choose) begin
+        hsel_valid <= |hdr_grant;
+      end
       arb_end_valid  <= |end_pop;
       arb_stat_valid <= |stat_pop;
       for (i = 0; i < NUM_STREAMS; i = i + 1) begin
@@ -286,21 +346,33 @@ module wts_rx_arb (
     end
   end
 
+  // Hold the header choice and the words that are not written yet
   always @(posedge clk) begin
-    arb_beat <= beat_sel;
-    arb_beat[WTS_BEAT_STREAM_LSB+:WTS_STREAM_W] <= {
-      {(WTS_STREAM_W - STREAM_INDEX_W) {1'b0}}, beat_index
-    };
+    if (hdr_choose) begin
+      hsel_express <= any_express;
+      hsel_stream <= hdr_index;
+      hsel_port_grant <= any_express ? express_grant : preempt_grant;
+      hsel_slot <= hdr_slot_sel;
+      hsel_beat0_held <= hdr_beat0_held_sel;
+      hsel_beat0 <= hdr_beat0_sel;
+      hsel_beat1_held <= hdr_beat1_held_sel;
+      hsel_beat1 <= hdr_beat1_sel;
+      hsel_stamp <= hdr_stamp_sel;
+    end else begin
+      arb_hdr_beat0_ram <= hdr_ram_rd_data[WTS_BEAT_DATA_W-1:0];
+      arb_hdr_stream <= hsel_stream;
+      arb_hdr_tag_out <= hdr_tag_sel;
+    end
+  end
 
-    arb_hdr <= {WTS_HDR_W{1'b0}};
-    arb_hdr[WTS_HDR_DATA_LSB+:WTS_HDR_DATA_W] <= hdr_data_sel;
-    arb_hdr[WTS_HDR_STREAM_LSB+:WTS_STREAM_W] <= {
-      {(WTS_STREAM_W - STREAM_INDEX_W) {1'b0}}, hdr_index
-    };
-    arb_hdr[WTS_HDR_TAG_LSB+:WTS_FRAME_TAG_W] <= hdr_tag_sel;
-    arb_hdr[WTS_HDR_TS_LSB+:WTS_TIME_W] <= hdr_ts_sel;
-    arb_hdr[WTS_HDR_RESID_LSB+:WTS_RESID_W] <= hdr_resid_sel;
+  // Read the beat RAM at the grant and keep a beat that is not written yet
+  always @(posedge clk) begin
+    arb_beat_stream <= beat_index;
+    arb_beat_snap   <= beat_sel;
+  end
 
+  // Register the end and statistics records
+  always @(posedge clk) begin
     arb_end <= {WTS_END_W{1'b0}};
     arb_end[WTS_END_STREAM_LSB+:WTS_STREAM_W] <= {
       {(WTS_STREAM_W - STREAM_INDEX_W) {1'b0}}, end_index
@@ -327,11 +399,43 @@ module wts_rx_arb (
     arb_stat[WTS_RXS_DOWN_LSB] <= stat_sel[WTS_RX_SREC_DOWN];
   end
 
+  // RAM reads
+  assign beat_ram_rd_en = |beat_pop;
+  assign beat_ram_rd_addr = {beat_index, beat_slot_sel};
+  assign hdr_ram_rd_en = hdr_choose ? |hdr_grant : hsel_valid;
+  assign hdr_ram_rd_addr = hdr_choose ? {hdr_index, hdr_slot_sel, 1'b0} : {hsel_stream, hsel_slot, 1'b1};
+
+  // Beat bus from the RAM read register or the held beat
+  reg [WTS_BEAT_W-1:0] beat_out;
+  always @(*) begin
+    beat_out = arb_beat_held ? arb_beat_snap : beat_ram_rd_data;
+    beat_out[WTS_BEAT_STREAM_LSB+:WTS_STREAM_W] = {
+      {(WTS_STREAM_W - STREAM_INDEX_W) {1'b0}}, arb_beat_stream
+    };
+  end
+
+  // Header token from the RAM rows or the held words
+  reg [WTS_HDR_W-1:0] hdr_out;
+  always @(*) begin
+    hdr_out = {WTS_HDR_W{1'b0}};
+    hdr_out[WTS_HDR_DATA_LSB+:WTS_BEAT_DATA_W] = hsel_beat0_held ? hsel_beat0 : arb_hdr_beat0_ram;
+    hdr_out[WTS_HDR_DATA_LSB+WTS_BEAT_DATA_W+:WTS_BEAT_DATA_W] = hsel_beat1_held ? hsel_beat1
+        : hdr_ram_rd_data[WTS_BEAT_DATA_W-1:0];
+    hdr_out[WTS_HDR_STREAM_LSB+:WTS_STREAM_W] = {
+      {(WTS_STREAM_W - STREAM_INDEX_W) {1'b0}}, arb_hdr_stream
+    };
+    hdr_out[WTS_HDR_TAG_LSB+:WTS_FRAME_TAG_W] = arb_hdr_tag_out;
+    hdr_out[WTS_HDR_TS_LSB+:WTS_TIME_W] = hsel_beat1_held ? hsel_stamp[WTS_TIME_W-1:0]
+        : hdr_ram_rd_data[WTS_BEAT_DATA_W+:WTS_TIME_W];
+    hdr_out[WTS_HDR_RESID_LSB+:WTS_RESID_W] = hsel_beat1_held ? hsel_stamp[WTS_TIME_W+:WTS_RESID_W]
+        : hdr_ram_rd_data[WTS_BEAT_DATA_W+WTS_TIME_W+:WTS_RESID_W];
+  end
+
   assign rx_slot_first = arb_slot_first;
   assign rx_beat_valid = arb_beat_valid;
-  assign rx_beat = arb_beat;
+  assign rx_beat = beat_out;
   assign rx_hdr_valid = arb_hdr_valid;
-  assign rx_hdr = arb_hdr;
+  assign rx_hdr = hdr_out;
   assign rx_end_valid = arb_end_valid;
   assign rx_end = arb_end;
   assign rx_stat_valid = arb_stat_valid;

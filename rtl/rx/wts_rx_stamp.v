@@ -10,6 +10,7 @@ module wts_rx_stamp (
     stamp_time,
     stamp_resid,
     stamp_valid,
+    stamp_resid_valid,
     stamp_ts,
     stamp_ts_resid
 );
@@ -36,6 +37,7 @@ module wts_rx_stamp (
   input wire [WTS_TIME_W-1:0] stamp_time;
   input wire [WTS_RESID_W-1:0] stamp_resid;
   output wire stamp_valid;
+  output wire stamp_resid_valid;
   output wire [WTS_TIME_W-1:0] stamp_ts;
   output wire [WTS_RESID_W-1:0] stamp_ts_resid;
 
@@ -63,8 +65,6 @@ module wts_rx_stamp (
   reg [HALF_W-1:0] stamp_resid_ns_s3;
   reg [HALF_W-1:0] stamp_amount_ns_s3;
   reg [WTS_RESID_W-1:0] stamp_resid_s4;
-  reg [WTS_RESID_W-1:0] stamp_resid_s5;
-  reg [WTS_RESID_W-1:0] stamp_resid_s6;
 
   // Track launches through the fixed-depth pipeline
   always @(posedge clk or negedge rst_n) begin
@@ -150,8 +150,6 @@ module wts_rx_stamp (
       stamp_resid_ns_s3 + stamp_amount_ns_s3 + {{(HALF_W - 1) {1'b0}}, stamp_resid_carry_s3},
       stamp_resid_frac_s3
     };
-    stamp_resid_s5 <= stamp_resid_s4;
-    stamp_resid_s6 <= stamp_resid_s5;
   end
 
   wts_ptp_time_add u_time_add (
@@ -161,7 +159,9 @@ module wts_rx_stamp (
       .time_out(stamp_ts)
   );
 
+  // The residence value is ready two cycles before the time
   assign stamp_valid = stamp_valid_pipe[WTS_RX_STAMP_LATENCY-1];
-  assign stamp_ts_resid = stamp_resid_s6;
+  assign stamp_resid_valid = stamp_valid_pipe[WTS_RX_STAMP_LATENCY-3];
+  assign stamp_ts_resid = stamp_resid_s4;
 
 endmodule

@@ -21,15 +21,27 @@ module wts_rx_stream (
     hdr_pop,
     end_pop,
     stat_pop,
+    wr_grant,
     beat_req,
-    beat_backlog,
-    beat_head,
+    beat_urgent,
     beat_head_first,
+    beat_head_slot,
+    beat_head_held,
+    beat_held,
+    wr_req,
+    wr_urgent,
+    wr_beat,
+    wr_slot,
+    wr_hdr,
+    wr_hdr_row,
+    wr_stamp,
     hdr_ready,
-    end_owed,
-    hdr_data,
-    hdr_ts,
-    hdr_resid,
+    hdr_slot,
+    hdr_beat0_held,
+    hdr_beat0,
+    hdr_beat1_held,
+    hdr_beat1,
+    hdr_stamp,
     end_req,
     end_len,
     end_flags,
@@ -46,6 +58,10 @@ module wts_rx_stream (
   localparam integer HDR_COUNT_W = $clog2(WTS_RX_HDR_DEPTH + 1);
   localparam integer END_COUNT_W = $clog2(WTS_RX_END_DEPTH + 1);
   localparam integer BEAT_COUNT_W = $clog2(WTS_RX_BEAT_DEPTH + 1);
+  localparam integer HOLD_PTR_W = $clog2(WTS_RX_HOLD_DEPTH);
+  localparam integer HOLD_COUNT_W = $clog2(WTS_RX_HOLD_DEPTH + 1);
+  localparam [HOLD_PTR_W-1:0] HOLD_LAST = WTS_RX_HOLD_DEPTH[HOLD_PTR_W-1:0] - 1'b1;
+  localparam [HOLD_COUNT_W-1:0] HOLD_DEPTH = WTS_RX_HOLD_DEPTH[HOLD_COUNT_W-1:0];
   localparam integer WORD_W = WTS_WORD_DATA_W;
   localparam integer BYTES_W = WTS_BEAT_BYTES_W;
   localparam [HDR_COUNT_W-1:0] HDR_FULL = WTS_RX_HDR_DEPTH[HDR_COUNT_W-1:0];
@@ -54,7 +70,6 @@ module wts_rx_stream (
   localparam [BEAT_COUNT_W-1:0] BEAT_DEPTH = WTS_RX_BEAT_DEPTH[BEAT_COUNT_W-1:0];
   localparam [WTS_RX_COUNT_W-1:0] COUNT_MAX = {WTS_RX_COUNT_W{1'b1}};
   localparam [WTS_RX_COUNT_W-1:0] HDR_BYTES = WTS_HDR_BYTES[WTS_RX_COUNT_W-1:0];
-  localparam integer WORD_INDEX_W = WTS_RX_COUNT_W - 3;
 
   input wire clk;
   input wire rst_n;
@@ -76,15 +91,27 @@ module wts_rx_stream (
   input wire hdr_pop;
   input wire end_pop;
   input wire stat_pop;
+  input wire wr_grant;
   output wire beat_req;
-  output wire beat_backlog;
-  output wire [WTS_BEAT_W-1:0] beat_head;
+  output wire beat_urgent;
   output wire beat_head_first;
+  output wire [WTS_RX_BEAT_SLOT_W-1:0] beat_head_slot;
+  output wire beat_head_held;
+  output wire [WTS_BEAT_W-1:0] beat_held;
+  output wire wr_req;
+  output wire wr_urgent;
+  output wire [WTS_BEAT_W-1:0] wr_beat;
+  output wire [WTS_RX_BEAT_SLOT_W-1:0] wr_slot;
+  output wire wr_hdr;
+  output wire [WTS_RX_HDR_ROW_W-1:0] wr_hdr_row;
+  output wire [WTS_RX_STAMP_W-1:0] wr_stamp;
   output wire hdr_ready;
-  output wire end_owed;
-  output wire [WTS_HDR_DATA_W-1:0] hdr_data;
-  output wire [WTS_TIME_W-1:0] hdr_ts;
-  output wire [WTS_RESID_W-1:0] hdr_resid;
+  output wire [WTS_RX_HDR_SLOT_W-1:0] hdr_slot;
+  output wire hdr_beat0_held;
+  output wire [WTS_BEAT_DATA_W-1:0] hdr_beat0;
+  output wire hdr_beat1_held;
+  output wire [WTS_BEAT_DATA_W-1:0] hdr_beat1;
+  output wire [WTS_RX_STAMP_W-1:0] hdr_stamp;
   output wire end_req;
   output wire [WTS_LEN_W-1:0] end_len;
   output wire [WTS_RX_FLAG_W-1:0] end_flags;
@@ -154,16 +181,14 @@ module wts_rx_stream (
   reg [WTS_BEAT_DATA_W-1:0] frm_pack;
   reg [1:0] frm_pack_words;
   reg [END_PTR_W-1:0] frm_end_index;
+  reg [HDR_PTR_W-1:0] frm_hdr_slot;
   reg strobe_seen;
 
-  // Timestamp of the latest frame start
-  reg [WTS_TIME_W-1:0] ts_result;
-  reg [WTS_RESID_W-1:0] ts_result_resid;
+  // Timestamps by header slot parity
+  reg [WTS_TIME_W-1:0] stamp_hold_ts[0:1];
+  reg [WTS_RESID_W-1:0] stamp_hold_resid[0:1];
 
   // Header entries
-  reg [WTS_HDR_DATA_W-1:0] hq_data[0:WTS_RX_HDR_DEPTH-1];
-  reg [WTS_TIME_W-1:0] hq_ts[0:WTS_RX_HDR_DEPTH-1];
-  reg [WTS_RESID_W-1:0] hq_resid[0:WTS_RX_HDR_DEPTH-1];
   reg [HDR_PTR_W-1:0] hq_wr;
   reg [HDR_PTR_W-1:0] hq_rd;
   reg [HDR_COUNT_W-1:0] hq_count;
@@ -177,16 +202,23 @@ module wts_rx_stream (
   reg [END_PTR_W-1:0] ea_rd;
   reg [END_COUNT_W-1:0] ea_count;
 
-  // Beat queue
-  reg [WTS_BEAT_DATA_W-1:0] bq_data[0:WTS_RX_BEAT_DEPTH-1];
-  reg [BYTES_W-1:0] bq_bytes[0:WTS_RX_BEAT_DEPTH-1];
+  // Beat region of the staging RAM
   reg [WTS_RX_BEAT_DEPTH-1:0] bq_first;
-  reg [WTS_RX_BEAT_DEPTH-1:0] bq_last;
-  reg [WTS_RX_BEAT_DEPTH-1:0] bq_err;
   reg [BEAT_PTR_W-1:0] bq_wr;
   reg [BEAT_PTR_W-1:0] bq_rd;
   reg [BEAT_COUNT_W-1:0] bq_count;
   reg [BEAT_COUNT_W-1:0] bq_uncommitted;
+
+  // Beats waiting for the write port
+  reg [WTS_BEAT_W-1:0] hold_beat[0:WTS_RX_HOLD_DEPTH-1];
+  reg [BEAT_PTR_W-1:0] hold_slot[0:WTS_RX_HOLD_DEPTH-1];
+  reg [WTS_RX_HOLD_DEPTH-1:0] hold_hdr;
+  reg [WTS_RX_HOLD_DEPTH-1:0] hold_ready;
+  reg [WTS_RX_HOLD_DEPTH-1:0] hold_err;
+  reg [WTS_RX_HDR_ROW_W-1:0] hold_hdr_row[0:WTS_RX_HOLD_DEPTH-1];
+  reg [HOLD_PTR_W-1:0] hold_wr;
+  reg [HOLD_PTR_W-1:0] hold_rd;
+  reg [HOLD_COUNT_W-1:0] hold_count;
 
   // End pipeline
   reg e1_valid;
@@ -195,9 +227,10 @@ module wts_rx_stream (
   reg e1_record;
   reg e1_stat;
   reg e1_down;
-  reg [WTS_BEAT_DATA_W-1:0] e1_beat;
+  reg e1_late;
   reg [BYTES_W-1:0] e1_bytes;
   reg e1_first;
+  reg [HOLD_PTR_W-1:0] e1_hold_index;
   reg [WTS_LEN_W-1:0] e1_len;
   reg [WTS_RX_FLAG_W-1:0] e1_flags;
   reg e1_runt;
@@ -212,9 +245,7 @@ module wts_rx_stream (
   reg e2_record;
   reg e2_stat;
   reg e2_down;
-  reg [WTS_BEAT_DATA_W-1:0] e2_beat;
-  reg [BYTES_W-1:0] e2_bytes;
-  reg e2_first;
+  reg [HOLD_PTR_W-1:0] e2_hold_index;
   reg [WTS_LEN_W-1:0] e2_len;
   reg [WTS_RX_FLAG_W-1:0] e2_flags;
   reg e2_runt;
@@ -240,7 +271,6 @@ module wts_rx_stream (
   wire [WTS_RX_COUNT_W:0] count_sum = {1'b0, count_before} + {{(WTS_RX_COUNT_W - 3) {1'b0}}, word_bytes};
   wire [WTS_RX_COUNT_W-1:0] count_after = count_sum[WTS_RX_COUNT_W] ? COUNT_MAX
       : count_sum[WTS_RX_COUNT_W-1:0];
-  wire [WORD_INDEX_W-1:0] word_index = count_before[WTS_RX_COUNT_W-1:3];
   wire hq_full = (hq_count == HDR_FULL);
   wire ea_full = (ea_count == END_FULL);
   wire start_drop = word_first && (!port_enable || hq_full || ea_full);
@@ -268,9 +298,12 @@ module wts_rx_stream (
   end
   wire [3:0] end_frag_bytes = (end_confirmed > 5'd8) ? end_confirmed[3:0] - 4'd8 : 4'd0;
 
-  // Queue space; every frame keeps one entry for its last beat
+  // Staging space; every frame keeps one region slot and one held entry for
+  // its last beat
   wire [BEAT_COUNT_W-1:0] bq_free = BEAT_DEPTH - bq_count;
-  wire bq_room = (bq_free > {{(BEAT_COUNT_W - 1) {1'b0}}, 1'b1});
+  wire [HOLD_COUNT_W-1:0] hold_free = HOLD_DEPTH - hold_count;
+  wire bq_room = (bq_free > {{(BEAT_COUNT_W - 1) {1'b0}}, 1'b1})
+      && (hold_free > {{(HOLD_COUNT_W - 1) {1'b0}}, 1'b1});
 
   // Beats completed this cycle
   wire mid_insert = word_keep && !word_first && !in_last_s1 && !over_limit;
@@ -316,6 +349,7 @@ module wts_rx_stream (
       frm_any_beat <= 1'b0;
       frm_pack_words <= 2'd0;
       frm_end_index <= {END_PTR_W{1'b0}};
+      frm_hdr_slot <= {HDR_PTR_W{1'b0}};
       strobe_seen <= 1'b0;
     end else begin
       in_valid_s1 <= mac_valid;
@@ -356,6 +390,7 @@ module wts_rx_stream (
         if (commit_now && !in_last_s1) begin
           frm_committed <= 1'b1;
           frm_end_index <= ea_wr;
+          frm_hdr_slot  <= hq_wr;
         end
         if (mid_insert && !overflow_now) begin
           frm_pack_words <= frm_pack_words + 2'd1;
@@ -391,6 +426,7 @@ module wts_rx_stream (
       || (word_first && !strobe_seen && !in_sof_s1);
   wire [WTS_SUBCYCLE_W-1:0] stamp_offset = in_sof_s1 ? in_offset_s1 : {WTS_SUBCYCLE_W{1'b0}};
   wire stamp_valid;
+  wire stamp_resid_valid;
   wire [WTS_TIME_W-1:0] stamp_ts;
   wire [WTS_RESID_W-1:0] stamp_ts_resid;
 
@@ -404,25 +440,21 @@ module wts_rx_stream (
       .stamp_time(ptp_time_d3),
       .stamp_resid(ptp_resid_d3),
       .stamp_valid(stamp_valid),
+      .stamp_resid_valid(stamp_resid_valid),
       .stamp_ts(stamp_ts),
       .stamp_ts_resid(stamp_ts_resid)
   );
 
+  // Keep the timestamp by the parity of the header slot that its frame will
+  // take. A frame commits before the next frame's strobe, so the slot is known
+  // when the stamp completes, and the other parity still serves the previous
+  // frame until its beat 1 is written.
   always @(posedge clk) begin
+    if (stamp_resid_valid) begin
+      stamp_hold_resid[hq_wr[0]] <= stamp_ts_resid;
+    end
     if (stamp_valid) begin
-      ts_result <= stamp_ts;
-      ts_result_resid <= stamp_ts_resid;
-    end
-  end
-
-  // Fill the header entry and copy the timestamp at commit
-  always @(posedge clk) begin
-    if (word_keep && word_index < WTS_RX_HDR_WORDS[WORD_INDEX_W-1:0]) begin
-      hq_data[hq_wr][word_index[2:0]*WORD_W+:WORD_W] <= in_data_s1;
-    end
-    if (commit_now) begin
-      hq_ts[hq_wr] <= ts_result;
-      hq_resid[hq_wr] <= ts_result_resid;
+      stamp_hold_ts[hq_wr[0]] <= stamp_ts;
     end
   end
 
@@ -487,6 +519,9 @@ module wts_rx_stream (
   wire [BYTES_W-1:0] e0_bytes = overflow_cut ? 6'd32 : end_beat_bytes;
   wire [WTS_LEN_W-1:0] e0_len = e0_push ? stored_after_mid + {5'd0, e0_bytes} : {WTS_LEN_W{1'b0}};
   wire e0_first = overflow_cut ? !frm_any_beat : !(frm_any_beat || push_mid);
+  wire e0_hdr_beat = (overflow_cut || !push_mid) ? (frm_stored == 11'd32) : (frm_stored == 11'd0);
+  wire [HDR_PTR_W-1:0] e0_hdr_slot = commit_now ? hq_wr : frm_hdr_slot;
+  wire end_split = end_full && !overflow_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -505,9 +540,10 @@ module wts_rx_stream (
     e1_record <= e0_record;
     e1_stat <= e0_stat;
     e1_down <= e0_down;
-    e1_beat <= overflow_cut ? full_beat_data : end_beat;
+    e1_late <= end_split;
     e1_bytes <= e0_bytes;
     e1_first <= e0_first;
+    e1_hold_index <= hold_wr;
     e1_len <= e0_len;
     e1_flags <= e0_flags;
     e1_runt <= e0_runt;
@@ -521,9 +557,7 @@ module wts_rx_stream (
     e2_record <= e1_record;
     e2_stat <= e1_stat;
     e2_down <= e1_down;
-    e2_beat <= e1_beat;
-    e2_bytes <= e1_bytes;
-    e2_first <= e1_first;
+    e2_hold_index <= e1_late ? hold_wr : e1_hold_index;
     e2_len <= e1_len;
     e2_flags <= e1_flags;
     e2_runt <= e1_runt;
@@ -551,15 +585,52 @@ module wts_rx_stream (
     end
   end
 
-  // Push beats
-  wire push_end = e2_valid && e2_push;
+  // Push beats into the held entries and the beat region. The closing beat
+  // is pushed when the frame ends and may be written once the FCS check has
+  // set its error flag. After a full beat in the same cycle it follows one
+  // cycle later, holding only the tail word.
+  wire push_end_now = e0_push && !end_split;
+  wire push_end_late = e1_valid && e1_push && e1_late;
+  wire push_end = push_end_now || push_end_late;
+  wire mark_end = e2_valid && e2_push;
   wire bq_push = push_mid || push_end;
   wire [BEAT_COUNT_W-1:0] bq_rewind = (overflow_drop || runt_now || (abort_now && !frm_discard && !frm_committed))
       ? bq_uncommitted : {BEAT_COUNT_W{1'b0}};
+  wire push_first = push_end_late ? e1_first : push_end_now ? e0_first : !frm_any_beat;
+  reg [WTS_BEAT_W-1:0] push_beat;
+  always @(*) begin
+    push_beat = {WTS_BEAT_W{1'b0}};
+    if (push_end_late) begin
+      push_beat[WTS_BEAT_DATA_LSB+:WORD_W] = e1_tail;
+    end else if (push_end_now && !overflow_cut) begin
+      push_beat[WTS_BEAT_DATA_LSB+:WTS_BEAT_DATA_W] = end_beat;
+    end else begin
+      push_beat[WTS_BEAT_DATA_LSB+:WTS_BEAT_DATA_W] = full_beat_data;
+    end
+    push_beat[WTS_BEAT_FIRST_LSB] = push_first;
+    push_beat[WTS_BEAT_LAST_LSB] = push_end;
+    push_beat[WTS_BEAT_BYTES_LSB+:WTS_BEAT_BYTES_W] = push_end_late ? e1_bytes
+        : push_end_now ? e0_bytes : 6'd32;
+  end
+
+  // Beats 0 and 1 also go to the header region
+  wire push_hdr = push_end_late ? 1'b0 : push_end_now ? e0_hdr_beat
+      : (frm_stored == 11'd0 || frm_stored == 11'd32);
+  wire [WTS_RX_HDR_ROW_W-1:0] push_hdr_row = push_end_now ? {e0_hdr_slot, 1'b1}
+      : (frm_stored == 11'd0) ? {hq_wr, 1'b0} : {frm_hdr_slot, 1'b1};
+
+  // Drop the uncommitted beat from the held entries unless it is written now
+  wire hold_rewind = (bq_rewind != {BEAT_COUNT_W{1'b0}})
+      && (hold_count > {{(HOLD_COUNT_W - 1) {1'b0}}, wr_grant});
+  wire [HOLD_PTR_W-1:0] hold_wr_next = (hold_wr == HOLD_LAST) ? {HOLD_PTR_W{1'b0}} : hold_wr + 1'b1;
+  wire [HOLD_PTR_W-1:0] hold_wr_prev = (hold_wr == {HOLD_PTR_W{1'b0}}) ? HOLD_LAST : hold_wr - 1'b1;
+  wire [HOLD_PTR_W-1:0] hold_rd_next = (hold_rd == HOLD_LAST) ? {HOLD_PTR_W{1'b0}} : hold_rd + 1'b1;
+
   always @(posedge clk) begin
     if (bq_push) begin
-      bq_data[bq_wr]  <= push_end ? e2_beat : full_beat_data;
-      bq_bytes[bq_wr] <= push_end ? e2_bytes : 6'd32;
+      hold_beat[hold_wr] <= push_beat;
+      hold_slot[hold_wr] <= bq_wr;
+      hold_hdr_row[hold_wr] <= push_hdr_row;
     end
   end
 
@@ -570,13 +641,22 @@ module wts_rx_stream (
       bq_count <= {BEAT_COUNT_W{1'b0}};
       bq_uncommitted <= {BEAT_COUNT_W{1'b0}};
       bq_first <= {WTS_RX_BEAT_DEPTH{1'b0}};
-      bq_last <= {WTS_RX_BEAT_DEPTH{1'b0}};
-      bq_err <= {WTS_RX_BEAT_DEPTH{1'b0}};
+      hold_hdr <= {WTS_RX_HOLD_DEPTH{1'b0}};
+      hold_ready <= {WTS_RX_HOLD_DEPTH{1'b0}};
+      hold_err <= {WTS_RX_HOLD_DEPTH{1'b0}};
+      hold_wr <= {HOLD_PTR_W{1'b0}};
+      hold_rd <= {HOLD_PTR_W{1'b0}};
+      hold_count <= {HOLD_COUNT_W{1'b0}};
     end else begin
       if (bq_push) begin
-        bq_first[bq_wr] <= push_end ? e2_first : !frm_any_beat;
-        bq_last[bq_wr]  <= push_end;
-        bq_err[bq_wr]   <= push_end && e2_err;
+        bq_first[bq_wr] <= push_first;
+        hold_hdr[hold_wr] <= push_hdr;
+        hold_ready[hold_wr] <= !push_end;
+        hold_err[hold_wr] <= 1'b0;
+      end
+      if (mark_end) begin
+        hold_ready[e2_hold_index] <= 1'b1;
+        hold_err[e2_hold_index]   <= e2_err;
       end
       bq_wr <= bq_wr + {{(BEAT_PTR_W - 1) {1'b0}}, bq_push} - bq_rewind[BEAT_PTR_W-1:0];
       if (beat_pop) begin
@@ -589,6 +669,17 @@ module wts_rx_stream (
       end else if (push_mid && !committed) begin
         bq_uncommitted <= bq_uncommitted + 1'b1;
       end
+
+      if (bq_push) begin
+        hold_wr <= hold_wr_next;
+      end else if (hold_rewind) begin
+        hold_wr <= hold_wr_prev;
+      end
+      if (wr_grant) begin
+        hold_rd <= hold_rd_next;
+      end
+      hold_count <= hold_count + {{(HOLD_COUNT_W - 1) {1'b0}}, bq_push}
+          - {{(HOLD_COUNT_W - 1) {1'b0}}, wr_grant} - {{(HOLD_COUNT_W - 1) {1'b0}}, hold_rewind};
     end
   end
 
@@ -628,25 +719,89 @@ module wts_rx_stream (
       .count(stat_count)
   );
 
-  // Requests to the arbiters
+  // Held entries in order from the oldest
+  reg [WTS_RX_HOLD_DEPTH-1:0] hold_valid;
+  integer h;
+  always @(*) begin
+    for (h = 0; h < WTS_RX_HOLD_DEPTH; h = h + 1) begin
+      if (hold_rd <= hold_wr) begin
+        hold_valid[h] = (h >= hold_rd) && (h < hold_wr);
+      end else begin
+        hold_valid[h] = (h >= hold_rd) || (h < hold_wr);
+      end
+      if (hold_count == HOLD_DEPTH) begin
+        hold_valid[h] = 1'b1;
+      end
+    end
+  end
+
+  // Write requests
+  reg [WTS_BEAT_W-1:0] wr_beat_entry;
+  reg [WTS_BEAT_W-1:0] held_beat_entry;
+  assign wr_req = (hold_count != {HOLD_COUNT_W{1'b0}}) && hold_ready[hold_rd];
+  assign wr_urgent = (hold_count >= HOLD_DEPTH - 1'b1);
+  assign wr_beat = wr_beat_entry;
+  assign wr_slot = hold_slot[hold_rd];
+  assign wr_hdr = hold_hdr[hold_rd];
+  assign wr_hdr_row = hold_hdr_row[hold_rd];
+  assign wr_stamp = {
+    stamp_hold_resid[hold_hdr_row[hold_rd][1]], stamp_hold_ts[hold_hdr_row[hold_rd][1]]
+  };
+
+  // Beat requests; a head beat not yet written comes from its held entry
   wire [BEAT_COUNT_W-1:0] bq_issuable = bq_count - bq_uncommitted;
-  assign beat_req = (bq_issuable != {BEAT_COUNT_W{1'b0}});
-  assign beat_backlog = beat_req && (bq_count >= BEAT_URGENT);
+  wire [HOLD_COUNT_W-1:0] held_offset = hold_count - bq_count[HOLD_COUNT_W-1:0];
+  wire [HOLD_PTR_W:0] held_sum = {1'b0, hold_rd} + {1'b0, held_offset};
+  wire [HOLD_PTR_W-1:0] held_index = (held_sum > {1'b0, HOLD_LAST})
+      ? held_sum[HOLD_PTR_W-1:0] - WTS_RX_HOLD_DEPTH[HOLD_PTR_W-1:0] : held_sum[HOLD_PTR_W-1:0];
+  wire head_waits = beat_head_held && !hold_ready[held_index];
+  assign beat_req = (bq_issuable != {BEAT_COUNT_W{1'b0}}) && !head_waits;
+  assign beat_urgent = beat_req && (bq_first[bq_rd] || bq_count >= BEAT_URGENT);
   assign beat_head_first = bq_first[bq_rd];
-  assign beat_head[WTS_BEAT_DATA_LSB+:WTS_BEAT_DATA_W] = bq_data[bq_rd];
-  assign beat_head[WTS_BEAT_STREAM_LSB+:WTS_STREAM_W] = {WTS_STREAM_W{1'b0}};
-  assign beat_head[WTS_BEAT_FIRST_LSB] = bq_first[bq_rd];
-  assign beat_head[WTS_BEAT_LAST_LSB] = bq_last[bq_rd];
-  assign beat_head[WTS_BEAT_BYTES_LSB+:WTS_BEAT_BYTES_W] = bq_bytes[bq_rd];
-  assign beat_head[WTS_BEAT_ERR_LSB] = bq_err[bq_rd];
+  assign beat_head_slot = bq_rd;
+  assign beat_head_held = ({{(BEAT_COUNT_W - HOLD_COUNT_W) {1'b0}}, hold_count} >= bq_count);
+  assign beat_held = held_beat_entry;
+
+  // Add the error flag that the FCS check sets after the push
+  always @(*) begin
+    wr_beat_entry = hold_beat[hold_rd];
+    wr_beat_entry[WTS_BEAT_ERR_LSB] = hold_err[hold_rd];
+    held_beat_entry = hold_beat[held_index];
+    held_beat_entry[WTS_BEAT_ERR_LSB] = hold_err[held_index];
+  end
+
+  // Find beats 0 and 1 of the oldest header that are not written yet
+  reg beat0_in_hold;
+  reg beat1_in_hold;
+  reg [WTS_BEAT_DATA_W-1:0] beat0_hold_data;
+  reg [WTS_BEAT_DATA_W-1:0] beat1_hold_data;
+  always @(*) begin
+    beat0_in_hold   = 1'b0;
+    beat1_in_hold   = 1'b0;
+    beat0_hold_data = {WTS_BEAT_DATA_W{1'b0}};
+    beat1_hold_data = {WTS_BEAT_DATA_W{1'b0}};
+    for (h = 0; h < WTS_RX_HOLD_DEPTH; h = h + 1) begin
+      if (hold_valid[h] && hold_hdr[h] && hold_hdr_row[h] == {hq_rd, 1'b0}) begin
+        beat0_in_hold   = 1'b1;
+        beat0_hold_data = hold_beat[h][WTS_BEAT_DATA_LSB+:WTS_BEAT_DATA_W];
+      end
+      if (hold_valid[h] && hold_hdr[h] && hold_hdr_row[h] == {hq_rd, 1'b1}) begin
+        beat1_in_hold   = 1'b1;
+        beat1_hold_data = hold_beat[h][WTS_BEAT_DATA_LSB+:WTS_BEAT_DATA_W];
+      end
+    end
+  end
+
+  wire beat1_in_pack = frm_active && frm_committed && !frm_discard && (frm_stored == 11'd32)
+      && (frm_pack_words == 2'd3) && (frm_hdr_slot == hq_rd);
 
   assign hdr_ready = (hq_first_done != {HDR_COUNT_W{1'b0}});
-
-  // Hold the next header until the end token of the frame before it is out
-  assign end_owed = (ea_count != {{(END_COUNT_W - HDR_COUNT_W) {1'b0}}, hq_count});
-  assign hdr_data = hq_data[hq_rd];
-  assign hdr_ts = hq_ts[hq_rd];
-  assign hdr_resid = hq_resid[hq_rd];
+  assign hdr_slot = hq_rd;
+  assign hdr_beat0_held = beat0_in_hold;
+  assign hdr_beat0 = beat0_hold_data;
+  assign hdr_beat1_held = beat1_in_hold || beat1_in_pack;
+  assign hdr_beat1 = beat1_in_hold ? beat1_hold_data : {frm_prev, frm_pack[3*WORD_W-1:0]};
+  assign hdr_stamp = {stamp_hold_resid[hq_rd[0]], stamp_hold_ts[hq_rd[0]]};
 
   assign end_req = (ea_count > {{(END_COUNT_W - HDR_COUNT_W) {1'b0}}, hq_count}) && ea_done[ea_rd];
   assign end_len = ea_len[ea_rd];

@@ -138,6 +138,9 @@ module tb_wts_rx;
   bit port_paused[NUM_PORTS];
   bit unpaced = 0;
 
+  // Words a stream sends at once, ahead of its port's line rate
+  int burst_left[NUM_STREAMS];
+
   // Word-level sender state
   int cur_pos[NUM_STREAMS];
   bit cur_busy[NUM_STREAMS];
@@ -239,7 +242,9 @@ module tb_wts_rx;
           end
         end
         if (cur_busy[s] && lead_wait[s] > 0) lead_wait[s]--;
-        else if (cur_busy[s] && !sent && (unpaced || budget[p] >= 8 * 1024)) begin
+        else if (cur_busy[s] && burst_left[s] > 0 || cur_busy[s] && !sent
+                 && (unpaced || budget[p] >= 8 * 1024)) begin
+          automatic bit burst = burst_left[s] > 0;
           int n = cur[s].data.size() - cur_pos[s];
           if (n > 8) n = 8;
           if (!cur[s].strobe && cur_pos[s] == 0) cur[s].strobe_cycle = cycle + 1;
@@ -256,7 +261,8 @@ module tb_wts_rx;
             model_commit(cur[s]);
           end
           if (!unpaced) budget[p] -= 8 * 1024;
-          sent = !unpaced;
+          if (burst) burst_left[s]--;
+          else sent = !unpaced;
         end
         if (pm == 0) begin
           rx_e_tvalid[p] = valid;
@@ -480,10 +486,10 @@ module tb_wts_rx;
       automatic bit beat_first = rx_beat_valid && rx_beat[WTS_BEAT_FIRST_LSB];
       automatic int hdr_stream = int'(rx_hdr[WTS_HDR_STREAM_LSB+:WTS_STREAM_W]);
 
-      // Find the streams whose first beat is out and whose header is not
+      // Find the streams whose first beat was out before this cycle and whose
+      // header is not, because a header is chosen two cycles before it leaves
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        eligible[s] = arb_first_beats[s] + ((beat_first && beat_stream == s) ? 1 : 0) >
-            arb_headers[s];
+        eligible[s] = arb_first_beats[s] > arb_headers[s];
         if (eligible[s]) candidates[s%2]++;
       end
 
@@ -550,13 +556,89 @@ module tb_wts_rx;
     end
   endtask
 
+  // Port rates in bytes per cycle, 1/1024 units, at 384 MHz
+  localparam int RATE_1G = 333;
+  localparam int RATE_2G5 = 833;
+  localparam int RATE_5G = 1667;
+  localparam int RATE_10G = 3333;
+
+  // Set the rates of ports 0-3, 4-7, 8-9 and 10-11 and clear the budgets
+  task automatic set_rates(int low, int middle, int fast, int fastest);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rate[p] = (p < 4) ? low : (p < 8) ? middle : (p < 10) ? fast : fastest;
+      budget[p] = 0;
+    end
+  endtask
+
+  // Every stream completes its first beat in the same cycle, then sends at
+  // its port's rate. The first five words of every stream come at once, so
+  // beat 0 of all 24 streams completes with the fifth word.
+  int max_hold;
+  int max_hold_stream;
+  wire [1:0] hold_seen[NUM_STREAMS];
+
+  for (genvar g = 0; g < NUM_STREAMS; g++) begin : g_hold
+    assign hold_seen[g] = dut.g_stream[g].u_stream.hold_count;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        automatic int held = int'(hold_seen[s]);
+        if (held > max_hold) begin
+          max_hold = held;
+          max_hold_stream = s;
+        end
+      end
+    end
+  end
+
+  // With preempt_port set, only that port's preemptable stream and the
+  // express streams of the other ports carry frames after the first
+  task automatic write_arbitration(string name, int low, int middle, int fast, int fastest,
+                                   int frames, int preempt_port = -1);
+    int aligned_cycles = 0;
+    $display("[%0d] write arbitration, %s: 24 streams complete beat 0 in one cycle", cycle, name);
+    for (int p = 0; p < NUM_PORTS; p++) port_paused[p] = 1;
+    step(4);
+    set_rates(low, middle, fast, fastest);
+    max_hold = 0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      automatic frame_t f = make_frame(s, rand_range(160, 400), 0, 0);
+      f.strobe_lead = 0;
+      tx_queue[s].push_back(f);
+      burst_left[s] = 5;
+      if (preempt_port >= 0 && (s % 2 == 1) != (s / 2 == preempt_port)) continue;
+      for (int i = 0; i < frames; i++) begin
+        automatic int r = $urandom % 4;
+        tx_queue[s].push_back(make_frame(s, (r == 0) ? 65 : (r == 1) ? 64 : rand_range(66, 300),
+                                         0, 0));
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) port_paused[p] = 0;
+    fork
+      begin
+        repeat (12) begin
+          @(posedge clk);
+          if ((dut.u_write.wr_req & ~dut.u_write.wr_grant) != 0
+              && $countones(dut.u_write.wr_req) >= 20) aligned_cycles++;
+        end
+      end
+    join_none
+    drain(400);
+    $display("[%0d] write arbitration, %s: %0d cycles with 20 or more streams waiting, at most %0d beats held (stream %0d)",
+             cycle, name, aligned_cycles, max_hold, max_hold_stream);
+    check(aligned_cycles > 0, $sformatf("%s: 24 streams wait for the write port together", name));
+    set_rates(RATE_2G5, RATE_2G5, RATE_10G, RATE_10G);
+  endtask
+
   // Send express bursts on six ports
   task automatic express_round_robin();
     int ports[6] = '{1, 3, 4, 8, 10, 11};
     int contested_prior = arb_contested;
     int wrapped_prior = arb_wrapped;
-    $display("[%0d] express round-robin: ports 1, 3, 4, 8, 10 and 11, twice", cycle);
-    unpaced = 1;
+    $display("[%0d] express round-robin: ports 1, 3, 4, 8, 10 and 11 at 10 Gb/s, twice", cycle);
+    set_rates(RATE_10G, RATE_10G, RATE_10G, RATE_10G);
     for (int round = 0; round < 2; round++) begin
       foreach (ports[i]) begin
         tx_queue[2*ports[i]].push_back(make_frame(2 * ports[i], 96 + 8 * i, 0, 0));
@@ -566,7 +648,7 @@ module tb_wts_rx;
       tx_queue[2*2+1].push_back(make_frame(2 * 2 + 1, 128, 0, 0));
       drain(100);
     end
-    unpaced = 0;
+    set_rates(RATE_2G5, RATE_2G5, RATE_10G, RATE_10G);
     $display("[%0d] express round-robin: %0d contested slots, %0d wrapped past port 11", cycle,
              arb_contested - contested_prior, arb_wrapped - wrapped_prior);
     check(arb_contested - contested_prior >= 6, "several express streams eligible in one slot");
@@ -578,8 +660,9 @@ module tb_wts_rx;
     longint first_hdr = -1, last_express = -1, first_preempt = -1;
     int express_seen = 0, preempt_seen = 0;
     longint start;
-    $display("[%0d] aligned starts: 12 express and 12 preemptable frames", cycle);
-    unpaced = 1;
+    $display("[%0d] aligned starts: 12 express and 12 preemptable frames at 10 Gb/s", cycle);
+    set_rates(RATE_10G, RATE_10G, RATE_10G, RATE_10G);
+    step(40);
     mgmt_quiet = 1;
     for (int p = 0; p < NUM_PORTS; p++) begin
       tx_queue[2*p].push_back(make_frame(2 * p, 128, 0, 0));
@@ -610,7 +693,7 @@ module tb_wts_rx;
       step(400);
     join_any
     disable fork;
-    unpaced = 0;
+    set_rates(RATE_2G5, RATE_2G5, RATE_10G, RATE_10G);
     mgmt_quiet = 0;
     $display("[%0d] aligned starts: first header %0d cycles after start, twelfth express %0d slots later",
              cycle, first_hdr - start, (last_express - first_hdr) / 2);
@@ -697,6 +780,7 @@ module tb_wts_rx;
       rate[p] = (p >= FAST_PORT_BASE) ? 3333 : 833;
       budget[p] = 0;
     end
+    for (int s = 0; s < NUM_STREAMS; s++) burst_left[s] = 0;
     tb_sec = 48'h0000_1234_5678;
     tb_ns = 32'd999_990_000;
     tb_frac = $urandom;
@@ -725,6 +809,19 @@ module tb_wts_rx;
     check_drained("disabled port");
     aligned_starts();
     check_drained("aligned again");
+    write_arbitration("1, 2.5, 5 and 10 Gb/s", RATE_1G, RATE_2G5, RATE_5G, RATE_10G, 6);
+    check_drained("write arbitration, mixed speeds");
+    write_arbitration("every port at 2.5 Gb/s", RATE_2G5, RATE_2G5, RATE_2G5, RATE_2G5, 6);
+    check_drained("write arbitration, 2.5 Gb/s");
+    write_arbitration("ports 8-11 at 10 Gb/s", RATE_2G5, RATE_2G5, RATE_10G, RATE_10G, 10);
+    check_drained("write arbitration, 60 Gb/s");
+    write_arbitration("every port at 1 Gb/s", RATE_1G, RATE_1G, RATE_1G, RATE_1G, 4);
+    check_drained("write arbitration, 1 Gb/s");
+    write_arbitration("every port at 5 Gb/s", RATE_5G, RATE_5G, RATE_5G, RATE_5G, 6);
+    check_drained("write arbitration, 5 Gb/s");
+    write_arbitration("preemptable 10 Gb/s stream under express load", RATE_2G5, RATE_2G5,
+                      RATE_10G, RATE_10G, 12, 11);
+    check_drained("write arbitration, preemptable under express load");
 
     $display("[%0d] header order checked in %0d contested slots, %0d management slots", cycle,
              arb_contested, mgmt_slots);
