@@ -156,7 +156,7 @@ module wts_rx (
   wire [NUM_STREAMS-1:0] stat_pop;
   wire [NUM_STREAMS-1:0] wr_grant;
   wire [NUM_STREAMS-1:0] beat_req;
-  wire [NUM_STREAMS-1:0] beat_urgent;
+  wire [NUM_STREAMS-1:0] beat_backlog;
   wire [NUM_STREAMS-1:0] beat_head_first;
   wire [NUM_STREAMS*WTS_RX_BEAT_SLOT_W-1:0] beat_head_slot;
   wire [NUM_STREAMS-1:0] beat_head_held;
@@ -169,6 +169,7 @@ module wts_rx (
   wire [NUM_STREAMS*WTS_RX_HDR_ROW_W-1:0] wr_hdr_row;
   wire [NUM_STREAMS*WTS_RX_STAMP_W-1:0] wr_stamp;
   wire [NUM_STREAMS-1:0] hdr_ready;
+  wire [NUM_STREAMS-1:0] end_owed;
   wire [NUM_STREAMS*WTS_RX_HDR_SLOT_W-1:0] hdr_slot;
   wire [NUM_STREAMS-1:0] hdr_beat0_held;
   wire [NUM_STREAMS*WTS_BEAT_DATA_W-1:0] hdr_beat0;
@@ -215,7 +216,7 @@ module wts_rx (
           .stat_pop(stat_pop[s]),
           .wr_grant(wr_grant[s]),
           .beat_req(beat_req[s]),
-          .beat_urgent(beat_urgent[s]),
+          .beat_backlog(beat_backlog[s]),
           .beat_head_first(beat_head_first[s]),
           .beat_head_slot(beat_head_slot[s*WTS_RX_BEAT_SLOT_W+:WTS_RX_BEAT_SLOT_W]),
           .beat_head_held(beat_head_held[s]),
@@ -228,6 +229,7 @@ module wts_rx (
           .wr_hdr_row(wr_hdr_row[s*WTS_RX_HDR_ROW_W+:WTS_RX_HDR_ROW_W]),
           .wr_stamp(wr_stamp[s*WTS_RX_STAMP_W+:WTS_RX_STAMP_W]),
           .hdr_ready(hdr_ready[s]),
+          .end_owed(end_owed[s]),
           .hdr_slot(hdr_slot[s*WTS_RX_HDR_SLOT_W+:WTS_RX_HDR_SLOT_W]),
           .hdr_beat0_held(hdr_beat0_held[s]),
           .hdr_beat0(hdr_beat0[s*WTS_BEAT_DATA_W+:WTS_BEAT_DATA_W]),
@@ -310,12 +312,13 @@ module wts_rx (
       .clk(clk),
       .rst_n(rst_n),
       .beat_req(beat_req),
-      .beat_urgent(beat_urgent),
+      .beat_backlog(beat_backlog),
       .beat_head_first(beat_head_first),
       .beat_head_slot(beat_head_slot),
       .beat_head_held(beat_head_held),
       .beat_held(beat_held),
       .hdr_ready(hdr_ready),
+      .end_owed(end_owed),
       .hdr_slot(hdr_slot),
       .hdr_beat0_held(hdr_beat0_held),
       .hdr_beat0(hdr_beat0),

@@ -4,12 +4,13 @@ module wts_rx_arb (
     clk,
     rst_n,
     beat_req,
-    beat_urgent,
+    beat_backlog,
     beat_head_first,
     beat_head_slot,
     beat_head_held,
     beat_held,
     hdr_ready,
+    end_owed,
     hdr_slot,
     hdr_beat0_held,
     hdr_beat0,
@@ -57,12 +58,13 @@ module wts_rx_arb (
   input wire clk;
   input wire rst_n;
   input wire [NUM_STREAMS-1:0] beat_req;
-  input wire [NUM_STREAMS-1:0] beat_urgent;
+  input wire [NUM_STREAMS-1:0] beat_backlog;
   input wire [NUM_STREAMS-1:0] beat_head_first;
   input wire [NUM_STREAMS*WTS_RX_BEAT_SLOT_W-1:0] beat_head_slot;
   input wire [NUM_STREAMS-1:0] beat_head_held;
   input wire [NUM_STREAMS*WTS_BEAT_W-1:0] beat_held;
   input wire [NUM_STREAMS-1:0] hdr_ready;
+  input wire [NUM_STREAMS-1:0] end_owed;
   input wire [NUM_STREAMS*WTS_RX_HDR_SLOT_W-1:0] hdr_slot;
   input wire [NUM_STREAMS-1:0] hdr_beat0_held;
   input wire [NUM_STREAMS*WTS_BEAT_DATA_W-1:0] hdr_beat0;
@@ -112,8 +114,25 @@ module wts_rx_arb (
   reg [NUM_STREAMS*WTS_FRAME_TAG_W-1:0] arb_hdr_tag;
   reg [NUM_STREAMS*WTS_FRAME_TAG_W-1:0] arb_end_tag;
 
-  // Beats: urgent streams first, round-robin within each level
-  wire any_urgent = |beat_urgent;
+  // Beats in four levels, round-robin within each: express streams with a
+  // first beat or a backlog, preemptable streams with a backlog, other express
+  // streams, other preemptable streams. Express headers wait for their first
+  // beats, and cut-through reads for the beats behind them, so no preemptable
+  // beat goes ahead of an express beat unless its stream nears overflow.
+  wire [NUM_STREAMS-1:0] express_mask;
+  genvar m;
+  generate
+    for (m = 0; m < NUM_STREAMS; m = m + 1) begin : g_express_mask
+      assign express_mask[m] = (m % 2) == 0;
+    end
+  endgenerate
+
+  wire [NUM_STREAMS-1:0] urgent_express = beat_req & express_mask & (beat_head_first | beat_backlog);
+  wire [NUM_STREAMS-1:0] urgent_preempt = beat_backlog & ~express_mask;
+  wire [NUM_STREAMS-1:0] normal_express = beat_req & express_mask;
+  wire [NUM_STREAMS-1:0] urgent_req = (|urgent_express) ? urgent_express : urgent_preempt;
+  wire [NUM_STREAMS-1:0] normal_req = (|normal_express) ? normal_express : beat_req;
+  wire any_urgent = (|urgent_express) || (|urgent_preempt);
   wire [NUM_STREAMS-1:0] urgent_grant;
   wire [NUM_STREAMS-1:0] normal_grant;
   wire [STREAM_INDEX_W-1:0] urgent_index;
@@ -124,7 +143,7 @@ module wts_rx_arb (
   ) u_beat_urgent_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(beat_urgent),
+      .req(urgent_req),
       .advance(any_urgent),
       .grant(urgent_grant),
       .grant_index(urgent_index)
@@ -135,7 +154,7 @@ module wts_rx_arb (
   ) u_beat_normal_arb (
       .clk(clk),
       .rst_n(rst_n),
-      .req(beat_req),
+      .req(normal_req),
       .advance(!any_urgent && |beat_req),
       .grant(normal_grant),
       .grant_index(normal_index)
@@ -164,7 +183,7 @@ module wts_rx_arb (
   wire mgmt_slot = (arb_slot_count == {WTS_MGMT_SLOT_W{1'b0}}) && csr_tbl_slot_req;
   wire hdr_choose = arb_slot_first;
   wire hdr_confirm = !arb_slot_first && hsel_valid && !mgmt_slot;
-  wire [NUM_STREAMS-1:0] hdr_eligible = hdr_ready | (beat_pop & beat_head_first);
+  wire [NUM_STREAMS-1:0] hdr_eligible = (hdr_ready | (beat_pop & beat_head_first)) & ~end_owed;
   wire [NUM_PORTS-1:0] express_req;
   wire [NUM_PORTS-1:0] preempt_req;
   wire [NUM_PORTS-1:0] express_grant;

@@ -23,7 +23,7 @@ module wts_rx_stream (
     stat_pop,
     wr_grant,
     beat_req,
-    beat_urgent,
+    beat_backlog,
     beat_head_first,
     beat_head_slot,
     beat_head_held,
@@ -36,6 +36,7 @@ module wts_rx_stream (
     wr_hdr_row,
     wr_stamp,
     hdr_ready,
+    end_owed,
     hdr_slot,
     hdr_beat0_held,
     hdr_beat0,
@@ -93,7 +94,7 @@ module wts_rx_stream (
   input wire stat_pop;
   input wire wr_grant;
   output wire beat_req;
-  output wire beat_urgent;
+  output wire beat_backlog;
   output wire beat_head_first;
   output wire [WTS_RX_BEAT_SLOT_W-1:0] beat_head_slot;
   output wire beat_head_held;
@@ -106,6 +107,7 @@ module wts_rx_stream (
   output wire [WTS_RX_HDR_ROW_W-1:0] wr_hdr_row;
   output wire [WTS_RX_STAMP_W-1:0] wr_stamp;
   output wire hdr_ready;
+  output wire end_owed;
   output wire [WTS_RX_HDR_SLOT_W-1:0] hdr_slot;
   output wire hdr_beat0_held;
   output wire [WTS_BEAT_DATA_W-1:0] hdr_beat0;
@@ -756,7 +758,7 @@ module wts_rx_stream (
       ? held_sum[HOLD_PTR_W-1:0] - WTS_RX_HOLD_DEPTH[HOLD_PTR_W-1:0] : held_sum[HOLD_PTR_W-1:0];
   wire head_waits = beat_head_held && !hold_ready[held_index];
   assign beat_req = (bq_issuable != {BEAT_COUNT_W{1'b0}}) && !head_waits;
-  assign beat_urgent = beat_req && (bq_first[bq_rd] || bq_count >= BEAT_URGENT);
+  assign beat_backlog = beat_req && (bq_count >= BEAT_URGENT);
   assign beat_head_first = bq_first[bq_rd];
   assign beat_head_slot = bq_rd;
   assign beat_head_held = ({{(BEAT_COUNT_W - HOLD_COUNT_W) {1'b0}}, hold_count} >= bq_count);
@@ -796,6 +798,9 @@ module wts_rx_stream (
       && (frm_pack_words == 2'd3) && (frm_hdr_slot == hq_rd);
 
   assign hdr_ready = (hq_first_done != {HDR_COUNT_W{1'b0}});
+
+  // Hold the next header until the end token of the frame before it is out
+  assign end_owed = (ea_count != {{(END_COUNT_W - HDR_COUNT_W) {1'b0}}, hq_count});
   assign hdr_slot = hq_rd;
   assign hdr_beat0_held = beat0_in_hold;
   assign hdr_beat0 = beat0_hold_data;
