@@ -59,6 +59,74 @@ end token comes after its header token and before the next frame's header
 token. The first beat of a frame reaches the buffer no later than its header
 token is issued.
 
+Receive staging
+---------------
+
+``wts_rx`` stages frames in two RAMs shared by its 24 streams, both behind
+``wts_ram_1r1w`` and each with its own write port. The beat RAM takes every
+beat and the header RAM takes beats 0 and 1 of every frame with its
+timestamp, and a beat that is granted is written to both in the same cycle.
+Each stream owns 8 rows of each RAM (8 beats, or 4 headers of 2 rows). In
+flops a stream keeps its packing word, CRC, byte counts, timestamp pipeline,
+end entries and statistics records, and the beats that wait for the write
+port, 3 of them, one of which is kept for the closing beat of a frame.
+
+The write port grants a stream that holds two beats first, then express
+streams, then preemptable ones, round-robin at each level. The beat bus reads
+the RAM in the same order of service as the write port: express streams with
+a first beat or a backlog of 4 beats, preemptable streams with such a
+backlog, then the other express and preemptable streams. The beat bus and
+the header token take a beat that is not written yet from the holding flops,
+and the header token takes beat 1 from the packing word until the word
+after it completes the beat, so the write grant never delays a frame. A
+closing beat is pushed into the holding flops when its frame ends and is
+written once the FCS check has set its error flag, two cycles later. The
+header token reads its two rows in the two cycles before its slot, which
+adds one cycle (the RAM read register) to the header path. A beat is read in
+its grant cycle, and the beat bus is driven from the RAM's read register
+instead of an output register of its own, so the beat path keeps its
+latency.
+
+A header is chosen in the cycle in which end tokens are granted and leaves a
+cycle after it. A stream whose previous end token has not been granted is
+therefore not eligible for a header, so the header of its next frame can
+never pass that end token (the order that ``wts_psfp`` and ``wts_frer``
+rely on).
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Rows x bits (full build)
+     - Writes per cycle
+     - Reads per cycle
+   * - Beat RAM
+     - 192 x 270
+     - 0.66
+     - 0.66
+   * - Header RAM
+     - 192 x 432
+     - 0.44
+     - at most 1, 2 per header slot
+
+The rates are those of all ports at 60 Gb/s with 65-byte frames (69 bytes
+with the FCS, 89 on the wire): 0.22 frames end per cycle, each with 3 beats
+and 2 header rows. Header reads come 2 per two-cycle slot at most, whatever
+the load.
+
+A stream overflows its staging only when a beat completes while two others
+wait for the write port. When all 24 streams complete a beat in one cycle, the
+express beats are written within 12 cycles and the preemptable ones within
+24, unless a stream holding two beats goes first. A 10 Gb/s port completes a
+beat at most every 9.8 cycles, and its two streams share that rate, so at
+most one stream of each 10 Gb/s port (four ports in the full build) gains a
+second beat within 19.6 cycles. Such a stream is written within 4 cycles,
+before its third beat can complete, and slower ports take at least 19.6
+cycles per beat. This bound is reasoned, not proved. ``rx_unit`` runs the
+case at 1, 2.5, 5 and 10 Gb/s and with a 10 Gb/s preemptable stream under
+express load, and ``wts_rx_stream_chk`` asserts that no stream overflows. A
+frame that does overflow is still cut with the overflow flag, as before.
+
 Header pipeline
 ---------------
 
@@ -293,9 +361,13 @@ The target is the first egress word of every copy within 64 cycles of the
 ingress beat that carries the frame's 64th byte, with the egress idle and
 its gate open. The hardest case is ``top_ct_multicast``: twelve frames reach
 byte 64 in the same cycle ``B`` and the last header served is a 1,000-byte
-broadcast to the eleven other ports. The table gives the stages of its
-eleventh copy as measured in that test (port 11 round), and the read chain
-that runs beside the enqueues.
+broadcast to the eleven other ports. The table derives the stages of its
+eleventh copy, and the read chain that runs beside the enqueues. The stage
+lengths after the receive row were measured in that test (port 11 round)
+before the receive staging moved into RAM, where the header token left one
+cycle earlier, so the table adds that cycle to every later stage. The present
+RTL leaves at 59 cycles in the port 11 round and 60 in the port 8 round
+(``top_ct_multicast``).
 
 .. list-table::
    :header-rows: 1
@@ -304,33 +376,34 @@ that runs beside the enqueues.
      - Cycles
      - After ``B``
    * - Receive: byte 64 in the staging of ``wts_rx`` to its header token
-       ready
-     - 4
-     - 4
+       ready, both header rows read (beats not yet written come from the
+       holding flops and the packing word)
+     - 5
+     - 5
    * - Slot wait: eleven headers ahead, one per two-cycle slot
      - 22
-     - 26
+     - 27
    * - Header pipeline: header token to ``frer_dec``
      - 14
-     - 40
+     - 41
    * - Commit: ``frer_dec`` to the commit of the cut-through copies
      - 2
-     - 42
+     - 43
    * - Commit to the first copy on ``bm_enq``
      - 2
-     - 44
+     - 45
    * - The eleventh enqueue, one copy per cycle
      - 10
-     - 54
+     - 55
    * - ``qm_head_valid``, request and grant of the eleventh copy
      - 2
-     - 56
+     - 57
    * - Grant to ``qm_deq_valid``, which releases the opened copy
      - 1
-     - 57
+     - 58
    * - Hold released to first word valid, the start rule already met
      - 2
-     - 59
+     - 60
 
 Read chain, beside the enqueues:
 
@@ -342,34 +415,108 @@ Read chain, beside the enqueues:
      - After ``B``
    * - Open: commit to the eleven copies' contexts loaded together
      - 1
-     - 43
+     - 44
    * - Read: the first four beats, each read once for all eleven copies
      - 4
-     - 47
+     - 48
    * - Read: the fifth beat, once the writer has stored the sixth
      - 2
-     - 49
+     - 50
    * - Edit: a beat on ``bm_rd`` one cycle after its read, in the eleven
-       output FIFOs 3 cycles later
+       output queues 3 cycles later
      - 4
-     - fourth beat 51, fifth 53
-   * - Start rule: met by the beats in the FIFO and those still in the edit
+     - fourth beat 52, fifth 54
+   * - Start rule: met by the beats in the queue and those still in the edit
        pipeline, the first copy's first word valid
      -
-     - 50
+     - 51
 
-The eleven copies leave 50 to 59 cycles after ``B`` (58 in the port 8
-round), one per cycle in their enqueue order. The first copy's start waits
-for its held beats (dequeue at 47, first word at 50), every later copy only
-for its own dequeue. The read chain no longer adds to the eleventh copy,
+By this derivation the eleven copies leave 51 to 60 cycles after ``B``, one
+per cycle in their enqueue order. The first copy's start waits for its held beats (dequeue at 48, first
+word at 51), every later copy only for its own dequeue. The read chain no longer adds to the eleventh copy,
 which before the shared reads waited for its own five reads behind those of
 the ten copies ahead of it and left 80 to 110 cycles after ``B``. What
 remains is serial: the eleventh enqueue (10 cycles) and the slot wait (22
-cycles) are the largest stages, and the margin to 64 is 5 cycles.
+cycles) are the largest stages, and the margin to 64 is 4 cycles.
 
 With twelve aligned unicast cut-through frames (``top_ct_aligned``), each
-copy is opened at its commit as well, and the copy served last leaves 56
-cycles after its 64th byte.
+copy is opened at its commit as well, and the copy served last leaves 62
+cycles after its 64th byte, 6 cycles later than with the flop staging. The
+margin to 64 is 2 cycles.
+
+All 24 streams at byte 64
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``top_ct_aligned_streams`` the twelve express frames of ``top_ct_aligned``
+reach byte 64 in cycle ``B`` while a 64-byte preemptable frame on every port
+completes in the same cycle, so 24 first beats and 24 headers compete. The
+preemptable frames go to a station of their own port and take no egress. The
+table gives the stages of the worst copy, the 600-byte frame of round 1 from
+port 11 to port 8, as printed by the testbench with ``+trace_ct``. The first
+column is the flop staging when every first beat was urgent at one level, the
+second the flop staging with express beats first, the third the staging RAM
+with express beats first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage, cycles after ``B``
+     - Flop staging, one urgent level
+     - Flop staging, express first
+     - Staging RAM, express first
+   * - First beat of the frame on the beat bus
+     - 26
+     - 14
+     - 14
+   * - Header token (``rx_hdr``)
+     - 27
+     - 25
+     - 27
+   * - ``frer_dec``
+     - 41
+     - 39
+     - 41
+   * - ``bm_enq`` of the copy
+     - 45
+     - 43
+     - 45
+   * - ``qm_deq_valid`` of the copy
+     - 46
+     - 44
+     - 46
+   * - Beats 1 to 4 of the frame on the beat bus
+     - 30, 46, 56, 61
+     - 16, 28, 32, 36
+     - 16, 28, 32, 36
+   * - First word valid
+     - 69
+     - 56
+     - 62
+
+With one urgent level the round robin interleaved the 24 first beats, so the
+last express first beat went out 12 cycles late. A preemptable header took
+the first slot before any express header was eligible, and the preemptable
+last beats and the first beats of the long frames shared the normal level,
+so beat 2 of the long frames came 18 cycles late and the start rule waited
+for it. With express beats first, every express first beat is out within 12
+cycles of ``B``, every express header within 11 slots of the first, the
+preemptable headers follow the last express header, and the long frames'
+beats come as the MAC delivers them. The worst copy then leaves as in
+``top_ct_aligned``, at 56 cycles with the flop staging and 62 with the
+staging RAM. In the staging RAM the header leaves 2 cycles later (the header
+RAM read) and the copy waits 16 cycles from its dequeue to its first word
+against 12, which was not traced further into the read side of ``wts_bm``.
+``top_ct_multicast_streams`` leaves its broadcast copies within 60 cycles, as
+``top_ct_multicast`` does.
+
+No preemptable token takes a shared resource on the express path ahead of an
+express one: the beat bus grants express beats first unless a preemptable
+stream holds 4 beats, the header arbiter grants a preemptable header only in
+a slot with no express header eligible, so an express header waits at most
+for one preemptable slot already chosen, and the end tokens have slots of
+their own. The preemptable frames' decisions and end records reach
+``wts_bm`` after the last express decision, and being filtered they have no
+copy to enqueue.
 
 Express prefetch
 ----------------

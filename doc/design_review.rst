@@ -378,10 +378,12 @@ that covers it. A test named here as not written yet is listed in
      - ``top_ct_aligned_streams`` and ``top_ct_multicast_streams`` (twelve
        aligned cut-through express frames, with a 64-byte preemptable frame
        on every port completing its last beat in the same byte-64 cycle, so
-       all 24 streams stage a beat at once). The staging RAM is not in the
-       landed RTL yet, because a first version left copies 65 to 69 cycles
-       after byte 64 in ``top_ct_aligned_streams``, so both tests run on the
-       flop staging.
+       all 24 streams stage a beat at once). Both failed at first with copies
+       65 to 69 cycles after byte 64, on the flop staging as on the staging
+       RAM, because the beat bus served preemptable first beats at the level
+       of express ones. With express beats first they leave within 62 and 60
+       cycles on the staging RAM (56 and 59 on the flop staging), see the
+       cut-through budget in the design document.
    * - A2
      - Header words stored apart from the beats break cut-through or line
        rate. Written to both banks through one write port, 65-byte frames at
@@ -389,11 +391,15 @@ that covers it. A test named here as not written yet is listed in
      - medium
      - A header RAM with its own write port, written in the same cycle as
        the beat RAM.
-     - ``system_linerate_65`` (``make test``, 50,000 cycles) and the
-       ``linerate_65`` run of ``make linerate``: 65-byte frames at line rate
-       on every port and both streams, with no ``RX_OVERFLOW`` count and no
-       frame lost or reordered. They run on the flop staging, because a
-       first RAM version broke the token order in ``system_linerate_65``.
+     - ``system_linerate_65`` (``make test``, 50,000 cycles): 65-byte frames
+       at line rate on every port and both streams, with no ``RX_OVERFLOW``
+       count and no frame lost or reordered, on the staging RAM. The first
+       RAM version broke the token order there. A stream's next header could
+       pass the end token of its previous frame, and a header now waits until
+       its stream owes no end token (``a_hdr_after_end`` of the arbitration
+       checker). The failing version was not rerun to show that this was its
+       only cause. The ``linerate_65`` run of ``make linerate`` has not been
+       run on the staging RAM.
    * - A3
      - Shared reads fan out into one transmit write port. A stored
        broadcast's 88 beat writes make a 10 Gb/s stream underrun inside its

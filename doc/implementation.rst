@@ -307,6 +307,56 @@ stay in flops. Against the engines with a read copy, ``make synth-csr`` counts
 (64 flops in each of 17 small engines) are gone. In the full build the copies
 held 695,360 bits.
 
+Flops of wts_rx
+~~~~~~~~~~~~~~~
+
+The budget of ``wts_rx`` is 50,000 flops at full size (12 ports, 24
+streams). The full-size count comes from Yosys alone, because the flow's
+synthesis of the full-size unit takes longer than a run on a shared machine
+allows. Run it from the repository root with::
+
+    TMPDIR=/tmp yosys -s syn/rx_flops.ys
+
+The script reads the unit through ``read_slang`` with the flow's defines and
+the full build's parameters, runs ``synth -noabc`` with the hierarchy kept and
+reports ``stat`` (about 25 minutes and 1.8 GB on a loaded machine). ABC does
+not change the flops, but the kept hierarchy stops the merging of equal flops
+across streams, so this count is a little higher than a flattened one. The
+table gives the count of the present RTL by module, with the staging in the
+beat and header RAMs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module (``syn/rx_flops.ys``, 24 streams)
+     - Per instance
+     - Full size
+   * - ``wts_rx_stream``: holding entries, kept timestamps, input and packing
+       word, CRC, end pipeline, end entries, pointers
+     - 2,304
+     - 55,296
+   * - ``wts_rx_stamp`` and ``wts_ptp_time_add``: timestamp pipeline
+     - 761
+     - 18,264
+   * - ``wts_fifo``: statistics records
+     - 154
+     - 3,696
+   * - ``wts_rx_arb``, ``wts_rx_write``, their arbiters and the RAM wrappers
+     - 1,665
+     - 1,665
+   * - ``wts_rx``: port controls and time delays
+     - 1,120
+     - 1,120
+   * - Total
+     -
+     - 80,041
+
+The budget is missed by 30,041 flops. The flop staging it replaces held about
+150,000. In each stream the three holding entries of 270 bits are the largest
+group (810 bits by the RTL, mapped by Yosys as a memory of four words), then
+the two kept timestamps (352 bits), the timestamp pipeline and the packing
+word (256 bits).
+
 Flops of wts_tas
 ~~~~~~~~~~~~~~~~
 

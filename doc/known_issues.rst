@@ -10,15 +10,10 @@ without failing.
 Not built
 ---------
 
-- The receive staging of ``wts_rx`` is still built from flops, about
-  150,000 of them in the full build, and the output FIFOs of ``wts_tx`` are
-  flops too (about 120,000 flops in the full build). A staging RAM and a
-  shared output beat store were built, but neither is in this tree: with the
-  staging RAM ``system_linerate_65`` broke the order of the header and end
-  tokens (assertions ``a_stream_order`` of the filter checker and
-  ``a_context_tag`` of the recovery checker), and with the beat store
-  ``top_buffer_full`` and ``system_split_exhaust`` sent 65-byte frames with
-  the error marker on the 10 Gb/s ports.
+- The output FIFOs of ``wts_tx`` are built from flops (about 120,000 flops
+  in the full build). A shared output beat store was built but is not in
+  this tree: with it ``top_buffer_full`` and ``system_split_exhaust`` sent
+  65-byte frames with the error marker on the 10 Gb/s ports.
 - ``make pnr`` runs every unit through the layout flow, but only the units
   named in the implementation document have been laid out. The synthesized
   netlist has not been simulated in Icarus, and no netlist run of
@@ -45,6 +40,10 @@ Failing tests and missed targets
 --------------------------------
 
 - ``wts_rx`` and ``wts_tx`` miss their flop budgets (50,000 each).
+  ``wts_rx`` holds 80,041 flops at full size with the staging RAM
+  (``syn/rx_flops.ys``, itemised in the implementation document). Its
+  holding entries, kept timestamps and per-stream timestamp pipelines would
+  have to shrink, which has not been designed.
   ``wts_tas`` meets its budget of 7,000 flops a port at layout size
   (``make flops-tas``, 6,741), but the full build has not been synthesized,
   so its 84,000 at full size is not measured.
@@ -55,12 +54,6 @@ Failing tests and missed targets
   switch is now built once, at ``-O1``, and ``make test`` holds 12 more
   whole-switch tests (about 40 minutes of CPU time), and no cold run on two
   cores has been measured since.
-- ``top_ct_aligned_streams`` fails the cut-through target. Twelve aligned
-  express frames are cut through while a 64-byte preemptable frame on every
-  port completes its last beat in the same byte-64 cycle, so all 24 streams
-  stage a beat at once. Copies leave 65 to 69 cycles after their 64th byte
-  against the target of 64 (``top_ct_multicast_streams`` and the tests
-  without the preemptable frames pass).
 - ``top_gate_list`` fails with a guard-band violation: on port 9 a 207-byte
   frame of class 2 starts at 188,360 ns, and its gate closes at 188,469 ns.
   The same build passes with ``+verilator+seed+2`` instead of

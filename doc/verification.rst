@@ -395,8 +395,11 @@ are registered in ``dv/top/tests.mk``. Each run ends with the line ``N passed, N
 watchdog limit, ``+frames`` the frames per port of ``top_random_mixed``
 and ``top_preemption``, and ``+rounds`` the rounds of
 ``top_rx_preemption``. ``+trace_port=N`` logs the reset handshake, read
-context and dequeues of port ``N`` from the nets of ``wts_top``, which is
-meant for debugging only. Every test writes all egress frames to
+context and dequeues of port ``N`` from the nets of ``wts_top``, and
+``+trace_ct`` logs every beat, header and end token of ``wts_rx``, every
+decision and end record, enqueue and dequeue, and the first word of every
+egress frame with its cycle, to trace a cut-through copy stage by stage.
+Both are meant for debugging only. Every test writes all egress frames to
 ``egress.pcap`` in its output folder.
 
 The full switch simulates at about 5,000 cycles per second, so most tests
@@ -922,9 +925,10 @@ Storage change results
 ~~~~~~~~~~~~~~~~~~~~~~
 
 These tests guard the move of the receive staging and the output FIFOs into
-RAM. They were run on the RTL before that move, with ``make test`` or with
-``scripts/run_test`` on the same full build and the seeds in
-``dv/top/tests.mk``.
+RAM. Except for the last two rows they were run on the RTL before the move,
+with ``make test`` or with ``scripts/run_test`` on the same full build and
+the seeds in ``dv/top/tests.mk``. The last two rows were run with the
+receive staging in RAM and the output FIFOs still in flops.
 
 .. list-table::
    :header-rows: 1
@@ -959,9 +963,15 @@ RAM. They were run on the RTL before that move, with ``make test`` or with
      - With the changed MAC models. First words at most 56, 59 and 39
        cycles after byte 64
    * - ``top_ct_aligned_streams``, ``top_ct_multicast_streams``,
-       ``system_linerate_65``
-     - Not run
-     - Their present versions have not been run (see the known issues)
+       ``top_ct_aligned``, ``top_ct_multicast``
+     - Pass
+     - With the receive staging in RAM and express beats first. First words
+       at most 62, 60, 62 and 60 cycles after byte 64 (56, 59, 56 and 59
+       with the flop staging and express beats first)
+   * - ``system_linerate_65``
+     - Pass
+     - With the receive staging in RAM: 11,028 frames offered and delivered,
+       none lost or reordered, no ``RX_OVERFLOW`` count
 
 Tests not written yet
 ---------------------

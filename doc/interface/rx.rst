@@ -119,14 +119,22 @@ then express streams, then preemptable streams, each level round-robin. Until
 it is written, a beat stays in the holding flops of its stream, and the beat
 bus and the header token take it from there.
 
-Beats on the bus use two-level round-robin. A stream is urgent while its beat queue holds
-4 or more beats or its head beat is a first beat. Urgent streams win over the
-rest. Header tokens use round-robin among express streams and, only when no
-express stream is eligible, round-robin among preemptable streams, so twelve
-aligned express frames are all issued within 11 slots of the first. A header
-is chosen in the first cycle of the slot before its own, because its two rows
-of the header RAM are read one per cycle. While
-``csr_tbl_slot_req`` is high (a table command of the parser or the forwarding
+Beats on the bus are granted in four levels, round-robin within each:
+
+#. express streams whose head beat is a first beat or whose beat queue holds
+   4 or more beats,
+#. preemptable streams whose beat queue holds 4 or more beats,
+#. other express streams,
+#. other preemptable streams.
+
+A preemptable beat therefore never takes the bus from an express beat unless
+its stream nears overflow. Header tokens use round-robin among express
+streams and, only when no express stream is eligible, round-robin among
+preemptable streams, so twelve aligned express frames are all issued within
+11 slots of the first. A stream's header token is not issued before the end
+token of its previous frame. A header is chosen in the first cycle of the
+slot before its own, because its two rows of the header RAM are read one per
+cycle. While ``csr_tbl_slot_req`` is high (a table command of the parser or the forwarding
 unit waits), the first slot of every period of 16 slots is a management slot
 and carries no header, and the twelve are issued within 12 slots.
 End tokens and statistics use plain round-robin.

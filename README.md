@@ -78,7 +78,7 @@ and the full-size timing of the present RTL.
 
 | Unit | Built and tested |
 |---|---|
-| `wts_rx` | 24 streams, 64-to-256-bit packing, FCS check and removal, runts, oversize truncation, MAC errors, start-of-frame timestamps with the sub-cycle offset, staging sized for all streams at line rate, express-first header slots |
+| `wts_rx` | 24 streams, 64-to-256-bit packing, FCS check and removal, runts, oversize truncation, MAC errors, start-of-frame timestamps with the sub-cycle offset, staging in a beat RAM and a header RAM shared by the 24 streams and sized for all streams at line rate, express-first beats and header slots |
 | `wts_ptp` | Time base with addend, lead and distributed time, a residence counter that is never stepped, step with a step event to every timed unit, slew, event capture, periodic output |
 | `wts_prs` | C-tags and S-tags, priority tags, R-TAG with its EtherType from a register, gPTP fields, null and source-MAC stream identification in a two-half table that holds 1,024 arbitrary streams |
 | `wts_fdb` | VLAN table with ingress and egress filtering, 8,192-entry 4-way MAC table with learning, station moves, aging, static entries, and management through a shadow way |
@@ -102,12 +102,14 @@ unless the row says otherwise.
 | The same with express and preemptable streams | 15,664 frames offered and delivered, none lost or reordered | none lost or reordered | `make linerate` |
 | Worst express latency in the express run, last ingress word to first egress word | 1,757 cycles (4.6 us) | none | `make linerate` |
 | The express run with eight classes, with gate lists and guard bands running on every port | 16,313 frames offered and delivered, none lost or reordered. MAC busy share 99.5 to 100.9 % of line rate, against 100.3 to 101.5 % without a list, at most 1.5 points lower on any port | none lost or reordered, busy share within 2 % of the run without a list | `make linerate` |
-| Twelve aligned cut-through express frames, first egress word after the 64th ingress byte | 56 cycles at most | 64 cycles | `make test TESTS=top_ct_aligned` |
-| Cut-through broadcast to eleven idle ports as the last of twelve aligned headers | 59 cycles at most for every copy | 64 cycles | `make test TESTS=top_ct_multicast` |
+| Twelve aligned cut-through express frames, first egress word after the 64th ingress byte | 62 cycles at most | 64 cycles | `make test TESTS=top_ct_aligned` |
+| Cut-through broadcast to eleven idle ports as the last of twelve aligned headers | 60 cycles at most for every copy (59 from port 11, 60 from port 8) | 64 cycles | `make test TESTS=top_ct_multicast` |
+| The twelve aligned frames while a 64-byte preemptable frame on every port completes in the same cycle, so all 24 streams stage a beat at once | 62 cycles at most | 64 cycles | `make test TESTS=top_ct_aligned_streams` |
+| The broadcast served last with the same preemptable frames on every port | 60 cycles at most for every copy | 64 cycles | `make test TESTS=top_ct_multicast_streams` |
 | Express frames of 64, 300 and 600 bytes when class 7 opens on all twelve ports during preemptable frames | 3 cycles on every port | 4 cycles | `make test TESTS=top_express_all_ports` |
 | Cut-through enqueue of the eleventh copy of a multicast frame after its decision (unit level) | 14 cycles, 10 after the first copy | 10 after the first copy, from the cut-through budget | `make test TESTS=bm_ct_r4` |
 | Management accesses during 64-byte frames at line rate on every port, request valid to response valid | counter read 7, register read 5, register write 8, MAC table command 40, stream identification command 46 cycles at most | 16 cycles for a register or counter access, 88 for a table command | `make test TESTS=system_mgmt_bound` |
-| 64-byte cut-through frames at line rate on every port | 9,340 copies, none lost or reordered, every first word within 57 cycles of byte 64, release walker busy in 50.8 % of the cycles | none lost or reordered | `make test TESTS=system_ct_walker` |
+| 64-byte cut-through frames at line rate on every port | 9,340 copies, none lost or reordered, every first word within 55 cycles of byte 64, release walker busy in 52.2 % of the cycles | none lost or reordered | `make test TESTS=system_ct_walker` |
 | Twelve aligned express frames, last header token after the first | 11 slots, 12 while a table command waits for its management slot | 11 slots | `make test TESTS=rx_unit` |
 | Every unit alone at the layout size (4 ports, 1,024 cells), worst slack at 2,604 ps after buffering, slow corner, before placement | 237 ps or more (`wts_tas`). `wts_tas`, `wts_psfp` (419.7 ps) and `wts_csr` (1,552.6 ps) were measured on the present RTL, the other units before the latest changes of their neighbours | 0 ps or more | `make synth-units` |
 | Whole switch at full size, worst slack after buffering, slow corner, before placement | 191.4 ps, on the RTL before the close tracker, the read-side fixes and the split of `wts_bm_read`. The present RTL is not yet measured at full size | 0 ps or more | `make synth` |
