@@ -437,7 +437,7 @@ and is still killed by ``tas_gcl`` (``make mutants MUTANTS=M31,M32``).
      - killed
    * - M22
      - rx
-     - ``rtl/rx/wts_rx.v:188``
+     - ``rtl/rx/wts_rx.v:189``
      - ``wire preemptable = (s % 2) == 1;``
      - ``wire preemptable = (s % 2) != 1;``
      - data
@@ -453,7 +453,7 @@ and is still killed by ``tas_gcl`` (``make mutants MUTANTS=M31,M32``).
      - killed
    * - M25
      - rx
-     - ``rtl/rx/wts_rx_arb.v:145``
+     - ``rtl/rx/wts_rx_arb.v:164``
      - ``wire [STREAM_INDEX_W-1:0] beat_index = any_urgent ? urgent_index : normal_index;``
      - ``wire [STREAM_INDEX_W-1:0] beat_index = any_urgent ? normal_index : urgent_index;``
      - control
@@ -469,7 +469,7 @@ and is still killed by ``tas_gcl`` (``make mutants MUTANTS=M31,M32``).
      - waived
    * - M28
      - rx
-     - ``rtl/rx/wts_rx_stream.v:467``
+     - ``rtl/rx/wts_rx_stream.v:469``
      - ``hq_count <= {HDR_COUNT_W{1'b0}};``
      - ``hq_count <= {HDR_COUNT_W{1'b1}};``
      - control
@@ -477,7 +477,7 @@ and is still killed by ``tas_gcl`` (``make mutants MUTANTS=M31,M32``).
      - killed
    * - M29
      - rx
-     - ``rtl/rx/wts_rx_arb.v:196``
+     - ``rtl/rx/wts_rx_arb.v:215``
      - ``.advance(hdr_confirm && hsel_express),``
      - ``.advance(hdr_confirm || hsel_express),``
      - control
