@@ -423,17 +423,18 @@ Read chain, beside the enqueues:
      - 2
      - 50
    * - Edit: a beat on ``bm_rd`` one cycle after its read, in the eleven
-       output queues 3 cycles later
+       output FIFOs 3 cycles later
      - 4
      - fourth beat 52, fifth 54
-   * - Start rule: met by the beats in the queue and those still in the edit
+   * - Start rule: met by the beats in the FIFO and those still in the edit
        pipeline, the first copy's first word valid
      -
      - 51
 
 By this derivation the eleven copies leave 51 to 60 cycles after ``B``, one
-per cycle in their enqueue order. The first copy's start waits for its held beats (dequeue at 48, first
-word at 51), every later copy only for its own dequeue. The read chain no longer adds to the eleventh copy,
+per cycle in their enqueue order. The first copy's start waits for its held
+beats (dequeue at 48, first word at 51), every later copy only for its own
+dequeue. The read chain no longer adds to the eleventh copy,
 which before the shared reads waited for its own five reads behind those of
 the ten copies ahead of it and left 80 to 110 cycles after ``B``. What
 remains is serial: the eleventh enqueue (10 cycles) and the slot wait (22
