@@ -72,10 +72,10 @@ end entries and statistics records, and the beats that wait for the write
 port, 3 of them, one of which is kept for the closing beat of a frame.
 
 The write port grants a stream that holds two beats first, then express
-streams, then preemptable ones, round-robin at each level. The beat bus reads
-the RAM in the same order of service as the write port: express streams with
-a first beat or a backlog of 4 beats, preemptable streams with such a
-backlog, then the other express and preemptable streams. The beat bus and
+streams, then preemptable ones, round-robin at each level. The beat bus
+serves express streams first as well: express streams with a first beat or a
+backlog of 4 beats, preemptable streams with such a backlog, then the other
+express and preemptable streams. The beat bus and
 the header token take a beat that is not written yet from the holding flops,
 and the header token takes beat 1 from the packing word until the word
 after it completes the beat, so the write grant never delays a frame. A
@@ -125,7 +125,7 @@ before its third beat can complete, and slower ports take at least 19.6
 cycles per beat. This bound is reasoned, not proved. ``rx_unit`` runs the
 case at 1, 2.5, 5 and 10 Gb/s and with a 10 Gb/s preemptable stream under
 express load, and ``wts_rx_stream_chk`` asserts that no stream overflows. A
-frame that does overflow is still cut with the overflow flag, as before.
+frame that does overflow is still cut with the overflow flag.
 
 Header pipeline
 ---------------
