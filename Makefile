@@ -103,7 +103,7 @@ WTS_TESTS :=
 include $(wildcard dv/*/tests.mk dv/*/*/tests.mk dv/*/*/*/tests.mk)
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
-include $(wildcard dv/top/system/linerate.mk syn/synth.mk syn/pnr.mk)
+include $(wildcard dv/top/system/linerate.mk syn/synth.mk syn/pnr.mk syn/netlist.mk)
 
 DUPLICATE_TESTS := $(shell printf '%s\n' $(WTS_TESTS) | sort | uniq -d)
 ifneq ($(DUPLICATE_TESTS),)

@@ -1,0 +1,101 @@
+# Gate-level runs of the layout netlist
+
+NETLIST_DIR := $(BUILD_DIR)/netlist
+NETLIST_SYN_DIR := $(NETLIST_DIR)/syn
+NETLIST := $(NETLIST_SYN_DIR)/results/asap7/wts_top/base/1_2_yosys.v
+NETLIST_SIM := $(NETLIST_DIR)/wts_top_sim.v
+STDCELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+MACRO_MODELS := $(wildcard rtl/asap7/*.v)
+
+# Reset check settings, in core cycles
+NETLIST_RESET_CYCLES ?= 8
+NETLIST_KNOWN_CYCLE ?= 1
+NETLIST_CHECK_CYCLES ?= 500
+
+.PHONY: netlist netlist-synth netlist-reset netlist-test netlist-rtl
+
+netlist:
+	@status=0; \
+	for step in netlist-reset netlist-test; do \
+	  $(MAKE) --no-print-directory $$step || status=1; \
+	done; \
+	echo "netlist: reset check and switch test $$( ((status == 0)) && echo passed || echo failed)"; \
+	exit $$status
+
+# Synthesize the layout build as make synth does the full one
+netlist-synth:
+	@mkdir -p $(NETLIST_SYN_DIR)
+	@echo "netlist: wts_top at $(call syn_params,rtl/wts_layout.f), log $(NETLIST_SYN_DIR)/flow.log"
+	@TIMEFORMAT='%0R s'; time $(SYN_FLOW) WORK_HOME=$(abspath $(NETLIST_SYN_DIR)) $(SYN_HIERARCHY) \
+	  VERILOG_TOP_PARAMS='$(call syn_params,rtl/wts_layout.f)' $(abspath $(NETLIST)) \
+	  > $(NETLIST_SYN_DIR)/flow.log 2>&1 || { tail -n 30 $(NETLIST_SYN_DIR)/flow.log; exit 1; }
+	@echo "netlist: $$(grep -c '_ASAP7_75t_R ' $(NETLIST)) standard cell and $$(grep -cE '^ *fake(ram|regfile)' $(NETLIST)) macro instances in $(NETLIST)"
+
+netlist-exists:
+	@test -s $(NETLIST) || { echo "netlist: $(NETLIST) missing, run make netlist-synth first"; exit 1; }
+
+.PHONY: netlist-exists
+
+# Reset from unknown state in Icarus with the cell models of the platform
+netlist-reset: netlist-exists
+	@mkdir -p $(NETLIST_DIR)/reset
+	@echo "netlist: compiling $(NETLIST) for Icarus"
+	@TIMEFORMAT='%0R s'; time iverilog -g2012 -o $(NETLIST_DIR)/reset/sim.vvp -s tb_wts_netlist_reset \
+	  $(NETLIST) $(MACRO_MODELS) $(STDCELL_MODELS) dv/netlist/tb_wts_netlist_reset.v \
+	  > $(NETLIST_DIR)/reset/build.log 2>&1 || { tail -n 20 $(NETLIST_DIR)/reset/build.log; exit 1; }
+	@echo "netlist: reset check, log $(NETLIST_DIR)/reset/run.log"
+	@TIMEFORMAT='%0R s'; time vvp -n $(NETLIST_DIR)/reset/sim.vvp +reset_cycles=$(NETLIST_RESET_CYCLES) \
+	  +known_cycle=$(NETLIST_KNOWN_CYCLE) +check_cycles=$(NETLIST_CHECK_CYCLES) \
+	  > $(NETLIST_DIR)/reset/run.log 2>&1; \
+	grep '^netlist reset:' $(NETLIST_DIR)/reset/run.log | grep -v 'release + [0-9]*, last'; \
+	grep -q '^netlist reset: PASS' $(NETLIST_DIR)/reset/run.log
+
+# Cell functions from the Liberty files, flattened, for Verilator. The macros
+# stay black boxes and take the models in rtl/asap7.
+NETLIST_LIBS = $(filter-out %/fakeram7_% %/fakeregfile_%,$(call syn_query,LIB_FILES))
+NETLIST_MACRO_LIBS = $(filter %/fakeram7_% %/fakeregfile_%,$(call syn_query,LIB_FILES))
+
+$(NETLIST_SIM): $(NETLIST)
+	@echo "netlist: cell functions from Liberty, flattened into $@"
+	@libs="$(NETLIST_LIBS)"; macros="$(NETLIST_MACRO_LIBS)"; \
+	TIMEFORMAT='%0R s'; time TMPDIR=/tmp $(YOSYS) -q -l $(NETLIST_DIR)/flatten.log -p " \
+	  $$(for lib in $$libs; do echo "read_liberty -ignore_miss_func $$lib;"; done) \
+	  $$(for lib in $$macros; do echo "read_liberty -lib $$lib;"; done) \
+	  read_verilog $<; hierarchy -check -top wts_top; flatten; opt_clean; \
+	  tee -o $(NETLIST_DIR)/flatten_stat.txt stat; write_verilog -noattr $@" \
+	  || { rm -f $@; tail -n 20 $(NETLIST_DIR)/flatten.log; exit 1; }
+
+# Verilator build of the switch testbench on the netlist, or on the RTL
+NETLIST_TB_SRCS := $(TOP_ENV_SRCS) dv/netlist/wts_netlist_tests_pkg.sv dv/netlist/tb_wts_netlist.sv
+NETLIST_TB_FLAGS = --binary --timing --assert --x-assign unique --x-initial unique \
+  --output-groups 0 -Wno-fatal -Wno-lint -Wno-style +incdir+rtl/include +incdir+dv/top/tests \
+  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 -MAKEFLAGS --file=$(CURDIR)/scripts/sim_build.mk \
+  --top-module tb_wts_netlist -o sim
+
+netlist_build = mkdir -p $(SIM_DIR)/$(1) && echo "build: $(1) (tb_wts_netlist), log $(SIM_DIR)/$(1)/build.log" && \
+  rm -f $(SIM_DIR)/$(1)/sim && TIMEFORMAT='build: $(1) done, %0R s'; \
+  time $(VERILATOR) --build-jobs $(SIM_BUILD_JOBS) $(NETLIST_TB_FLAGS) --Mdir $(SIM_DIR)/$(1) \
+    $(2) $(NETLIST_TB_SRCS) > $(SIM_DIR)/$(1)/build.log 2>&1 \
+  || { grep -E '%Error' $(SIM_DIR)/$(1)/build.log | head -n 20; rm -f $(SIM_DIR)/$(1)/sim; exit 1; }
+
+NETLIST_TEST_ARGS := +seed=1 +max_cycles=400000
+
+$(SIM_DIR)/netlist_gates/sim: $(NETLIST_SIM) $(MACRO_MODELS) $(NETLIST_TB_SRCS)
+	@$(call netlist_build,netlist_gates,$(NETLIST_SIM) $(MACRO_MODELS))
+
+$(SIM_DIR)/netlist_rtl/sim: $(filter %.v,$(shell cat rtl/wts_rtl.f)) $(wildcard rtl/include/*.vh) $(MACRO_MODELS) $(NETLIST_TB_SRCS)
+	@$(call netlist_build,netlist_rtl,-DWTS_NETLIST_RTL -DWTS_ASAP7_MACROS -f rtl/wts_rtl.f $(MACRO_MODELS))
+
+# A gate-level run takes far longer than the tests of make test
+netlist-test: netlist-exists $(SIM_DIR)/netlist_gates/sim
+	@mkdir -p $(RESULT_DIR)
+	@WTS_TEST_TIME_LIMIT=7200 scripts/run_test netlist_gates $(SIM_DIR)/netlist_gates/sim $(RESULT_DIR) \
+	  $(SIM_SEED) $(NETLIST_TEST_ARGS)
+	@grep -qx PASS $(RESULT_DIR)/netlist_gates.result
+
+# The same bench on the RTL at layout size, to tell a bench fault from a netlist fault
+netlist-rtl: $(SIM_DIR)/netlist_rtl/sim
+	@mkdir -p $(RESULT_DIR)
+	@scripts/run_test netlist_rtl $(SIM_DIR)/netlist_rtl/sim $(RESULT_DIR) $(SIM_SEED) $(NETLIST_TEST_ARGS)
+	@grep -qx PASS $(RESULT_DIR)/netlist_rtl.result
