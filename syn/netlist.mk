@@ -3,7 +3,6 @@
 NETLIST_DIR := $(BUILD_DIR)/netlist
 NETLIST_SYN_DIR := $(NETLIST_DIR)/syn
 NETLIST := $(NETLIST_SYN_DIR)/results/asap7/wts_top/base/1_2_yosys.v
-NETLIST_SIM := $(NETLIST_DIR)/wts_top_sim.v
 STDCELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 MACRO_MODELS := $(wildcard rtl/asap7/*.v)
@@ -32,13 +31,12 @@ netlist-synth:
 	  > $(NETLIST_SYN_DIR)/flow.log 2>&1 || { tail -n 30 $(NETLIST_SYN_DIR)/flow.log; exit 1; }
 	@echo "netlist: $$(grep -c '_ASAP7_75t_R ' $(NETLIST)) standard cell and $$(grep -cE '^ *fake(ram|regfile)' $(NETLIST)) macro instances in $(NETLIST)"
 
-netlist-exists:
-	@test -s $(NETLIST) || { echo "netlist: $(NETLIST) missing, run make netlist-synth first"; exit 1; }
-
-.PHONY: netlist-exists
+# A missing netlist fails the runs, make netlist-synth writes it
+$(NETLIST):
+	@echo "netlist: $@ missing, run make netlist-synth first"; exit 1
 
 # Reset from unknown state in Icarus with the cell models of the platform
-netlist-reset: netlist-exists
+netlist-reset: $(NETLIST)
 	@mkdir -p $(NETLIST_DIR)/reset
 	@echo "netlist: compiling $(NETLIST) for Icarus"
 	@TIMEFORMAT='%0R s'; time iverilog -g2012 -o $(NETLIST_DIR)/reset/sim.vvp -s tb_wts_netlist_reset \
@@ -51,20 +49,19 @@ netlist-reset: netlist-exists
 	grep '^netlist reset:' $(NETLIST_DIR)/reset/run.log | grep -v 'release + [0-9]*, last'; \
 	grep -q '^netlist reset: PASS' $(NETLIST_DIR)/reset/run.log
 
-# Cell functions from the Liberty files, flattened, for Verilator. The macros
-# stay black boxes and take the models in rtl/asap7.
+# Cell functions for Verilator, written from the Liberty files of the
+# standard cells. Verilator takes no user primitives, so the platform's cell
+# models are for Icarus only. The macros take the models in rtl/asap7.
+NETLIST_CELLS := $(NETLIST_DIR)/asap7_cells.v
 NETLIST_LIBS = $(filter-out %/fakeram7_% %/fakeregfile_%,$(call syn_query,LIB_FILES))
-NETLIST_MACRO_LIBS = $(filter %/fakeram7_% %/fakeregfile_%,$(call syn_query,LIB_FILES))
 
-$(NETLIST_SIM): $(NETLIST)
-	@echo "netlist: cell functions from Liberty, flattened into $@"
-	@libs="$(NETLIST_LIBS)"; macros="$(NETLIST_MACRO_LIBS)"; \
-	TIMEFORMAT='%0R s'; time TMPDIR=/tmp $(YOSYS) -q -l $(NETLIST_DIR)/flatten.log -p " \
+$(NETLIST_CELLS):
+	@mkdir -p $(@D)
+	@echo "netlist: cell functions from Liberty into $@"
+	@libs="$(NETLIST_LIBS)"; \
+	TMPDIR=/tmp $(YOSYS) -q -l $(NETLIST_DIR)/cells.log -p " \
 	  $$(for lib in $$libs; do echo "read_liberty -ignore_miss_func $$lib;"; done) \
-	  $$(for lib in $$macros; do echo "read_liberty -lib $$lib;"; done) \
-	  read_verilog $<; hierarchy -check -top wts_top; flatten; opt_clean; \
-	  tee -o $(NETLIST_DIR)/flatten_stat.txt stat; write_verilog -noattr $@" \
-	  || { rm -f $@; tail -n 20 $(NETLIST_DIR)/flatten.log; exit 1; }
+	  write_verilog -noattr $@" || { rm -f $@; tail -n 20 $(NETLIST_DIR)/cells.log; exit 1; }
 
 # Verilator build of the switch testbench on the netlist, or on the RTL
 NETLIST_TB_SRCS := $(TOP_ENV_SRCS) dv/netlist/wts_netlist_tests_pkg.sv dv/netlist/tb_wts_netlist.sv
@@ -81,14 +78,14 @@ netlist_build = mkdir -p $(SIM_DIR)/$(1) && echo "build: $(1) (tb_wts_netlist), 
 
 NETLIST_TEST_ARGS := +seed=1 +max_cycles=400000
 
-$(SIM_DIR)/netlist_gates/sim: $(NETLIST_SIM) $(MACRO_MODELS) $(NETLIST_TB_SRCS)
-	@$(call netlist_build,netlist_gates,$(NETLIST_SIM) $(MACRO_MODELS))
+$(SIM_DIR)/netlist_gates/sim: $(NETLIST) $(NETLIST_CELLS) $(MACRO_MODELS) $(NETLIST_TB_SRCS)
+	@$(call netlist_build,netlist_gates,$(NETLIST) $(NETLIST_CELLS) $(MACRO_MODELS))
 
 $(SIM_DIR)/netlist_rtl/sim: $(filter %.v,$(shell cat rtl/wts_rtl.f)) $(wildcard rtl/include/*.vh) $(MACRO_MODELS) $(NETLIST_TB_SRCS)
 	@$(call netlist_build,netlist_rtl,-DWTS_NETLIST_RTL -DWTS_ASAP7_MACROS -f rtl/wts_rtl.f $(MACRO_MODELS))
 
 # A gate-level run takes far longer than the tests of make test
-netlist-test: netlist-exists $(SIM_DIR)/netlist_gates/sim
+netlist-test: $(SIM_DIR)/netlist_gates/sim
 	@mkdir -p $(RESULT_DIR)
 	@WTS_TEST_TIME_LIMIT=7200 scripts/run_test netlist_gates $(SIM_DIR)/netlist_gates/sim $(RESULT_DIR) \
 	  $(SIM_SEED) $(NETLIST_TEST_ARGS)
