@@ -62,12 +62,12 @@ package wts_netlist_tests_pkg;
       drain();
       expect_delivered("cut-through");
       check_cut_through(verdicts, "netlist");
-      report_cut_through(verdicts);
+      report_cut_through(verdicts, lengths.size());
       final_checks();
     endtask
 
     // Log the worst first-word latency of the cut-through copies
-    function void report_cut_through(input wts_verdict verdicts[$]);
+    function void report_cut_through(input wts_verdict verdicts[$], input int expected);
       longint worst = -1;
       int copies = 0;
       foreach (verdicts[v]) begin
@@ -79,7 +79,7 @@ package wts_netlist_tests_pkg;
             worst = copy.seen.valid_cycle - sent[verdicts[v].frame_id].byte64_cycle;
         end
       end
-      check(copies == 3, $sformatf("%0d cut-through copies seen", copies));
+      check(copies == expected, $sformatf("%0d cut-through copies seen", copies));
       note($sformatf("%0d cut-through copies, first word at most %0d cycles after byte 64", copies,
                      worst));
     endfunction
