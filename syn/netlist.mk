@@ -53,12 +53,11 @@ netlist-reset: $(NETLIST)
 # standard cells. Verilator takes no user primitives, so the platform's cell
 # models are for Icarus only. The macros take the models in rtl/asap7.
 NETLIST_CELLS := $(NETLIST_DIR)/asap7_cells.v
-NETLIST_LIBS = $(filter-out %/fakeram7_% %/fakeregfile_%,$(call syn_query,LIB_FILES))
 
 $(NETLIST_CELLS):
 	@mkdir -p $(@D)
 	@echo "netlist: cell functions from Liberty into $@"
-	@libs="$(NETLIST_LIBS)"; \
+	@libs=$$(echo $(call syn_query,LIB_FILES) | tr ' ' '\n' | grep -v '/fake'); \
 	TMPDIR=/tmp $(YOSYS) -q -l $(NETLIST_DIR)/cells.log -p " \
 	  $$(for lib in $$libs; do echo "read_liberty -ignore_miss_func $$lib;"; done) \
 	  write_verilog -noattr $@" || { rm -f $@; tail -n 20 $(NETLIST_DIR)/cells.log; exit 1; }
