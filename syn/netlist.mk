@@ -1,6 +1,7 @@
 # Gate-level runs of the layout netlist
 
-NETLIST_DIR := $(BUILD_DIR)/netlist
+NETLIST_DIR ?= $(BUILD_DIR)/netlist
+NETLIST_PARAMS ?= $(call syn_params,rtl/wts_layout.f)
 NETLIST_SYN_DIR := $(NETLIST_DIR)/syn
 NETLIST := $(NETLIST_SYN_DIR)/results/asap7/wts_top/base/1_2_yosys.v
 STDCELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -25,9 +26,9 @@ netlist:
 # Synthesize the layout build as make synth does the full one
 netlist-synth:
 	@mkdir -p $(NETLIST_SYN_DIR)
-	@echo "netlist: wts_top at $(call syn_params,rtl/wts_layout.f), log $(NETLIST_SYN_DIR)/flow.log"
+	@echo "netlist: wts_top at $(NETLIST_PARAMS), log $(NETLIST_SYN_DIR)/flow.log"
 	@TIMEFORMAT='%0R s'; time $(SYN_FLOW) WORK_HOME=$(abspath $(NETLIST_SYN_DIR)) $(SYN_HIERARCHY) \
-	  VERILOG_TOP_PARAMS='$(call syn_params,rtl/wts_layout.f)' $(abspath $(NETLIST)) \
+	  VERILOG_TOP_PARAMS='$(NETLIST_PARAMS)' $(abspath $(NETLIST)) \
 	  > $(NETLIST_SYN_DIR)/flow.log 2>&1 || { tail -n 30 $(NETLIST_SYN_DIR)/flow.log; exit 1; }
 	@echo "netlist: $$(grep -c '_ASAP7_75t_R ' $(NETLIST)) standard cell and $$(grep -cE '^ *fake(ram|regfile)' $(NETLIST)) macro instances in $(NETLIST)"
 
@@ -39,7 +40,8 @@ $(NETLIST):
 netlist-reset: $(NETLIST)
 	@mkdir -p $(NETLIST_DIR)/reset
 	@echo "netlist: compiling $(NETLIST) for Icarus"
-	@TIMEFORMAT='%0R s'; time iverilog -g2012 -o $(NETLIST_DIR)/reset/sim.vvp -s tb_wts_netlist_reset \
+	@set -- $(NETLIST_PARAMS); while [ -n "$$2" ]; do params+=" -Ptb_wts_netlist_reset.$$1=$$2"; shift 2; done; \
+	TIMEFORMAT='%0R s'; time iverilog -g2012 -o $(NETLIST_DIR)/reset/sim.vvp -s tb_wts_netlist_reset $$params \
 	  $(NETLIST) $(MACRO_MODELS) $(STDCELL_MODELS) dv/netlist/tb_wts_netlist_reset.v \
 	  > $(NETLIST_DIR)/reset/build.log 2>&1 || { tail -n 20 $(NETLIST_DIR)/reset/build.log; exit 1; }
 	@echo "netlist: reset check, log $(NETLIST_DIR)/reset/run.log"
@@ -70,8 +72,10 @@ NETLIST_TB_FLAGS = --binary --timing --assert --x-assign unique --x-initial uniq
   --top-module tb_wts_netlist -o sim
 
 netlist_build = mkdir -p $(SIM_DIR)/$(1) && echo "build: $(1) (tb_wts_netlist), log $(SIM_DIR)/$(1)/build.log" && \
-  rm -f $(SIM_DIR)/$(1)/sim && TIMEFORMAT='build: $(1) done, %0R s'; \
-  time $(VERILATOR) --build-jobs $(SIM_BUILD_JOBS) $(NETLIST_TB_FLAGS) --Mdir $(SIM_DIR)/$(1) \
+  rm -f $(SIM_DIR)/$(1)/sim && set -- $(NETLIST_PARAMS) && \
+  while [ -n "$$2" ]; do params+=" -G$$1=$$2"; shift 2; done && \
+  TIMEFORMAT='build: $(1) took %0R s'; \
+  time $(VERILATOR) --build-jobs $(SIM_BUILD_JOBS) $(NETLIST_TB_FLAGS) --Mdir $(SIM_DIR)/$(1) $$params \
     $(2) $(NETLIST_TB_SRCS) > $(SIM_DIR)/$(1)/build.log 2>&1 \
   || { grep -E '%Error' $(SIM_DIR)/$(1)/build.log | head -n 20; rm -f $(SIM_DIR)/$(1)/sim; exit 1; }
 
