@@ -533,3 +533,117 @@ of ``wts_ptp`` with the port delays still referred to the clock port routed
 with no DRC violation and positive slack at both corners (834 ps setup at
 WC, 18.7 ps hold at BC) in 134 minutes on a shared machine. It is left out
 of the table because the constraints changed after it.
+
+Netlist simulation
+------------------
+
+The layout build of the whole switch (``rtl/wts_layout.f``: 4 ports, 1,024
+cells, ports 2 and 3 at 10 Gb/s) is synthesized in one piece and is meant to
+be simulated at gate level in two ways: a reset from unknown state in
+Icarus, and one top-level test in Verilator. ``make netlist-synth`` runs the
+Yosys step of ``make synth`` (hierarchical, with ``syn/share.tcl``) on
+``wts_top`` with the layout parameters and writes
+``build/netlist/syn/results/asap7/wts_top/base/1_2_yosys.v``. It does not
+time the netlist. ``make netlist`` runs both simulations on that file and
+fails when the file is missing, when a control output is unknown after the
+stated cycle, or when a check of the test fails.
+
+.. list-table:: Netlist targets
+   :header-rows: 1
+
+   * - Target
+     - Simulator
+     - What it runs
+   * - ``make netlist-synth``
+     - none
+     - Yosys on ``wts_top`` into ``build/netlist/syn``
+   * - ``make netlist-reset``
+     - Icarus 13
+     - Reset from unknown state (``dv/netlist/tb_wts_netlist_reset.v``)
+   * - ``make netlist-test``
+     - Verilator 5.052
+     - The switch test ``netlist_gates`` (``dv/netlist/tb_wts_netlist.sv``)
+   * - ``make netlist``
+     - both
+     - ``netlist-reset``, then ``netlist-test``
+   * - ``make netlist-rtl``
+     - Verilator 5.052
+     - The same switch test on the RTL (``netlist_rtl``), to tell a bench
+       fault from a netlist fault
+
+``NETLIST_PARAMS`` sets the parameters of every target, as pairs of name and
+value (``NUM_PORTS 2 NUM_CELLS 512 FAST_PORT_BASE 0``), and ``NETLIST_DIR``
+the work folder. Give a reduced build its own ``BUILD_DIR`` too, because the
+Verilator builds do not track the parameters.
+
+Both simulators read the netlist as Yosys wrote it, with its hierarchy. The
+macros are black boxes in the netlist and are simulated with the models in
+``rtl/asap7``, because the platform's models do not match the macros (its
+register file model has one port and ORs the written data). Icarus takes
+the platform's standard cell models (``*RVT*.v`` and ``empty.v`` in
+``$FLOW_HOME/platforms/asap7/verilog/stdcell``). Verilator cannot read their
+user-defined primitives, so ``syn/netlist.mk`` has Yosys write the function
+of every standard cell from the Liberty files of the slow corner
+(``read_liberty -ignore_miss_func``) into ``build/netlist/asap7_cells.v``.
+Yosys cannot model the clock gate cells from the Liberty files, and the
+flow maps none (``ICG*`` is a dont-use cell).
+
+Reset check
+~~~~~~~~~~~
+
+The Icarus run starts with every flop, latch and macro word unknown and
+initializes nothing. Every input is idle from time 0 (``tvalid`` low,
+transmit ``tready`` high, no AXI4-Lite request). ``rst_n`` is low for 8
+cycles and is released on a falling clock edge. From the first cycle after
+the release on, for 500 cycles, the testbench checks at every falling edge
+that each of these outputs is 0 or 1:
+
+- ``rx_e_tready``, ``rx_p_tready``, ``tx_e_tvalid`` and ``tx_p_tvalid``
+- ``tx_e_tlast`` and ``tx_p_tlast`` while their valid is high
+- ``mac_hold_req``, ``gate_state``, ``irq`` and ``ptp_pps_out``
+- ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+  ``s_axil_arready`` and ``s_axil_rvalid``
+
+It then reads the ID register and expects ``0x5754534E`` with an OKAY
+response. ``NETLIST_RESET_CYCLES``, ``NETLIST_KNOWN_CYCLE`` and
+``NETLIST_CHECK_CYCLES`` set the three cycle counts. The log also gives the
+last cycle in which any of these outputs was unknown. Data outputs are not
+checked, because no frame is sent.
+
+Results
+~~~~~~~
+
+The layout netlist was synthesized, but neither simulation of it fit in the
+8 GB that one run may take on the shared build machine, so the requirement
+that the layout netlist leaves reset with known outputs and passes one
+top-level test is not met yet. Each run below was started alone and watched.
+
+.. list-table:: Layout netlist (4 ports, 1,024 cells)
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Wall time
+     - Peak memory
+   * - ``make netlist-synth``
+     - 1,250,113 cells as Yosys counts them with every instance of a shared
+       module, 676,422 standard cell instances in the 97 MB file
+     - 59 minutes, on a loaded machine
+     - 2.4 GB
+   * - ``make netlist-reset``, Icarus compile with the platform's cell
+       models
+     - Not finished. The kernel stopped ``ivl`` when the machine ran out of
+       memory
+     - 10 minutes
+     - 5.5 GB and rising
+   * - The same with the cell functions from Liberty
+     - Stopped by hand while compiling
+     - 1 minute
+     - 7.1 GB and rising
+   * - ``make netlist-test``, Verilator build
+     - Stopped by hand while elaborating
+     - 2 minutes
+     - 6.5 GB and rising
+
+A flat copy of the netlist for Icarus was tried too. Yosys took 6.2 GB to
+read the netlist before flattening it and was stopped.

@@ -20,9 +20,12 @@ Not built
   ``top_buffer_full`` and ``system_split_exhaust`` sent 65-byte frames with
   the error marker on the 10 Gb/s ports.
 - ``make pnr`` runs every unit through the layout flow, but only the units
-  named in the implementation document have been laid out. The synthesized
-  netlist has not been simulated in Icarus, and no netlist run of
-  ``tb_wts_system`` exists.
+  named in the implementation document have been laid out.
+- The synthesized netlist of the layout build has neither passed the reset
+  check from unknown state nor the test ``netlist_gates``. ``make netlist``
+  builds both, but the Icarus compile of the netlist needed more than
+  5.5 GB and the Verilator build more than 6.5 GB, beyond what one run may
+  take on the shared build machine, so neither simulation finished.
 - The present RTL has not been synthesized at full size. ``make synth``
   met 2,604 ps after buffering (191.4 ps of worst slack) on the RTL before
   the close tracker of ``wts_tas``, the read-side fixes and the split of

@@ -1495,6 +1495,77 @@ The system tests were run on the full build with the seeds in
        table request and 46 for a stream identification request, against
        16 and 88
 
+Netlist test
+------------
+
+The synthesized netlist of the layout build is meant to run one top-level
+test, ``netlist_gates``, in its own testbench ``tb_wts_netlist``
+(``dv/netlist``). The whole-switch testbench ``tb_wts_system`` takes the
+port and cell counts as parameters, but it cannot run on the netlist. It
+reads nets inside ``wts_top`` (the cell counts, the drop events and the port
+reset handshake), and its build binds the checkers of ``dv/checkers`` into
+RTL modules. Neither the nets nor the modules exist in the netlist. Its
+``top_cut_through`` test also needs four 10 Gb/s ports, while the layout
+build has two (ports 2 and 3). ``tb_wts_netlist`` connects the switch by its
+ports only and reuses the environment unchanged: the MAC client and merge
+sublayer models, the AXI4-Lite master, the guard-band checker, the
+reference model, the scoreboard and the tasks of the top-level test class.
+
+.. list-table:: Steps of ``netlist_gates``
+   :header-rows: 1
+
+   * - Step
+     - Frames
+     - Checked
+   * - Initialization
+     - none
+     - ``STATUS.INIT_DONE`` and the ID register
+   * - Flooding
+     - 64-byte broadcast from port 0, 200-byte unknown unicast from the
+       last port
+     - Every copy against the model
+   * - Learning
+     - One 64-byte broadcast from a new station on every port
+     - Every copy against the model
+   * - Store-and-forward
+     - One unicast from every port to the next, 64 to 1,518 bytes
+     - The model stores each frame, and every copy starts after its
+       ingress ends
+   * - Cut-through
+     - 64, 300 and 1,518 bytes between the first fast port and the last
+       port, with cut-through on
+     - The model cuts each frame through, and the first word leaves within
+       64 cycles of byte 64
+   * - End
+     - none
+     - Statistics counters of every port against the model, buffer empty
+
+Expected frames and counters come from the reference model, and the
+scoreboard matches every egress frame, so the test fails on a lost,
+unexpected or changed frame as in ``make test``. Verilator simulates in two
+states, so the netlist starts from random values (``--x-initial unique``
+and ``+verilator+rand+reset+2``). Unknown values are checked by the Icarus
+reset run, which the implementation document describes with the netlist
+targets. ``make netlist-rtl`` runs the same bench on the RTL.
+
+The test is not part of ``make test`` or of CI. It needs the netlist, whose
+synthesis alone takes about an hour, and the Verilator build of the layout
+netlist did not fit in 8 GB (see the implementation document).
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Details
+   * - ``netlist_rtl`` (``make netlist-rtl``), RTL at layout size
+     - Pass
+     - 22,659 cycles, 3,465 checks, cut-through first word at most 39
+       cycles after byte 64
+   * - ``netlist_gates`` (``make netlist-test``), layout netlist
+     - Not run
+     - The Verilator build was stopped at 6.5 GB while elaborating
+
 Formal proofs
 -------------
 

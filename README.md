@@ -66,6 +66,7 @@ also be run one by one.
 | `make linerate` | The line-rate runs (express, express and preemptable, gate lists on every port) at twice the traffic of `make test`, with their figures, left out of CI because `make test` runs the same checks on shorter traffic |
 | `make coverage` | The tests of `make test` in builds with Verilator line, branch and cover point coverage, merged and reported. Fails below 90 % of the lines or branches of the RTL or of one unit, or when a cover point of the test plan is not hit. Not yet part of `make ci`, because two units are below 90 % |
 | `make synth`, `make synth-units` | Synthesis for ASAP7 with the OpenROAD flow scripts and timing at the slow corner, see `doc/implementation.rst` |
+| `make netlist-synth`, `make netlist` | Synthesis of the whole switch at layout size (4 ports, 1,024 cells, `rtl/wts_layout.f`) into one netlist, `build/netlist/syn/results/asap7/wts_top/base/1_2_yosys.v`, then on that netlist the reset from unknown state in Icarus (`dv/netlist/tb_wts_netlist_reset.v`) and the store-and-forward and cut-through test `netlist_gates` in Verilator (`dv/netlist/tb_wts_netlist.sv`). Left out of CI because synthesis alone takes about an hour. Neither simulation of the layout netlist fits in 8 GB yet, see `doc/implementation.rst` |
 | `make flops-UNIT` | Flop bits of every module instance of a unit at layout size, before mapping |
 | `make pnr`, `make pnr-UNIT` | Layout of every unit, or of one, through the OpenROAD flow on ASAP7 at both corners, with one line of figures per unit. The switch is not laid out in one piece, because its layout build is far larger than the flow routes on one machine; see `doc/implementation.rst` for the size of each unit |
 
@@ -112,6 +113,7 @@ unless the row says otherwise.
 | Every unit alone at the layout size (4 ports, 1,024 cells), worst slack at 2,604 ps after buffering, slow corner, before placement | 237 ps or more (`wts_tas`). `wts_tas`, `wts_psfp` (419.7 ps) and `wts_csr` (1,552.6 ps) were measured on the present RTL, the other units before the latest changes of their neighbours | 0 ps or more | `make synth-units` |
 | Whole switch at full size, worst slack after buffering, slow corner, before placement | 191.4 ps, on the RTL before the close tracker, the read-side fixes and the split of `wts_bm_read`. The present RTL is not yet measured at full size | 0 ps or more | `make synth` |
 | Layout of the units at both corners (WC, BC), routed, router DRC, worst setup and hold slack | `wts_pre`: routed, 0 DRC, setup 1,937.0 ps (WC) and 2,017.2 ps (BC), hold 116.1 ps (WC) and 55.4 ps (BC). The other units are not laid out yet | every net routed, no DRC, no negative slack | `make pnr` |
+| Whole switch at layout size, synthesized netlist, control outputs known after reset from unknown state (Icarus) and the test `netlist_gates` (Verilator) | Synthesized, 1,250,113 cells in 59 minutes. Neither simulation fitted in 8 GB (Icarus compile past 5.5 GB, Verilator build past 6.5 GB), so both are not run. The test passes on the RTL at layout size (`make netlist-rtl`) | known outputs, test passes | `make netlist` |
 | `wts_tas` flops per port at layout size, before mapping | 6,741 (25,133 flops after mapping for 4 ports, `make synth-tas`) | 7,000 | `make flops-tas` |
 | Formal proofs: free list (unbounded), vector recovery, gate-list copy-back | 6 of 6 tasks pass | all pass | `make formal` |
 | Mutants: 30 one-line faults | 28 killed, 1 proved equivalent, 1 waived | each killed, proved or waived | `make mutants` |
