@@ -649,9 +649,9 @@ A flat copy of the netlist for Icarus was tried too. Yosys took 6.2 GB to
 read the netlist before flattening it and was stopped.
 
 A reduced build (``NUM_PORTS 2 NUM_CELLS 512 FAST_PORT_BASE 0``) was tried
-as a smaller netlist of the same RTL. With ``syn/share.tcl`` its synthesis
-failed after 11 minutes (1.7 GB) on an internal Yosys assertion in the
-check pass (``rtlil.cc:88``), the same kind of failure that keeps
-``wts_tas_start`` off the shared list. The bench itself passes on the RTL
-of that build (``make netlist-rtl`` with the same ``NETLIST_PARAMS``, 19,239
-cycles, 2,287 checks).
+as a smaller netlist of the same RTL. Its synthesis failed after 11 minutes
+(1.7 to 2.4 GB) on an internal Yosys assertion in the check pass
+(``rtlil.cc:88``), both with and without ``syn/share.tcl``, so no reduced
+netlist exists either. The bench itself passes on the RTL of that build
+(``make netlist-rtl`` with the same ``NETLIST_PARAMS``, 19,239 cycles,
+2,287 checks).
