@@ -560,6 +560,10 @@ stated cycle, or when a check of the test fails.
    * - ``make netlist-reset``
      - Icarus 13
      - Reset from unknown state (``dv/netlist/tb_wts_netlist_reset.v``)
+   * - ``make netlist-reset-rtl``
+     - Icarus 13
+     - The same reset check on the RTL, to tell a bench fault from a
+       netlist fault
    * - ``make netlist-test``
      - Verilator 5.052
      - The switch test ``netlist_gates`` (``dv/netlist/tb_wts_netlist.sv``)
@@ -609,6 +613,12 @@ response. ``NETLIST_RESET_CYCLES``, ``NETLIST_KNOWN_CYCLE`` and
 ``NETLIST_CHECK_CYCLES`` set the three cycle counts. The log also gives the
 last cycle in which any of these outputs was unknown. Data outputs are not
 checked, because no frame is sent.
+
+On the RTL at layout size (``make netlist-reset-rtl``, 10 seconds) every
+checked output is known from cycle 1, while reset is still asserted,
+because every control flop has an asynchronous reset, and the ID register
+answers 4 cycles after the request. The netlist run has no result yet (see
+below).
 
 Results
 ~~~~~~~

@@ -1550,7 +1550,8 @@ targets. ``make netlist-rtl`` runs the same bench on the RTL.
 
 The test is not part of ``make test`` or of CI. It needs the netlist, whose
 synthesis alone takes about an hour, and the Verilator build of the layout
-netlist did not fit in 8 GB (see the implementation document).
+netlist was stopped at 6.5 GB, still growing, before it finished (see the
+implementation document).
 
 .. list-table:: Results
    :header-rows: 1

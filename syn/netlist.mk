@@ -13,7 +13,7 @@ NETLIST_RESET_CYCLES ?= 8
 NETLIST_KNOWN_CYCLE ?= 1
 NETLIST_CHECK_CYCLES ?= 500
 
-.PHONY: netlist netlist-synth netlist-reset netlist-test netlist-rtl
+.PHONY: netlist netlist-synth netlist-reset netlist-reset-rtl netlist-test netlist-rtl
 
 netlist:
 	@status=0; \
@@ -50,6 +50,20 @@ netlist-reset: $(NETLIST)
 	  > $(NETLIST_DIR)/reset/run.log 2>&1; \
 	grep '^netlist reset:' $(NETLIST_DIR)/reset/run.log | grep -v 'release + [0-9]*, last'; \
 	grep -q '^netlist reset: PASS' $(NETLIST_DIR)/reset/run.log
+
+# The same reset check on the RTL, with no cell models
+netlist-reset-rtl:
+	@mkdir -p $(NETLIST_DIR)/reset_rtl
+	@set -- $(NETLIST_PARAMS); while [ -n "$$2" ]; do params+=" -Ptb_wts_netlist_reset.$$1=$$2"; shift 2; done; \
+	iverilog -g2012 -DWTS_NETLIST_RTL -DWTS_ASAP7_MACROS -I rtl/include -o $(NETLIST_DIR)/reset_rtl/sim.vvp \
+	  -s tb_wts_netlist_reset $$params $(filter %.v,$(shell cat rtl/wts_rtl.f)) $(MACRO_MODELS) \
+	  dv/netlist/tb_wts_netlist_reset.v > $(NETLIST_DIR)/reset_rtl/build.log 2>&1 \
+	  || { grep -i error $(NETLIST_DIR)/reset_rtl/build.log | head -n 20; exit 1; }
+	@vvp -n $(NETLIST_DIR)/reset_rtl/sim.vvp +reset_cycles=$(NETLIST_RESET_CYCLES) \
+	  +known_cycle=$(NETLIST_KNOWN_CYCLE) +check_cycles=$(NETLIST_CHECK_CYCLES) \
+	  > $(NETLIST_DIR)/reset_rtl/run.log 2>&1; \
+	grep '^netlist reset:' $(NETLIST_DIR)/reset_rtl/run.log | grep -v 'release + [0-9]*, last'; \
+	grep -q '^netlist reset: PASS' $(NETLIST_DIR)/reset_rtl/run.log
 
 # Cell functions for Verilator, written from the Liberty files of the
 # standard cells. Verilator takes no user primitives, so the platform's cell

@@ -85,7 +85,16 @@ module tb_wts_netlist_reset;
   wire [TIME_W-1:0] ptp_time_out;
   wire [P*NUM_TC-1:0] gate_state;
 
+  // The netlist has its parameters built in, the RTL takes them here
+`ifdef WTS_NETLIST_RTL
+  wts_top #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_CELLS(NUM_CELLS),
+      .FAST_PORT_BASE(FAST_PORT_BASE)
+  ) dut (
+`else
   wts_top dut (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .rx_e_tvalid(rx_e_tvalid),
