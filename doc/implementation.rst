@@ -661,7 +661,7 @@ read the netlist before flattening it and was stopped.
 A reduced build (``NUM_PORTS 2 NUM_CELLS 512 FAST_PORT_BASE 0``) was tried
 as a smaller netlist of the same RTL. Its synthesis failed after 11 minutes
 (1.7 to 2.4 GB) on an internal Yosys assertion in the check pass
-(``rtlil.cc:88``), both with and without ``syn/share.tcl``, so no reduced
-netlist exists either. The bench itself passes on the RTL of that build
+(``rtlil.cc:88``), both with and without ``syn/share.tcl``, and again
+with ``FAST_PORT_BASE 1``, so no reduced netlist exists either. The bench itself passes on the RTL of that build
 (``make netlist-rtl`` with the same ``NETLIST_PARAMS``, 19,239 cycles,
 2,287 checks).

@@ -26,9 +26,9 @@ Not built
   builds both, but the Icarus compile of the netlist needed more than
   5.5 GB and the Verilator build more than 6.5 GB, beyond what one run may
   take on the shared build machine, so neither simulation finished.
-- The synthesis of a 2-port build (``NUM_PORTS 2 NUM_CELLS 512
-  FAST_PORT_BASE 0``) fails an internal Yosys assertion in the check pass,
-  with and without ``syn/share.tcl``. The cause has not been looked for.
+- The synthesis of a 2-port build (``NUM_PORTS 2 NUM_CELLS 512``, with
+  ``FAST_PORT_BASE`` 0 or 1) fails an internal Yosys assertion in the check
+  pass, with and without ``syn/share.tcl``. The cause has not been looked for.
   The full and layout builds synthesize.
 - The present RTL has not been synthesized at full size. ``make synth``
   met 2,604 ps after buffering (191.4 ps of worst slack) on the RTL before
