@@ -626,7 +626,8 @@ Results
 The layout netlist was synthesized, but neither simulation of it fit in the
 8 GB that one run may take on the shared build machine, so the requirement
 that the layout netlist leaves reset with known outputs and passes one
-top-level test is not met yet. Each run below was started alone and watched.
+top-level test is not met yet. The memory was watched during each run, and
+a run was stopped by hand before it could pass 8 GB.
 
 .. list-table:: Layout netlist (4 ports, 1,024 cells)
    :header-rows: 1
@@ -662,6 +663,6 @@ A reduced build (``NUM_PORTS 2 NUM_CELLS 512 FAST_PORT_BASE 0``) was tried
 as a smaller netlist of the same RTL. Its synthesis failed after 11 minutes
 (1.7 to 2.4 GB) on an internal Yosys assertion in the check pass
 (``rtlil.cc:88``), both with and without ``syn/share.tcl``, and again
-with ``FAST_PORT_BASE 1``, so no reduced netlist exists either. The bench itself passes on the RTL of that build
-(``make netlist-rtl`` with the same ``NETLIST_PARAMS``, 19,239 cycles,
-2,287 checks).
+with ``FAST_PORT_BASE 1``, so no reduced netlist exists either. The bench
+itself passes on the RTL of that build (``make netlist-rtl`` with the same
+``NETLIST_PARAMS``, 19,239 cycles, 2,287 checks).
