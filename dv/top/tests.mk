@@ -115,3 +115,7 @@ $(foreach t,sched_random_2 sched_random_3 $(SCHED_RANDOM_LONG),$(eval top_$(t)_T
 $(foreach t,$(SCHED_RANDOM_LONG),$(eval top_$(t)_LONG := 1))
 top_sched_long_cycle_TIME_LIMIT := 1500
 top_sched_map_change_TIME_LIMIT := 900
+
+# Window limits of the operational maximum SDU: a head longer than every window of its class, a
+# window joined across the cycle end, and OPER_MAX_SDU of every class
+$(eval $(call TOP_TEST_RULE,sched_window_sdu,56,600000))

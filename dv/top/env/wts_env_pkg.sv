@@ -81,9 +81,14 @@ package wts_env_pkg;
     // Start-of-frame strobe of the egress MAC
     longint tx_sof_cycle;
     int tx_sof_offset;
+    // Bytes of a runt that reach the wire, FCS included, when it is cut short (0 for whole)
+    int wire_limit;
+    // Time in core cycles at which the egress wire model ends the frame, its gap included
+    real wire_end;
 
     function new();
       id = -1;
+      wire_limit = 0;
       stream = -1;
       bad_fcs = 0;
       mac_error = 0;
@@ -98,6 +103,7 @@ package wts_env_pkg;
       other.bad_fcs = bad_fcs;
       other.mac_error = mac_error;
       other.err = err;
+      other.wire_limit = wire_limit;
       return other;
     endfunction
 
@@ -137,6 +143,7 @@ package wts_env_pkg;
     fcs   = crc32(frame.data);
     if (frame.bad_fcs) fcs ^= 32'h0000_0100;
     for (int i = 0; i < FCS_BYTES; i++) bytes.push_back(fcs[8*i+:8]);
+    if (frame.wire_limit > 0) while (bytes.size() > frame.wire_limit) void'(bytes.pop_back());
   endfunction
 
   // Frames offered to the rx streams and frames collected from the tx streams

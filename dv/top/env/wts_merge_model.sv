@@ -32,6 +32,7 @@ module wts_merge_model #(
   localparam real BUCKET_DEPTH = 8.0;
   // FCS, preamble and gap of every frame, 24 bytes
   localparam real FRAME_OVERHEAD_WORDS = 3.0;
+  localparam int MIN_FRAME_BYTES = 64;
 
   // Handshake of each stream as sampled at the clock edge
   logic valid[2];
@@ -52,6 +53,8 @@ module wts_merge_model #(
 
   real tokens;
   real words;
+  real wire_free;
+  real wire_start[2];
   longint now;
   int stall_left;
   int run;
@@ -61,6 +64,15 @@ module wts_merge_model #(
     if (((value + 8'h01) & value) != 8'h00) return 0;
     if (!is_last && value != 8'hFF) return 0;
     return 1;
+  endfunction
+
+  // Wire of the MAC: a frame starts with its first accepted word or when the frame before it has
+  // left, and takes its bytes with FCS, preamble and gap at the line rate. Preemption fragments
+  // are not modelled.
+  function automatic real wire_cycles_of(input int length);
+    int bytes = ((length + FCS_BYTES < MIN_FRAME_BYTES) ? MIN_FRAME_BYTES : length + FCS_BYTES) +
+        WIRE_OVERHEAD;
+    return real'(bytes) * CORE_GBPS / (8.0 * real'(port_mbps[PORT]) / 1000.0);
   endfunction
 
   // The strobe belongs to the frame whose first word was taken last
@@ -107,6 +119,7 @@ module wts_merge_model #(
         frame[s].first_cycle = now;
         frame[s].valid_cycle = valid_since[s];
         tx_open[stream] = 1;
+        wire_start[s] = (wire_free > real'(now)) ? wire_free : real'(now);
         sof_due[s] = 1;
         sof_frame[s] = frame[s];
       end
@@ -118,6 +131,8 @@ module wts_merge_model #(
                "%s: frame of %0d bytes ends with the error marker", name, frame[s].data.size()));
         frame[s].err = user[s];
         frame[s].last_cycle = now;
+        frame[s].wire_end = wire_start[s] + wire_cycles_of(frame[s].data.size());
+        if (frame[s].wire_end > wire_free) wire_free = frame[s].wire_end;
         tx_collected[stream].push_back(frame[s]);
         tx_open[stream] = 0;
         frame[s] = null;
@@ -135,6 +150,7 @@ module wts_merge_model #(
     verify_status = '0;
     tokens = 0.0;
     words = 0.0;
+    wire_free = 0.0;
     stall_left = 0;
     run = 0;
     tx_longest_run[PORT] = 0;

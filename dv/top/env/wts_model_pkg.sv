@@ -325,6 +325,77 @@ package wts_model_pkg;
       return int'(pcp_map[p][3*prio+:3]);
     endfunction
 
+    function int port_rate_mbps(input int p);
+      case (port_ctrl[p][WTS_PORT_CTRL_SPEED_LSB+:2])
+        WTS_SPEED_1G: return 1000;
+        WTS_SPEED_2G5: return 2500;
+        WTS_SPEED_5G: return 5000;
+        default: return 10000;
+      endcase
+    endfunction
+
+    // Longest time in ns that a class stays open in one cycle of a list, -1 when the class is
+    // open in every running entry or in none. Entries last at least 64 ns, the last running
+    // entry lasts to the cycle end, and a window that reaches the cycle end joins the one that
+    // begins with entry 0.
+    static function longint window_length(input int tc, input bit [7:0] list_gates[$],
+                                          input longint intervals[$], input longint cycle_time);
+      longint starts[$];
+      bit open[$];
+      longint at = 0;
+      longint run = 0;
+      longint leading = -1;
+      longint longest = 0;
+      int opened = 0;
+      foreach (intervals[i]) begin
+        if (at >= cycle_time) break;
+        starts.push_back(at);
+        open.push_back(list_gates[i][tc]);
+        if (list_gates[i][tc]) opened++;
+        at += (intervals[i] < 64) ? 64 : intervals[i];
+      end
+      if (opened == 0 || opened == open.size()) return -1;
+
+      // Sum each run of open entries
+      foreach (starts[k]) begin
+        longint length = ((k + 1 < starts.size()) ? starts[k+1] : cycle_time) - starts[k];
+        if (open[k]) begin
+          run += length;
+        end else begin
+          if (leading < 0) leading = run;
+          if (run > longest) longest = run;
+          run = 0;
+        end
+      end
+
+      // Join the run at the cycle end with the run from entry 0
+      run += leading;
+      return (run > longest) ? run : longest;
+    endfunction
+
+    // Operational maximum SDU of a class, 0 for no limit. A running list limits an express class
+    // to what its longest window carries at the port rate after the 103 ns start of the guard
+    // band, less FCS, preamble, gap and the largest edit (34 bytes).
+    function int oper_max_sdu(input int p, input int tc, input bit list_runs,
+                              input bit [7:0] list_gates[$], input longint intervals[$],
+                              input longint cycle_time);
+      int limit = class_max_sdu[p][tc];
+      bit express = !(preempt_active(p) && preempt_classes[p][tc]);
+      longint window;
+      longint bytes;
+      longint window_sdu;
+      if (!list_runs || !express) return limit;
+      window = window_length(tc, list_gates, intervals, cycle_time);
+      if (window < 0) return limit;
+      bytes = (window - 103) * longint'(port_rate_mbps(p));
+      bytes = (bytes < 0) ? -1 : bytes / 8000;
+      if (bytes > 4095) bytes = 4095;
+      window_sdu = bytes - 34;
+      if (window_sdu < 1) window_sdu = 1;
+      if (window_sdu > 2047) window_sdu = 2047;
+      return (limit == 0 || window_sdu < limit) ? int'(window_sdu) : limit;
+    endfunction
+
     // MAC table set of a key, as the fdb section defines it
     static function bit [10:0] mac_set(input bit [11:0] fid, input bit [47:0] mac);
       bit [59:0] key = {fid, mac};
@@ -709,6 +780,7 @@ package wts_model_pkg;
       verdict.reason = WTS_DROP_NONE;
 
       // Receive checks
+      if (frame.wire_limit > 0 && frame.wire_limit < total) total = frame.wire_limit;
       if (total < WTS_MIN_FRAME) begin
         rx_runts[p]++;
         verdict.runt   = 1;

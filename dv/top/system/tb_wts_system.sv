@@ -550,6 +550,7 @@ module tb_wts_system;
   `include "system_mgmt.svh"
   `include "system_ct_walker.svh"
   `include "system_mgmt_bound.svh"
+  `include "system_counter_flood.svh"
   `include "system_gate_lists.svh"
   `include "system_storage.svh"
 
@@ -576,6 +577,7 @@ module tb_wts_system;
       "top_table_reset": test_top_table_reset();
       "ct_walker": test_ct_walker();
       "mgmt_bound": test_mgmt_bound();
+      "counter_flood": test_counter_flood();
       default: check(0, {"unknown test ", name});
     endcase
   endtask

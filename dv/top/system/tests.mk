@@ -43,6 +43,8 @@ $(eval $(call SYSTEM_TEST,counter_read,+seed=65 +max_cycles=400000))
 # Cut-through at minimum size and line rate, and management accesses under full event load
 $(eval $(call SYSTEM_TEST,ct_walker,+seed=71 +max_cycles=800000))
 $(eval $(call SYSTEM_TEST,mgmt_bound,+seed=72 +max_cycles=800000))
+# One receive counter read back to back while 64-byte frames and runts fill every port
+$(eval $(call SYSTEM_TEST,counter_flood,+seed=73 +max_cycles=800000))
 
 # Register and table tests of the csr, under their own names
 define SYSTEM_NAMED_TEST

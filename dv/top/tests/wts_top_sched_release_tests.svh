@@ -62,6 +62,14 @@
       return ((length + FCS_BYTES < 64) ? 64 : length + FCS_BYTES) + WIRE_OVERHEAD;
     endfunction
 
+    // Nanoseconds of a time in core cycles with a fraction
+    function real wire_ns(input real at);
+      longint whole = longint'($floor(at));
+      longint low = time_log.nanoseconds(whole);
+      longint high = time_log.nanoseconds(whole + 1);
+      return real'(low) + (at - real'(whole)) * real'(high - low);
+    endfunction
+
     task test_sched_mac_burst();
       int e = 5;
       int source = 4;
@@ -74,12 +82,13 @@
       int first;
       longint rate;
       longint worst_undercount = 0;
-      longint worst_overrun = 0;
+      real worst_overrun = 0.0;
       int overruns = 0;
       int planned_behind = 0;
       int burst_frames = 0;
+      int express_frames = 0;
+      int wire_judged = 0;
       logic [31:0] late;
-      longint previous_end_ns = -1;
       longint previous_last = -1;
       time_log.clear();
       time_log.recording = 1;
@@ -109,41 +118,44 @@
       to = cycle;
       expect_delivered("burst list");
 
-      // Wire of the MAC: a frame starts at its first accepted word or at the end of the one
-      // before, whichever is later, and takes its wire bytes at the port rate. The waiting
-      // bytes of the start control count the frame on the MAC as its wire bytes less 8 for
-      // every accepted word.
+      // Judge every express frame of the port on the wire of the MAC model, which ends each frame
+      // with its FCS, preamble and gap at the line rate behind what the MAC accepted before it.
+      // The waiting bytes of the start control count the frame on the MAC as its wire bytes less
+      // 8 for every accepted word.
       for (int i = first; i < board.matched.size(); i++) begin
         wts_copy copy = board.matched[i];
         wts_frame seen = copy.seen;
-        longint first_ns;
-        longint start_ns;
-        longint end_ns;
+        real end_ns;
         longint bytes;
         longint close;
-        if (copy.port != e || seen == null || seen.accept_cycles.size() == 0) continue;
+        if (copy.port != e || copy.stream != 2 * e) continue;
+        express_frames++;
+        if (seen == null || seen.accept_cycles.size() == 0) continue;
+        wire_judged++;
         bytes = wire_bytes_of(seen.data.size());
-        first_ns = time_log.nanoseconds(seen.accept_cycles[0]);
+        end_ns = wire_ns(seen.wire_end);
         if (previous_last < 0 || seen.valid_cycle > previous_last + 1000) burst_frames++;
         else planned_behind++;
-        start_ns = (previous_end_ns > first_ns) ? previous_end_ns : first_ns;
-        end_ns = start_ns + (bytes * 8000 + rate - 1) / rate;
 
         // Bytes still to go out on the wire against the count of the start control
         for (int w = 0; w < seen.accept_cycles.size(); w++) begin
           longint at = time_log.nanoseconds(seen.accept_cycles[w]);
           longint counted = bytes - 8 * (w + 1);
-          longint on_wire = ((end_ns - at) * rate) / 8000;
+          longint on_wire = longint'($floor((end_ns - real'(at)) * real'(rate) / 8000.0));
           if (w + 1 == seen.accept_cycles.size()) counted = 0;
           if (on_wire - counted > worst_undercount) worst_undercount = on_wire - counted;
         end
 
-        close = gate_models[e].next_close(tc, time_log.nanoseconds(seen.valid_cycle), 20000);
-        if (end_ns > close) begin
+        // The frame and its gap leave the wire before the gate of its class closes
+        close = gate_models[e].next_close(copy.tc, time_log.nanoseconds(seen.valid_cycle), 20000);
+        if (end_ns > real'(close)) begin
           overruns++;
-          if (end_ns - close > worst_overrun) worst_overrun = end_ns - close;
+          if (end_ns - real'(close) > worst_overrun) worst_overrun = end_ns - real'(close);
+          check(0, $sformatf(
+                "port %0d: frame %0d of %0d bytes, valid at %0d ns, ends on the wire at %.1f ns, %.1f ns after its gate closed",
+                e, copy.frame_id, seen.data.size(), time_log.nanoseconds(seen.valid_cycle), end_ns,
+                end_ns - real'(close)));
         end
-        previous_end_ns = end_ns;
         previous_last = seen.last_cycle;
       end
 
@@ -152,8 +164,14 @@
                      burst_frames, planned_behind));
       note($sformatf("waiting bytes up to %0d bytes below the bytes still to go out on the wire",
                      worst_undercount));
-      note($sformatf("on the wire of a MAC 8 words behind its interface, %0d frames end after their gate closed, by up to %0d ns",
-                     overruns, worst_overrun));
+      note($sformatf("on the wire of the MAC model, %0d of %0d frames end after their gate closed, by up to %.1f ns",
+                     overruns, wire_judged, worst_overrun));
+      check(wire_judged == express_frames && wire_judged > 0, $sformatf(
+            "port %0d: %0d of %0d express frames judged on the wire", e, wire_judged,
+            express_frames));
+      check(overruns == 0, $sformatf(
+            "port %0d: %0d express frames end on the wire after their gate closed, expected 0", e,
+            overruns));
       check(planned_behind >= 60 && burst_frames >= 30, $sformatf(
             "frames planned behind a burst: %0d behind, %0d first in a window", planned_behind,
             burst_frames));

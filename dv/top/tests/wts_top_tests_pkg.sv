@@ -1028,6 +1028,7 @@ package wts_top_tests_pkg;
     `include "wts_top_schedule_tests.svh"
     `include "wts_top_sched_random_tests.svh"
     `include "wts_top_sched_release_tests.svh"
+    `include "wts_top_sched_window_tests.svh"
     `include "wts_top_frer_tests.svh"
     `include "wts_top_frer_latent_tests.svh"
     `include "wts_top_storage_tests.svh"
@@ -1082,6 +1083,7 @@ package wts_top_tests_pkg;
         "sched_map_change": test_sched_map_change();
         "sched_prefetch_change": test_sched_prefetch_change();
         "tx_overrun": test_tx_overrun();
+        "sched_window_sdu": test_sched_window_sdu();
         "sched_long_cycle": test_sched_long_cycle();
         "frer_random": test_frer_random();
         "frer_wrap": test_frer_wrap();
