@@ -83,7 +83,8 @@ package wts_env_pkg;
     int tx_sof_offset;
     // Bytes of a runt that reach the wire, FCS included, when it is cut short (0 for whole)
     int wire_limit;
-    // Time in core cycles at which the egress wire model ends the frame, its gap included
+    // Time in ns at which an express frame and its gap end on the line of the MAC model, -1
+    // when the time log did not record its start
     real wire_end;
 
     function new();

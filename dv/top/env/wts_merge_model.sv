@@ -54,7 +54,7 @@ module wts_merge_model #(
   real tokens;
   real words;
   real wire_free;
-  real wire_start[2];
+  wts_frame wire_due[$];
   longint now;
   int stall_left;
   int run;
@@ -66,13 +66,20 @@ module wts_merge_model #(
     return 1;
   endfunction
 
-  // Wire of the MAC: a frame starts with its first accepted word or when the frame before it has
-  // left, and takes its bytes with FCS, preamble and gap at the line rate. Preemption fragments
-  // are not modelled.
-  function automatic real wire_cycles_of(input int length);
-    int bytes = ((length + FCS_BYTES < MIN_FRAME_BYTES) ? MIN_FRAME_BYTES : length + FCS_BYTES) +
-        WIRE_OVERHEAD;
-    return real'(bytes) * CORE_GBPS / (8.0 * real'(port_mbps[PORT]) / 1000.0);
+  // Line of the express MAC in ns: a frame starts when the MAC accepts its first word or when the
+  // express frame before it ends, whichever is later, and takes its bytes with FCS, preamble and
+  // gap at the line rate. Frames are timed at the falling edge after their last word, when the
+  // time log holds the cycle of their first word.
+  function automatic void time_wire(input wts_frame ended);
+    int bytes = ((ended.data.size() + FCS_BYTES < MIN_FRAME_BYTES) ? MIN_FRAME_BYTES :
+                 ended.data.size() + FCS_BYTES) + WIRE_OVERHEAD;
+    real start;
+    ended.wire_end = -1.0;
+    if (!time_log.time_at.exists(ended.first_cycle)) return;
+    start = real'(time_log.nanoseconds(ended.first_cycle));
+    if (wire_free > start) start = wire_free;
+    ended.wire_end = start + real'(bytes) * 8000.0 / real'(port_mbps[PORT]);
+    wire_free = ended.wire_end;
   endfunction
 
   // The strobe belongs to the frame whose first word was taken last
@@ -119,7 +126,6 @@ module wts_merge_model #(
         frame[s].first_cycle = now;
         frame[s].valid_cycle = valid_since[s];
         tx_open[stream] = 1;
-        wire_start[s] = (wire_free > real'(now)) ? wire_free : real'(now);
         sof_due[s] = 1;
         sof_frame[s] = frame[s];
       end
@@ -131,8 +137,7 @@ module wts_merge_model #(
                "%s: frame of %0d bytes ends with the error marker", name, frame[s].data.size()));
         frame[s].err = user[s];
         frame[s].last_cycle = now;
-        frame[s].wire_end = wire_start[s] + wire_cycles_of(frame[s].data.size());
-        if (frame[s].wire_end > wire_free) wire_free = frame[s].wire_end;
+        if (s == EXPRESS) wire_due.push_back(frame[s]);
         tx_collected[stream].push_back(frame[s]);
         tx_open[stream] = 0;
         frame[s] = null;
@@ -216,6 +221,7 @@ module wts_merge_model #(
 
       // Drive the next cycle
       @(negedge clk);
+      while (wire_due.size() != 0) time_wire(wire_due.pop_front());
       now = cycle;
       verify_status = tx_verify_status[PORT];
       tokens += (real'(port_mbps[PORT]) / 1000.0) / CORE_GBPS;

@@ -62,14 +62,6 @@
       return ((length + FCS_BYTES < 64) ? 64 : length + FCS_BYTES) + WIRE_OVERHEAD;
     endfunction
 
-    // Nanoseconds of a time in core cycles with a fraction
-    function real wire_ns(input real at);
-      longint whole = longint'($floor(at));
-      longint low = time_log.nanoseconds(whole);
-      longint high = time_log.nanoseconds(whole + 1);
-      return real'(low) + (at - real'(whole)) * real'(high - low);
-    endfunction
-
     task test_sched_mac_burst();
       int e = 5;
       int source = 4;
@@ -130,10 +122,10 @@
         longint close;
         if (copy.port != e || copy.stream != 2 * e) continue;
         express_frames++;
-        if (seen == null || seen.accept_cycles.size() == 0) continue;
+        if (seen == null || seen.accept_cycles.size() == 0 || seen.wire_end < 0.0) continue;
         wire_judged++;
         bytes = wire_bytes_of(seen.data.size());
-        end_ns = wire_ns(seen.wire_end);
+        end_ns = seen.wire_end;
         if (previous_last < 0 || seen.valid_cycle > previous_last + 1000) burst_frames++;
         else planned_behind++;
 
