@@ -70,8 +70,10 @@ cycle after its last byte has arrived, where one byte takes
 the cycle of the frame start with the fraction as its offset. Consecutive
 frames are separated by the preamble and the inter-frame gap (20 bytes). The
 model appends the FCS and can break it, set ``tuser`` on the last word, and
-send runts and oversize frames. It reports a failure when ``tready`` is low
-while its port is expected in operation.
+send runts and oversize frames. A runt can also be cut short on the wire, down
+to a single byte, so that minimum runts (21 bytes on the wire with the
+preamble and gap) give the highest frame rate a port can carry. It reports a
+failure when ``tready`` is low while its port is expected in operation.
 
 A test can enable receive preemption on a port. An express frame of that port
 may then start inside a preemptable frame once the preemptable frame has sent
@@ -115,6 +117,13 @@ counts the preemptions and the cycles with ``mac_hold_req`` high.
 
 The model checks every word against the transmit contract. A frame that
 ends with the error marker is reported in the log as it leaves.
+
+The model also times every express frame on its line, as the MAC transmit
+contract starts it: a frame starts at ``ptp_time`` (whole ns) of the cycle in
+which its first word is accepted, or at the end of the express frame before,
+whichever is later, and ends ``W * 8 / R`` ns after its start with ``W =
+max(L + 4, 64) + 20`` for the ``L`` bytes accepted. The end is kept with the
+frame when the time log records that cycle. Preemptable frames are not timed.
 
 .. list-table::
    :header-rows: 1
@@ -160,6 +169,14 @@ error test and every recovery counter (see Recovery timing). Stream gates are he
 admin state and meters in their bucket levels, which the stream filter tests
 set before each frame from their own models (see below). The model counts
 every per-port, per-filter, generation and recovery counter.
+
+For a gate control list that a test installs, the model gives
+``OPER_MAX_SDU`` of every class from the list's entries, its cycle time, the
+port speed, the class map and ``CLASS_MAX_SDU``. It finds the longest window
+of each express class that is open in some but not all running entries, with
+the 64 ns minimum interval, the last entry running to the cycle end and a
+window at the cycle end joined to one that starts with entry 0, and converts
+it to bytes as the transmission selection section gives.
 
 A dynamic entry is taken as present up to one aging period after the last
 frame of its station and as removed after two periods. A lookup between the
@@ -766,11 +783,14 @@ Test plan
      - A 1 Gb/s port with class 7 open 6 us of every 10 us and 60- to 300-byte
        express frames kept queued through 40 windows. Each window opens on an
        idle MAC, which takes its 8-word burst ahead of the line rate, and the
-       frames behind are planned behind it. The test measures how far the
-       waiting bytes of the start control fall below the bytes still to go
-       out on the wire and how far a frame on that wire ends past its close,
-       and it asks for ``LATE_FRAMES`` at 0
-     - Waiting bytes under a bursting MAC
+       frames behind are planned behind it. Every express frame of the port
+       is judged on the line of the merge sublayer model (see Merge sublayer
+       model) and must end, with its FCS, preamble and gap, at or before the
+       first close of its class after its first valid cycle. The test counts
+       the frames judged against the express copies of the port, asks for
+       ``LATE_FRAMES`` at 0 and reports how far the waiting bytes of the
+       start control fall below the bytes still to go out on the line
+     - Guard band on the line behind the bytes the MAC holds
    * - ``top_sched_pmac_start``
      - Class 1 frames behind a 60-byte frame held on a stopped MAC, on a
        preemption port and on a port where class 1 is express because
@@ -808,6 +828,22 @@ Test plan
        discarded at the head, counted in ``TX_OVERRUN[tc]``, and the frames
        behind them leave
      - Frames that can never leave
+   * - ``top_sched_window_sdu``
+     - A 1 Gb/s port with preemption on class 0 runs a 20 us list in which
+       class 5 is open for 2 and 3 us, class 6 for 4 us before and 4 us after
+       the cycle end, class 7 in every entry and classes 2 and 4 in none, with
+       ``CLASS_MAX_SDU`` of 1,200 on class 1 and 1,000 on class 3.
+       ``OPER_MAX_SDU`` of every class against the model without a list,
+       under the list, after a change to 2.5 Gb/s and after ``GATE_ENABLE``
+       is cleared. While classes 5 and 6 are closed, a 700-byte class 6
+       frame, a 600-byte class 5 head with two 200-byte frames behind it and
+       three class 7 frames are queued. The class 5 head is discarded and
+       counted once in ``TX_OVERRUN[5]``, no other class counts an overrun,
+       every other frame leaves, and the 700-byte frame starts within 1 us of
+       the opening of the joined window
+     - Window limit of an express class, a window across the cycle end, no
+       limit for a preemptable class, a class open in every entry or in none,
+       the smaller of ``CLASS_MAX_SDU`` and the window limit, a speed change
    * - ``top_sched_long_cycle``
      - A 10 Gb/s port with a 1 ms cycle, classes 0 to 6 open for 900 us and
        class 7 for 100 us, classes 0 to 6 fed from two ports at line rate and
@@ -1222,6 +1258,17 @@ Tests
        counter values that
        never go back and never pass the model, the table entries read back
        as written, every counter against the model at the end
+   * - ``system_counter_flood``
+     - 24,000 cycles of full load on every express stream in phases of 3,000
+       cycles. The even phases carry 64-byte frames unicast between ports of
+       equal speed, 6 % of them with a bad FCS and 15 % of all frames runts
+       of 1 to 63 bytes. The odd phases carry 1-byte runts, 0.93 receive
+       events per cycle. Meanwhile the low word of ``RX_RUNTS`` of port 8 is
+       read back to back
+     - Every read within 16 cycles and never backwards or above the model,
+       at least 0.875 receive events per cycle in the runt phases (more than
+       a reader that takes one cycle in 8 leaves), every counter of every
+       port against the model at the end, cells at rest
 
 The high word of a counter cannot reach a carry in simulation, because the
 fastest counter needs about 2^32 bytes, so ``system_counter_read`` checks
