@@ -77,6 +77,26 @@ Failing tests and missed targets
   discarded and counted in ``TX_OVERRUN``, which the earlier run of the test
   showed.
 
+- ``top_sched_window_sdu`` fails. ``OPER_MAX_SDU`` (0x060 + 4 * tc of the
+  port window of ``wts_tas``) answers SLVERR. A 600-byte head of class 5,
+  whose windows of 2 and 3 us at 1 Gb/s are all too short for it, is not
+  discarded and holds the class 5 queue, so ``TX_OVERRUN[5]`` stays 0 and the
+  two 200-byte frames behind it leave only after ``GATE_ENABLE`` is cleared.
+  The 700-byte class 6 frame, which fits only the window joined across the
+  cycle end, is sent 7 ns after that window opens, as expected.
+- ``top_sched_mac_burst`` fails. Judged on the line of the merge sublayer
+  model, 9 of 139 express frames end after their gate closes, by up to 399 ns
+  at 1 Gb/s, because the waiting bytes count the words that the MAC has
+  accepted and not the bytes it still holds (up to 88 bytes below the bytes
+  still to go out). ``LATE_FRAMES`` stays 0 and every frame keeps the guard
+  band at the MAC interface.
+- ``system_counter_flood`` fails. In the phases of 1-byte runts on every port
+  (0.93 receive events per cycle) with ``RX_RUNTS`` of port 8 read back to
+  back, the event FIFO of the ``RX_RUNTS`` engine fills, and
+  ``a_no_event_lost`` of ``wts_csr_counter_chk`` and ``a_no_push_when_full``
+  of ``wts_fifo_chk`` fire from cycle 37,420 on, in the fourth runt phase.
+  The run stops at the assertion limit before its closing counter checks.
+
 Weaknesses
 ----------
 
@@ -175,16 +195,11 @@ Weaknesses
   so after preemption stops the preemptable classes wait for a suspended
   frame to end. Express classes that stay express go on (``egress_map_change``,
   ``top_sched_map_change``).
-- The waiting express bytes count the words that the MAC has accepted. Under
-  a MAC that takes its 8-word burst ahead of the line rate,
-  ``top_sched_mac_burst`` measures the count up to 88 bytes below the bytes
-  still to go out on the wire (the burst and the FCS, preamble and gap of
-  the frame before). No frame missed its latest start (``LATE_FRAMES`` 0
-  over 151 frames, 109 of them planned behind a frame on the MAC), because
-  the next frame becomes valid when the MAC accepts the last word of the one
-  before. The guard band holds at the MAC interface, but on the wire of a MAC
-  that stays 8 words behind its interface 15 of the 151 frames ended after
-  their gate closed, by up to 423 ns at 1 Gb/s.
+- The waiting express bytes count the words that the MAC has accepted, not
+  the bytes it still holds (the burst and the FCS, preamble and gap of the
+  frame before), so under a MAC that takes its 8-word burst ahead of the line
+  rate a frame can end on the line after its gate closes
+  (``top_sched_mac_burst``, under Failing tests).
 - ``wts_guard_band_chk`` does not judge an express frame that started before
   a time step, while the gates are held after one, or while ``gate_state``
   differs from the test's gate model (a list switched off by a register
@@ -198,7 +213,7 @@ Weaknesses
   port reach 0.93 receive events per cycle, so a master that reads one
   receive counter engine back to back (one read in 8 cycles in ``csr_unit``)
   for more than about 150 cycles of such traffic overflows its event FIFO
-  and loses counts. This is reasoned from the rates and is not run.
+  and loses counts (``system_counter_flood``, under Failing tests).
 - While a stream identification or MAC table command waits, the management
   slot takes one header slot in 16, so the header slots carry at most 15/32
   headers per cycle, and it adds up to 2 cycles to the header slot wait of a
