@@ -838,7 +838,9 @@ Test plan
        is cleared. While classes 5 and 6 are closed, a 700-byte class 6
        frame, a 600-byte class 5 head with two 200-byte frames behind it and
        three class 7 frames are queued. The class 5 head is discarded and
-       counted once in ``TX_OVERRUN[5]``, no other class counts an overrun,
+       counted once in ``TX_OVERRUN[5]`` within 100 cycles of the last of the
+       class 6 and 7 frames, which take the express stream first, no other
+       class counts an overrun,
        every other frame leaves, and the 700-byte frame starts within 1 us of
        the opening of the joined window
      - Window limit of an express class, a window across the cycle end, no
@@ -1541,6 +1543,11 @@ The system tests were run on the full build with the seeds in
        counter read, 5 for a register read, 8 for a write, 40 for a MAC
        table request and 46 for a stream identification request, against
        16 and 88
+   * - ``system_counter_flood``
+     - Fail
+     - In the fourth phase of 1-byte runts the event FIFO of the
+       ``RX_RUNTS`` engine fills and loses counts (see the known issues), and
+       the run stops at the assertion limit
 
 Formal proofs
 -------------

@@ -57,6 +57,8 @@
       wts_verdict after_joined;
       wts_verdict high[3];
       wts_verdict all[$];
+      wts_verdict earlier[$];
+      int waiting;
       time_log.clear();
       time_log.recording = 1;
       wait_init();
@@ -103,7 +105,17 @@
               "model stores frame %0d for port %0d", all[k].frame_id, e));
       expect_discard(head.copies[0], 1);
       wait_rx_idle(200);
-      expect_overrun(e, 5, 1, "head above every class 5 window");
+
+      // The head is a candidate whatever its gate, but it waits for the express stream, which the
+      // higher classes take first. Once they have left it must be gone.
+      earlier = {joined, after_joined, high[0], high[1], high[2]};
+      do begin
+        @(tick);
+        waiting = 0;
+        foreach (earlier[k]) if (earlier[k].copies[0].seen == null) waiting++;
+      end while (waiting != 0 && cycle < from + 400000);
+      wait_cycles(100);
+      expect_overrun(e, 5, 1, "head above every class 5 window, after the class 6 and 7 frames");
 
       drain(3000, 200000);
       expect_delivered("window list");
