@@ -213,7 +213,7 @@ Weaknesses
   port reach 0.93 receive events per cycle, so a master that reads one
   receive counter engine back to back (one read in 8 cycles in ``csr_unit``)
   for more than about 150 cycles of such traffic overflows its event FIFO
-  and loses counts (``system_counter_flood``, under Failing tests).
+  and loses counts. This is reasoned from the rates and is not run.
 - While a stream identification or MAC table command waits, the management
   slot takes one header slot in 16, so the header slots carry at most 15/32
   headers per cycle, and it adds up to 2 cycles to the header slot wait of a
