@@ -788,8 +788,9 @@ Test plan
        model) and must end, with its FCS, preamble and gap, at or before the
        first close of its class after its first valid cycle. The test counts
        the frames judged against the express copies of the port, asks for
-       ``LATE_FRAMES`` at 0 and reports how far the waiting bytes of the
-       start control fall below the bytes still to go out on the line
+       ``LATE_FRAMES`` at 0 and reports how far the unaccepted bytes of the
+       frame on the MAC fall below the bytes still to go out on the line,
+       which is what the MAC holds
      - Guard band on the line behind the bytes the MAC holds
    * - ``top_sched_pmac_start``
      - Class 1 frames behind a 60-byte frame held on a stopped MAC, on a
@@ -1265,8 +1266,9 @@ Tests
        cycles. The even phases carry 64-byte frames unicast between ports of
        equal speed, 6 % of them with a bad FCS and 15 % of all frames runts
        of 1 to 63 bytes. The odd phases carry 1-byte runts, 0.93 receive
-       events per cycle. Meanwhile the low word of ``RX_RUNTS`` of port 8 is
-       read back to back
+       events per cycle at line rate (about 0.90 counted over the phases,
+       whose edges the frames queued in the MAC models straddle). Meanwhile
+       the low word of ``RX_RUNTS`` of port 8 is read back to back
      - Every read within 16 cycles and never backwards or above the model,
        at least 0.875 receive events per cycle in the runt phases (more than
        a reader that takes one cycle in 8 leaves), every counter of every
