@@ -32,6 +32,7 @@ module wts_merge_model #(
   localparam real BUCKET_DEPTH = 8.0;
   // FCS, preamble and gap of every frame, 24 bytes
   localparam real FRAME_OVERHEAD_WORDS = 3.0;
+  localparam int MIN_FRAME_BYTES = 64;
 
   // Handshake of each stream as sampled at the clock edge
   logic valid[2];
@@ -52,6 +53,8 @@ module wts_merge_model #(
 
   real tokens;
   real words;
+  real wire_free;
+  wts_frame wire_due[$];
   longint now;
   int stall_left;
   int run;
@@ -61,6 +64,22 @@ module wts_merge_model #(
     if (((value + 8'h01) & value) != 8'h00) return 0;
     if (!is_last && value != 8'hFF) return 0;
     return 1;
+  endfunction
+
+  // Line of the express MAC in ns: a frame starts when the MAC accepts its first word or when the
+  // express frame before it ends, whichever is later, and takes its bytes with FCS, preamble and
+  // gap at the line rate. Frames are timed at the falling edge after their last word, when the
+  // time log holds the cycle of their first word.
+  function automatic void time_wire(input wts_frame ended);
+    int bytes = ((ended.data.size() + FCS_BYTES < MIN_FRAME_BYTES) ? MIN_FRAME_BYTES :
+                 ended.data.size() + FCS_BYTES) + WIRE_OVERHEAD;
+    real start;
+    ended.wire_end = -1.0;
+    if (!time_log.time_at.exists(ended.first_cycle)) return;
+    start = real'(time_log.nanoseconds(ended.first_cycle));
+    if (wire_free > start) start = wire_free;
+    ended.wire_end = start + real'(bytes) * 8000.0 / real'(port_mbps[PORT]);
+    wire_free = ended.wire_end;
   endfunction
 
   // The strobe belongs to the frame whose first word was taken last
@@ -118,6 +137,7 @@ module wts_merge_model #(
                "%s: frame of %0d bytes ends with the error marker", name, frame[s].data.size()));
         frame[s].err = user[s];
         frame[s].last_cycle = now;
+        if (s == EXPRESS) wire_due.push_back(frame[s]);
         tx_collected[stream].push_back(frame[s]);
         tx_open[stream] = 0;
         frame[s] = null;
@@ -135,6 +155,7 @@ module wts_merge_model #(
     verify_status = '0;
     tokens = 0.0;
     words = 0.0;
+    wire_free = 0.0;
     stall_left = 0;
     run = 0;
     tx_longest_run[PORT] = 0;
@@ -200,6 +221,7 @@ module wts_merge_model #(
 
       // Drive the next cycle
       @(negedge clk);
+      while (wire_due.size() != 0) time_wire(wire_due.pop_front());
       now = cycle;
       verify_status = tx_verify_status[PORT];
       tokens += (real'(port_mbps[PORT]) / 1000.0) / CORE_GBPS;
