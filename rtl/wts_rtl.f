@@ -64,6 +64,8 @@ rtl/tas/wts_tas_sel.v
 rtl/pre/wts_pre.v
 rtl/tx/wts_tx.v
 rtl/tx/wts_tx_edit.v
+rtl/tx/wts_tx_bank.v
+rtl/tx/wts_tx_store.v
 rtl/tx/wts_tx_stream.v
 rtl/tx/wts_tx_ts.v
 rtl/csr/wts_csr.v

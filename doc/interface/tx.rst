@@ -4,7 +4,9 @@ Egress unit (wts_tx)
 The egress unit takes the read beats of the buffer manager, edits the
 header of each copy in one shared pipeline, and sends the result on the
 express or preemptable MAC stream of the egress port. Each of the 24 streams
-has its own output FIFO of 12 beats and a 256-to-64-bit gearbox. The beats of
+has its own output queue of 12 beats and a 256-to-64-bit gearbox. The queued
+beats are kept in a beat store shared by all streams, and each stream holds
+its two oldest beats in its own stage. The beats of
 different streams can arrive interleaved in any order, so every stream keeps
 its own edit state between beats. One beat can go to several streams at once,
 the copies of a multicast frame that the buffer manager reads once for all of
@@ -28,11 +30,12 @@ these properties of the beats of one stream:
   took every earlier beat of the frame in a read shared with the others or
   in reads of its own.
 
-The edit pipeline edits such a beat once. The edits that depend on the port,
-the TPID of the output tag and the one-step correction with
-``PORT_TX_LATENCY`` and ``PORT_CTRL.ONE_STEP``, are applied per stream as the
-entries and the timestamp records are written into each stream's FIFO, so
-every copy leaves exactly as if its beats had come alone.
+The edit pipeline edits such a beat once and stores each output beat once
+for all the streams that take it. The edits that depend on the port, the
+TPID of the output tag and the one-step correction with ``PORT_TX_LATENCY``
+and ``PORT_CTRL.ONE_STEP``, are applied per stream in the gearbox and as the
+timestamp records are written, so every copy leaves exactly as if its beats
+had come alone.
 
 A beat of a stream that has no open frame (its first beat was never seen)
 is discarded. A beat of a port whose ``csr_port_rst_req`` or ``csr_port_rst``
@@ -40,13 +43,13 @@ is high is discarded too, and so is the rest of the frame it belongs to.
 
 ``tx_credit[s]`` pulses once for every beat of stream ``s``, that is, for
 every beat whose ``bm_rd_mask`` names ``s``. The credit of a
-beat is returned when the gearbox has taken the last word of the FIFO entry
+beat is returned when the gearbox has taken the last word of the queue entry
 that holds the beat's last byte, or when that entry or the beat itself is
 discarded, so the unit never holds more than
 ``WTS_TX_CREDITS`` (8) beats of a stream. Credits freed in the same cycle are
 queued and pulse one per cycle. An edit adds at most 10 bytes to a frame of at
-least 60 bytes, so 8 read beats never fill more than 12 FIFO entries and the
-FIFO cannot overflow.
+least 60 bytes, so 8 read beats never fill more than 12 queue entries and the
+queue cannot overflow.
 
 Frame edits
 ^^^^^^^^^^^
@@ -135,19 +138,24 @@ Transmission
 ^^^^^^^^^^^^
 
 A frame starts on the MAC interface when its first output beat is at the head
-of the FIFO, ``tas_start_ok`` of the stream is high (the start control of
+of the queue, its second output beat is staged (or the first is also its
+last), ``tas_start_ok`` of the stream is high (the start control of
 ``wts_tas``), and one of these holds:
 
-- its last output beat is in the FIFO;
-- the FIFO holds 4 output beats (128 bytes) of it;
-- the FIFO entries plus the read beats of the stream that have passed
-  ``bm_rd`` but have not yet reached the FIFO number at least 5.
+- its last output beat is in the queue;
+- the queue holds 4 output beats (128 bytes) of it;
+- the queue entries plus the read beats of the stream that have passed
+  ``bm_rd`` but have not yet reached the queue number at least 5.
 
 The cycle in which the unit loads the first word of a frame, one cycle before
 that word is valid, pulses ``tx_frame_start`` of the stream.
 
-A read beat counts as not yet in the FIFO until the entry that holds its last
-byte is written or its credit is returned. The third rule starts a frame up to
+A read beat counts as not yet in the queue until the entry that holds its last
+byte is written or its credit is returned. An output beat written while every
+older beat of the stream is staged and a stage slot is free is staged at
+once. Any other beat is staged by a read of the beat store, which each stream
+makes as soon as a stage slot frees, and which lands 1 cycle after the store
+grants it. The third rule starts a frame up to
 3 cycles before its fourth output beat is written. It asks for one beat more
 than the second rule, because an edit can leave the last byte of one beat
 waiting for the next beat, and every beat after the first entry then gives
@@ -166,15 +174,22 @@ With 4 beats banked at the start (or due within 3 cycles) and 8 credits,
 this is met when the buffer manager serves every stream that holds a credit
 and has a beat ready at least once every ``floor(98.3 / R)`` cycles with
 ``R`` in Gb/s (9 cycles at 10 Gb/s, 19 at 5 Gb/s, 39 at 2.5 Gb/s and 98 at
-1 Gb/s). A returned credit then reaches the FIFO as a beat at least 12 cycles
+1 Gb/s). A returned credit then reaches the queue as a beat at least 12 cycles
 before it is needed at 10 Gb/s. For a cut-through copy the same holds when the ingress port delivers
 at least at the egress rate, which the cut-through rule ensures.
+
+The beat store has two banks, each with one read per cycle, and grants the
+reads of running frames first, those with the fewest staged words ahead of
+the others. One read serves every stream that asks for the same beat. A
+running frame asks for its third beat when its first beat has
+been sent, so at one word per cycle the read has 4 cycles to be granted.
 
 If a word is still missing when the MAC could take it, the unit ends the frame
 with a one-byte word of value 0x00 with ``tlast`` and ``tuser`` set, and
 discards the rest of the frame as it arrives. This keeps the MAC contract but
-loses the frame, and it happens only when the buffer manager misses the
-requirement above.
+loses the frame. It happens when the buffer manager misses the requirement
+above, or when more running frames wait for a beat store read than the banks
+can grant in time, which the known issues list as a bound not yet proved.
 
 Held frames
 ^^^^^^^^^^^
@@ -182,7 +197,10 @@ Held frames
 The express prefetch of the buffer manager fetches the first beats of a
 port's next express frame before it may start, and the buffer manager opens
 the copies of a cut-through frame on idle streams before they are dequeued.
-The unit keeps such a frame in the stream's FIFO with two inputs per stream.
+The unit keeps such a frame in the stream's output queue with two inputs per
+stream. Because the stream is idle when the hold rises, the first two output
+beats of the held frame are staged at once, so a release needs no read of
+the beat store.
 
 .. list-table::
    :header-rows: 1
@@ -224,9 +242,9 @@ When ``csr_port_rst_req[p]`` rises, the unit acts on both streams of port
 - A frame in transmission keeps its current word until the MAC accepts it.
   If that word is not the last, the unit then sends the one-byte error word
   described above and holds it until it is accepted.
-- Frames not yet started are discarded, and the FIFO is emptied.
+- Frames not yet started are discarded, and the output queue is emptied.
 - Beats that arrive while ``csr_port_rst_req[p]`` or ``csr_port_rst[p]`` is
-  high are discarded. Their credits, and those of every discarded FIFO entry,
+  high are discarded. Their credits, and those of every discarded queue entry,
   are returned.
 
 ``tx_port_quiesced[p]`` is high while ``csr_port_rst_req[p]`` is high and
@@ -256,13 +274,13 @@ a per-port reset discards before its first word is valid gives one
 ``tx_stat`` event with ``discard`` set, length 0 and ``err`` clear. These are
 the copies whose first beat arrives while ``csr_port_rst_req`` or
 ``csr_port_rst`` is high, and the copies whose first beat is in the edit
-pipeline or the FIFO, with no word of it sent, when the reset empties the
-FIFO. A stream reports its sent frames before its discards, and it counts up
+pipeline or the output queue, with no word of it sent, when the reset empties
+the queue. A stream reports its sent frames before its discards, and it counts up
 to 31 pending discards.
 
 ``tx_stream_busy[s]`` is high while stream ``s`` has a beat in the edit
-pipeline, an open frame in the edit state, an entry in its FIFO or a word on
-the MAC interface.
+pipeline, an open frame in the edit state, an entry in its output queue or a
+word on the MAC interface.
 
 Latency
 ^^^^^^^
@@ -272,14 +290,16 @@ Latency
 
    * - Path
      - Cycles
-   * - Beat on ``bm_rd`` to FIFO entry written
+   * - Beat on ``bm_rd`` to queue entry written, and staged when the
+       stream is idle
      - 3
-   * - Beat on ``bm_rd`` that meets the start rule to first word valid
-     - 4, or 2 when it meets the rule of beats not yet in the FIFO
+   * - Beat on ``bm_rd`` that meets the start rule, with the second output
+       beat staged, to first word valid
+     - 4, or 2 when it meets the rule of beats not yet in the queue
    * - First cycle with ``bm_pf_hold`` low, for a held frame that meets the
        start rule, to first word valid
      - 1
-   * - Last word of a FIFO entry taken to its credit pulse
+   * - Last word of a queue entry taken to its credit pulse
      - 1, later while earlier credits are queued
    * - Beat on ``bm_rd`` that completes a one-step record to first word
        valid, at the earliest

@@ -27,7 +27,13 @@ module wts_tx_stream_chk (
     input logic [4:0] discard_count,
     input logic read_beat,
     input logic [3:0] beats_inflight,
-    input logic [3:0] beats_landed
+    input logic [3:0] beats_landed,
+    input logic [1:0] fetch_count,
+    input logic [1:0] stage_valid,
+    input logic head_ready,
+    input logic fetch_req,
+    input logic fetch_grant,
+    input logic land_pending
 );
 
   `include "wts_defs.vh"
@@ -49,6 +55,30 @@ module wts_tx_stream_chk (
   a_last_count :
   assert property (fifo_last_count <= fifo_count)
   else $error("wts_tx_stream: %0d frame ends counted in %0d entries", fifo_last_count, fifo_count);
+
+  // Staged entries
+  a_stage_level :
+  assert property (fetch_count <= WTS_TX_STAGE_DEPTH && fetch_count <= fifo_count)
+  else $error("wts_tx_stream: %0d entries staged of %0d", fetch_count, fifo_count);
+
+  a_stage_valid :
+  assert property ($countones(stage_valid) + int'(land_pending) == int'(fetch_count))
+  else $error("wts_tx_stream: stage slots %b and a landing %b for %0d staged entries",
+              stage_valid, land_pending, fetch_count);
+
+  a_pop_staged :
+  assert property (fifo_pop |-> head_ready || (fetch_grant && fetch_count == 2'd0))
+  else $error("wts_tx_stream: entry left the queue neither staged nor dropped at the store");
+
+  c_drop_unfetched :
+  cover property (fifo_pop && fetch_grant && fetch_count == 2'd0);
+
+  c_land_at_head :
+  cover property (land_pending && head_ready && fetch_count == 2'd1);
+
+  a_grant_request :
+  assert property (fetch_grant |-> fetch_req)
+  else $error("wts_tx_stream: beat store read without a request");
 
   // Statistics queue and credits
   a_stat_room :
@@ -114,5 +144,11 @@ bind wts_tx_stream wts_tx_stream_chk u_wts_tx_stream_chk (
     .discard_count(discard_count),
     .read_beat(read_beat),
     .beats_inflight(beats_inflight),
-    .beats_landed(beats_landed)
+    .beats_landed(beats_landed),
+    .fetch_count(fetch_count),
+    .stage_valid(stage_valid),
+    .head_ready(head_ready),
+    .fetch_req(fetch_req),
+    .fetch_grant(fetch_grant),
+    .land_pending(land_pending)
 );

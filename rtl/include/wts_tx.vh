@@ -17,7 +17,8 @@ localparam [5:0] WTS_TX_DELTA_TAG_REMOVE = 6'd60;
 localparam [5:0] WTS_TX_DELTA_RTAG_ADD = 6'd6;
 localparam [5:0] WTS_TX_DELTA_RTAG_REMOVE = 6'd58;
 
-// Output FIFO entry: one beat of the edited frame
+// Output entry: one beat of the edited frame, with the flag of a first entry
+// whose tag gets the port's TPID in the gearbox
 localparam integer WTS_TXQ_DATA_LSB = 0;
 localparam integer WTS_TXQ_BYTES_LSB = 256;
 localparam integer WTS_TXQ_FIRST_LSB = 262;
@@ -26,10 +27,20 @@ localparam integer WTS_TXQ_ERR_LSB = 264;
 localparam integer WTS_TXQ_CREDITS_LSB = 265;
 localparam integer WTS_TXQ_CREDITS_W = 2;
 localparam integer WTS_TXQ_EVENT_LSB = 267;
-localparam integer WTS_TXQ_W = 268;
+localparam integer WTS_TXQ_TAG_LSB = 268;
+localparam integer WTS_TXQ_W = 269;
 
-// Output FIFO sizing and the start rule, in output beats
+// Output queue sizing and the start rule, in output beats. The beat store
+// holds 12 entries per stream, and a stream stages its next 2 in flops.
 localparam integer WTS_TX_FIFO_DEPTH = 12;
+localparam integer WTS_TX_STAGE_DEPTH = 2;
+localparam integer WTS_TX_STAGE_COUNT_W = 2;
+// Beat store address, wide enough for the full build
+localparam integer WTS_TX_ENTRY_W = 9;
+// Read urgency of a stream: 3 sending with at most 2 staged words left, 2
+// sending with more, 1 a frame waiting for its second entry, 0 otherwise
+localparam integer WTS_TX_URGENCY_W = 2;
+localparam integer WTS_TX_URGENCY_LEVELS = 4;
 localparam integer WTS_TX_FIFO_PTR_W = 4;
 localparam integer WTS_TX_FIFO_COUNT_W = 4;
 localparam integer WTS_TX_START_BEATS = 4;

@@ -127,7 +127,6 @@ module wts_tx (
   wire [NUM_STREAMS-1:0] edit_push_mask;
   wire [WTS_TXQ_W-1:0] edit_entry0;
   wire [WTS_TXQ_W-1:0] edit_entry1;
-  wire edit_tag0;
   wire [CREDIT_W*NUM_STREAMS-1:0] edit_credit;
   wire [NUM_STREAMS-1:0] edit_busy;
   wire [NUM_STREAMS-1:0] edit_discard;
@@ -157,7 +156,6 @@ module wts_tx (
       .edit_push_mask(edit_push_mask),
       .edit_entry0(edit_entry0),
       .edit_entry1(edit_entry1),
-      .edit_tag0(edit_tag0),
       .edit_credit(edit_credit),
       .edit_busy(edit_busy),
       .edit_discard(edit_discard),
@@ -204,7 +202,44 @@ module wts_tx (
   // held frame or what a discard left of one
   reg [NUM_STREAMS-1:0] edit_cancel_q;
 
-  // Per-stream FIFOs and gearboxes
+  // Shared beat store
+  wire store_push0_bank;
+  wire [WTS_TX_ENTRY_W-1:0] store_alloc_addr0;
+  wire [WTS_TX_ENTRY_W-1:0] store_alloc_addr1;
+  wire [NUM_STREAMS-1:0] store_claim0;
+  wire [NUM_STREAMS-1:0] store_claim1;
+  wire [NUM_STREAMS-1:0] store_fetch_req;
+  wire [NUM_STREAMS*WTS_TX_URGENCY_W-1:0] store_fetch_urgency;
+  wire [NUM_STREAMS-1:0] store_fetch_bank;
+  wire [NUM_STREAMS*WTS_TX_ENTRY_W-1:0] store_fetch_addr;
+  wire [NUM_STREAMS-1:0] store_fetch_grant;
+  wire [WTS_TXQ_W-1:0] store_read_entry0;
+  wire [WTS_TXQ_W-1:0] store_read_entry1;
+
+  wts_tx_store #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push0(edit_push0),
+      .push1(edit_push1),
+      .push_entry0(edit_entry0),
+      .push_entry1(edit_entry1),
+      .claim0(store_claim0),
+      .claim1(store_claim1),
+      .push0_bank(store_push0_bank),
+      .alloc_addr0(store_alloc_addr0),
+      .alloc_addr1(store_alloc_addr1),
+      .fetch_req(store_fetch_req),
+      .fetch_urgency(store_fetch_urgency),
+      .fetch_bank(store_fetch_bank),
+      .fetch_addr(store_fetch_addr),
+      .fetch_grant(store_fetch_grant),
+      .read_entry0(store_read_entry0),
+      .read_entry1(store_read_entry1)
+  );
+
+  // Per-stream queues and gearboxes
   wire [NUM_STREAMS-1:0] stream_tvalid;
   wire [NUM_STREAMS-1:0] stream_tready;
   wire [NUM_STREAMS*WTS_WORD_DATA_W-1:0] stream_tdata;
@@ -226,16 +261,7 @@ module wts_tx (
     for (g = 0; g < NUM_STREAMS; g = g + 1) begin : g_stream
       wire stream_hit = edit_push_mask[g];
 
-      // Write the port's TPID over the tag of a first entry
       wire [15:0] tpid = csr_port_stag[g/2] ? WTS_TX_TPID_STAG : WTS_TX_TPID_CTAG;
-      reg [WTS_TXQ_W-1:0] entry0;
-
-      always @(*) begin
-        entry0 = edit_entry0;
-        if (edit_tag0) begin
-          entry0[WTS_TXQ_DATA_LSB+8*WTS_TX_TAG_OFFSET+:16] = {tpid[7:0], tpid[15:8]};
-        end
-      end
 
       // Timestamp record with the port's one-step setting and constant
       wire one_step = csr_port_one_step[g/2];
@@ -263,8 +289,21 @@ module wts_tx (
           .discard(stream_discard[g]),
           .push0(edit_push0 && stream_hit),
           .push1(edit_push1 && stream_hit),
-          .push_entry0(entry0),
+          .push_entry0(edit_entry0),
           .push_entry1(edit_entry1),
+          .tpid(tpid),
+          .push0_bank(store_push0_bank),
+          .alloc_addr0(store_alloc_addr0),
+          .alloc_addr1(store_alloc_addr1),
+          .claim0(store_claim0[g]),
+          .claim1(store_claim1[g]),
+          .fetch_req(store_fetch_req[g]),
+          .fetch_urgency(store_fetch_urgency[WTS_TX_URGENCY_W*g+:WTS_TX_URGENCY_W]),
+          .fetch_bank(store_fetch_bank[g]),
+          .fetch_addr(store_fetch_addr[WTS_TX_ENTRY_W*g+:WTS_TX_ENTRY_W]),
+          .fetch_grant(store_fetch_grant[g]),
+          .read_entry0(store_read_entry0),
+          .read_entry1(store_read_entry1),
           .credit_direct(edit_credit[CREDIT_W*g+:CREDIT_W]),
           .discard_first(edit_discard[g] || edit_cancel_q[g]),
           .ts_push(edit_ts_push[g]),

@@ -15,7 +15,6 @@ module wts_tx_edit (
     edit_push_mask,
     edit_entry0,
     edit_entry1,
-    edit_tag0,
     edit_credit,
     edit_busy,
     edit_discard,
@@ -56,7 +55,6 @@ module wts_tx_edit (
   output wire [NUM_STREAMS-1:0] edit_push_mask;
   output wire [WTS_TXQ_W-1:0] edit_entry0;
   output wire [WTS_TXQ_W-1:0] edit_entry1;
-  output wire edit_tag0;
   output wire [CREDIT_W*NUM_STREAMS-1:0] edit_credit;
   output wire [NUM_STREAMS-1:0] edit_busy;
   output wire [NUM_STREAMS-1:0] edit_discard;
@@ -673,16 +671,17 @@ module wts_tx_edit (
   assign edit_field_mask = field_mask_s2;
   assign edit_field_en = keep_mask_s2 & field_s2;
 
-  // Write one or two entries into the FIFO of every stream that keeps the
-  // beat. A first entry with a tag has its TPID at bytes 12 and 13.
+  // Write one or two entries for every stream that keeps the beat. A first
+  // entry with a tag is flagged, so the gearbox writes the port's TPID over
+  // its bytes 12 and 13.
   wire [WTS_TXQ_W-1:0] entry0_s2 = main_en_s2 ? main_entry_s2 : extra_entry_s2;
+  wire tag0_s2 = tag_out_s2 && entry0_s2[WTS_TXQ_FIRST_LSB];
 
   assign edit_push0 = main_en_s2 || extra_en_s2;
   assign edit_push1 = main_en_s2 && extra_en_s2;
   assign edit_push_mask = keep_mask_s2;
-  assign edit_entry0 = entry0_s2;
+  assign edit_entry0 = {tag0_s2, entry0_s2[WTS_TXQ_TAG_LSB-1:0]};
   assign edit_entry1 = extra_entry_s2;
-  assign edit_tag0 = tag_out_s2 && entry0_s2[WTS_TXQ_FIRST_LSB];
   assign edit_credit = credit_s2;
   assign edit_discard = discard_s2;
   assign edit_cancel = cancel_s1;

@@ -12,6 +12,19 @@ module wts_tx_stream (
     push1,
     push_entry0,
     push_entry1,
+    tpid,
+    push0_bank,
+    alloc_addr0,
+    alloc_addr1,
+    claim0,
+    claim1,
+    fetch_req,
+    fetch_urgency,
+    fetch_bank,
+    fetch_addr,
+    fetch_grant,
+    read_entry0,
+    read_entry1,
     credit_direct,
     discard_first,
     ts_push,
@@ -60,6 +73,19 @@ module wts_tx_stream (
   input wire push1;
   input wire [WTS_TXQ_W-1:0] push_entry0;
   input wire [WTS_TXQ_W-1:0] push_entry1;
+  input wire [15:0] tpid;
+  input wire push0_bank;
+  input wire [WTS_TX_ENTRY_W-1:0] alloc_addr0;
+  input wire [WTS_TX_ENTRY_W-1:0] alloc_addr1;
+  output wire claim0;
+  output wire claim1;
+  output wire fetch_req;
+  output reg [WTS_TX_URGENCY_W-1:0] fetch_urgency;
+  output wire fetch_bank;
+  output wire [WTS_TX_ENTRY_W-1:0] fetch_addr;
+  input wire fetch_grant;
+  input wire [WTS_TXQ_W-1:0] read_entry0;
+  input wire [WTS_TXQ_W-1:0] read_entry1;
   input wire [1:0] credit_direct;
   input wire discard_first;
   input wire ts_push;
@@ -97,49 +123,137 @@ module wts_tx_stream (
     end
   endfunction
 
-  // Output FIFO
-  reg [WTS_TXQ_W-1:0] fifo_mem[0:WTS_TX_FIFO_DEPTH-1];
+  // Output queue. Every entry has a slot, and the oldest entries have their
+  // beats staged in flops, either written straight from the edit pipeline or
+  // fetched from the beat store. Stage slot i holds the entries at queue
+  // positions of parity i.
   reg [WTS_TX_FIFO_PTR_W-1:0] fifo_wr_ptr;
   reg [WTS_TX_FIFO_PTR_W-1:0] fifo_rd_ptr;
+  reg [WTS_TX_FIFO_PTR_W-1:0] fetch_ptr;
   reg [WTS_TX_FIFO_COUNT_W-1:0] fifo_count;
   reg [WTS_TX_FIFO_COUNT_W-1:0] fifo_last_count;
+  reg [WTS_TX_STAGE_COUNT_W-1:0] fetch_count;
   wire [WTS_TX_FIFO_PTR_W-1:0] fifo_wr_next = next_slot(fifo_wr_ptr);
   wire [WTS_TX_FIFO_PTR_W-1:0] fifo_wr_second = next_slot(fifo_wr_next);
   wire [WTS_TX_FIFO_PTR_W-1:0] fifo_rd_next = next_slot(fifo_rd_ptr);
   reg fifo_pop;
 
-  // Head entry fields
-  wire [WTS_TXQ_W-1:0] head = fifo_mem[fifo_rd_ptr];
+  // Store bank and address of each slot, and the fields that let an entry
+  // be dropped without reading it
+  reg [WTS_TX_ENTRY_W-1:0] slot_addr[0:WTS_TX_FIFO_DEPTH-1];
+  reg [WTS_TX_FIFO_DEPTH-1:0] slot_bank;
+  reg [WTS_TX_FIFO_DEPTH-1:0] slot_first;
+  reg [WTS_TX_FIFO_DEPTH-1:0] slot_last;
+  reg [WTS_TXQ_CREDITS_W-1:0] slot_credits[0:WTS_TX_FIFO_DEPTH-1];
+
+  reg [WTS_TXQ_W-1:0] stage_entry[0:WTS_TX_STAGE_DEPTH-1];
+  reg [WTS_TX_STAGE_DEPTH-1:0] stage_valid;
+  reg land_pending;
+  reg land_slot;
+  reg land_bank;
+  wire [WTS_TXQ_W-1:0] land_entry = land_bank ? read_entry1 : read_entry0;
+
+  // Head entry fields, valid once the head is staged or lands from the store
+  wire land_head = land_pending && (land_slot == fifo_rd_ptr[0]);
+  wire [WTS_TXQ_W-1:0] head = land_head ? land_entry : stage_entry[fifo_rd_ptr[0]];
   wire head_valid = (fifo_count != {WTS_TX_FIFO_COUNT_W{1'b0}});
+  wire head_ready = stage_valid[fifo_rd_ptr[0]] || land_head;
   wire [WTS_BEAT_DATA_W-1:0] head_data = head[WTS_TXQ_DATA_LSB+:WTS_BEAT_DATA_W];
   wire [WTS_BEAT_BYTES_W-1:0] head_bytes = head[WTS_TXQ_BYTES_LSB+:WTS_BEAT_BYTES_W];
-  wire head_first = head[WTS_TXQ_FIRST_LSB];
-  wire head_last = head[WTS_TXQ_LAST_LSB];
   wire head_err = head[WTS_TXQ_ERR_LSB];
   wire head_event = head[WTS_TXQ_EVENT_LSB];
-  wire [WTS_TXQ_CREDITS_W-1:0] head_credits = head[WTS_TXQ_CREDITS_LSB+:WTS_TXQ_CREDITS_W];
+  wire head_tag = head[WTS_TXQ_TAG_LSB];
+
+  // Head fields of an entry that is staged or not yet fetched
+  wire head_unfetched = head_valid && (fetch_count == {WTS_TX_STAGE_COUNT_W{1'b0}});
+  wire head_known = head_ready || head_unfetched;
+  wire head_first = head_ready ? head[WTS_TXQ_FIRST_LSB] : slot_first[fifo_rd_ptr];
+  wire head_last = head_ready ? head[WTS_TXQ_LAST_LSB] : slot_last[fifo_rd_ptr];
+  wire [WTS_TXQ_CREDITS_W-1:0] head_credits =
+      head_ready ? head[WTS_TXQ_CREDITS_LSB+:WTS_TXQ_CREDITS_W] : slot_credits[fifo_rd_ptr];
+  reg drop_want;
+  wire drop_unfetched = drop_want && head_unfetched;
+
+  // Stage pushed entries directly while every older entry is staged or
+  // fetched and a stage slot is free, and store the others
+  wire fetch_done = (fifo_count == {{(WTS_TX_FIFO_COUNT_W - WTS_TX_STAGE_COUNT_W) {1'b0}}, fetch_count});
+  wire direct0 = push0 && fetch_done && (fetch_count != WTS_TX_STAGE_DEPTH[WTS_TX_STAGE_COUNT_W-1:0]);
+  wire direct1 = push1 && direct0 && (fetch_count == {WTS_TX_STAGE_COUNT_W{1'b0}});
+  wire store0 = push0 && !direct0;
+  wire store1 = push1 && !direct1;
+
+  assign claim0 = store0;
+  assign claim1 = store1;
 
   always @(posedge clk) begin
-    if (push0) begin
-      fifo_mem[fifo_wr_ptr] <= push_entry0;
+    if (store0) begin
+      slot_addr[fifo_wr_ptr] <= alloc_addr0;
+      slot_bank[fifo_wr_ptr] <= push0_bank;
+      slot_first[fifo_wr_ptr] <= push_entry0[WTS_TXQ_FIRST_LSB];
+      slot_last[fifo_wr_ptr] <= push_entry0[WTS_TXQ_LAST_LSB];
+      slot_credits[fifo_wr_ptr] <= push_entry0[WTS_TXQ_CREDITS_LSB+:WTS_TXQ_CREDITS_W];
     end
-    if (push1) begin
-      fifo_mem[fifo_wr_next] <= push_entry1;
+    if (store1) begin
+      slot_addr[fifo_wr_next] <= alloc_addr1;
+      slot_bank[fifo_wr_next] <= !push0_bank;
+      slot_first[fifo_wr_next] <= push_entry1[WTS_TXQ_FIRST_LSB];
+      slot_last[fifo_wr_next] <= push_entry1[WTS_TXQ_LAST_LSB];
+      slot_credits[fifo_wr_next] <= push_entry1[WTS_TXQ_CREDITS_LSB+:WTS_TXQ_CREDITS_W];
     end
   end
 
-  // Track the level and the number of buffered frame ends
+  // Fetch the oldest entry that is not staged
+  wire stage_room = (fetch_count != WTS_TX_STAGE_DEPTH[WTS_TX_STAGE_COUNT_W-1:0]);
+
+  assign fetch_req  = !fetch_done && stage_room;
+  assign fetch_bank = slot_bank[fetch_ptr];
+  assign fetch_addr = slot_addr[fetch_ptr];
+
+  // Fill the stage slots
+  always @(posedge clk) begin
+    if (direct0) begin
+      stage_entry[fifo_wr_ptr[0]] <= push_entry0;
+    end
+    if (direct1) begin
+      stage_entry[fifo_wr_next[0]] <= push_entry1;
+    end
+    if (land_pending) begin
+      stage_entry[land_slot] <= land_entry;
+    end
+  end
+
+  reg [WTS_TX_STAGE_DEPTH-1:0] stage_set;
+  reg [WTS_TX_STAGE_DEPTH-1:0] stage_clear;
+  integer t;
+
+  always @(*) begin
+    for (t = 0; t < WTS_TX_STAGE_DEPTH; t = t + 1) begin
+      stage_set[t] = (direct0 && (fifo_wr_ptr[0] == t[0])) ||
+          (direct1 && (fifo_wr_next[0] == t[0])) || (land_pending && (land_slot == t[0]));
+      stage_clear[t] = fifo_pop && (fifo_rd_ptr[0] == t[0]);
+    end
+  end
+
+  // Track the level and the number of queued frame ends
   wire [WTS_TX_FIFO_COUNT_W-1:0] push_count = {3'd0, push0} + {3'd0, push1};
   wire [WTS_TX_FIFO_COUNT_W-1:0] push_last_count =
       {3'd0, push0 && push_entry0[WTS_TXQ_LAST_LSB]} +
       {3'd0, push1 && push_entry1[WTS_TXQ_LAST_LSB]};
+  wire [WTS_TX_STAGE_COUNT_W-1:0] fetch_add =
+      {1'b0, direct0} + {1'b0, direct1} + {1'b0, fetch_grant};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fifo_wr_ptr <= {WTS_TX_FIFO_PTR_W{1'b0}};
       fifo_rd_ptr <= {WTS_TX_FIFO_PTR_W{1'b0}};
+      fetch_ptr <= {WTS_TX_FIFO_PTR_W{1'b0}};
       fifo_count <= {WTS_TX_FIFO_COUNT_W{1'b0}};
       fifo_last_count <= {WTS_TX_FIFO_COUNT_W{1'b0}};
+      fetch_count <= {WTS_TX_STAGE_COUNT_W{1'b0}};
+      stage_valid <= {WTS_TX_STAGE_DEPTH{1'b0}};
+      land_pending <= 1'b0;
+      land_slot <= 1'b0;
+      land_bank <= 1'b0;
     end else begin
       if (push1) begin
         fifo_wr_ptr <= fifo_wr_second;
@@ -149,8 +263,22 @@ module wts_tx_stream (
       if (fifo_pop) begin
         fifo_rd_ptr <= fifo_rd_next;
       end
+      if (direct1) begin
+        fetch_ptr <= fifo_wr_second;
+      end else if (direct0) begin
+        fetch_ptr <= fifo_wr_next;
+      end else if (fetch_grant) begin
+        fetch_ptr <= next_slot(fetch_ptr);
+      end
       fifo_count <= fifo_count + push_count - {3'd0, fifo_pop};
       fifo_last_count <= fifo_last_count + push_last_count - {3'd0, fifo_pop && head_last};
+      fetch_count <= fetch_count + fetch_add - {1'b0, fifo_pop};
+      stage_valid <= (stage_valid | stage_set) & ~stage_clear;
+      land_pending <= fetch_grant && !drop_unfetched;
+      if (fetch_grant) begin
+        land_slot <= fetch_ptr[0];
+        land_bank <= fetch_bank;
+      end
     end
   end
 
@@ -189,8 +317,11 @@ module wts_tx_stream (
   wire ts_ready;
   wire [WTS_TX_CREDIT_COUNT_W:0] start_level = {1'b0, fifo_count} + {1'b0, beats_inflight};
   wire start_deep = (fifo_count >= START_BEATS) || (start_level > {1'b0, START_BEATS});
-  wire start_ready = head_valid && head_first && !hold && start_ok && (!head_event || ts_ready) &&
-      ((fifo_last_count != {WTS_TX_FIFO_COUNT_W{1'b0}}) || start_deep);
+  // Start with the second entry staged or landing, so that the read port
+  // has the time of two entries to fetch the third
+  wire start_staged = head_last || (fetch_count == WTS_TX_STAGE_DEPTH[WTS_TX_STAGE_COUNT_W-1:0]);
+  wire start_ready = head_ready && head_first && start_staged && !hold && start_ok &&
+      (!head_event || ts_ready) && ((fifo_last_count != {WTS_TX_FIFO_COUNT_W{1'b0}}) || start_deep);
 
   // Output word register
   reg out_valid;
@@ -211,26 +342,40 @@ module wts_tx_stream (
   reg gear_load;
   reg gear_end;
 
+  // Rank the read request by the staged words a running frame has left,
+  // then a frame that waits for its second entry to start
+  always @(*) begin
+    fetch_urgency = 2'd0;
+    if (gear_state == WTS_TXG_SEND) begin
+      fetch_urgency = (!head_ready || word_index[1]) ? 2'd3 : 2'd2;
+    end else if (head_ready && head_first) begin
+      fetch_urgency = 2'd1;
+    end
+  end
+
   // Drop a held frame that was not released. Its later entries are not
   // first entries, so the idle gearbox drops them as they come.
-  wire discard_held = discard && hold && (gear_state == WTS_TXG_IDLE) && head_valid && head_first;
+  wire discard_held = discard && hold && (gear_state == WTS_TXG_IDLE) && head_ready && head_first;
 
+  // Drop an entry that was never fetched when the store grants its read,
+  // which releases it without landing a beat
   always @(*) begin
     fifo_pop = 1'b0;
+    drop_want = 1'b0;
     gear_load = 1'b0;
     gear_end = 1'b0;
     gear_state_next = gear_state;
     case (gear_state)
       WTS_TXG_IDLE: begin
-        if (port_reset || discard_held || (head_valid && !head_first)) begin
-          fifo_pop = head_valid;
+        if (port_reset || discard_held || (head_known && !head_first)) begin
+          drop_want = 1'b1;
         end else if (start_ready && out_free) begin
           gear_load = 1'b1;
         end
       end
       WTS_TXG_SEND: begin
         if (out_free) begin
-          if (port_reset || !head_valid) begin
+          if (port_reset || !head_ready) begin
             gear_end = 1'b1;
           end else begin
             gear_load = 1'b1;
@@ -240,16 +385,19 @@ module wts_tx_stream (
       WTS_TXG_DRAIN: begin
         if (port_reset) begin
           gear_state_next = WTS_TXG_IDLE;
-        end else if (head_valid) begin
-          fifo_pop = 1'b1;
-          if (head_last) begin
-            gear_state_next = WTS_TXG_IDLE;
-          end
+        end else begin
+          drop_want = 1'b1;
         end
       end
       default: gear_state_next = WTS_TXG_IDLE;
     endcase
 
+    if (drop_want) begin
+      fifo_pop = head_ready || (head_unfetched && fetch_grant);
+    end
+    if (drop_want && (gear_state == WTS_TXG_DRAIN)) begin
+      gear_state_next = (head_last && fifo_pop) ? WTS_TXG_IDLE : WTS_TXG_DRAIN;
+    end
     if (gear_load) begin
       fifo_pop = word_entry_end;
       gear_state_next = word_frame_end ? WTS_TXG_IDLE : WTS_TXG_SEND;
@@ -306,6 +454,9 @@ module wts_tx_stream (
 
   always @(*) begin
     word_patched = word_data;
+    if (head_tag && (word_index == 2'd1)) begin
+      word_patched[8*(WTS_TX_TAG_OFFSET-WTS_WORD_KEEP_W)+:16] = {tpid[7:0], tpid[15:8]};
+    end
     for (b = 0; b < WTS_WORD_KEEP_W; b = b + 1) begin
       patch_offset = {load_index, b[2:0]} - {2'b00, patch_pos};
       if (patch_en && (load_index >= 4'd2) && (patch_offset < 8'd8)) begin
@@ -397,7 +548,7 @@ module wts_tx_stream (
   // first entry at the head, and it is already counted as sent. A held frame
   // is not counted, because the buffer manager aborts it and flushes its copy
   // from the queue.
-  wire discard_head = (gear_state == WTS_TXG_IDLE) && port_reset && head_valid && head_first &&
+  wire discard_head = (gear_state == WTS_TXG_IDLE) && port_reset && fifo_pop && head_first &&
       !head_started && !hold;
   reg [WTS_TX_DISCARD_COUNT_W-1:0] discard_count;
   wire discard_pending = (discard_count != {WTS_TX_DISCARD_COUNT_W{1'b0}});

@@ -2,10 +2,10 @@
 
 TX_SRCS := rtl/common/wts_fifo.v rtl/common/wts_rr_arb.v \
   rtl/ptp/wts_ptp_time_add.v rtl/common/wts_ram_1r1w.v rtl/common/wts_fifo_ram.v \
-  rtl/tx/wts_tx_edit.v rtl/tx/wts_tx_stream.v rtl/tx/wts_tx_ts.v rtl/tx/wts_tx.v \
+  rtl/tx/wts_tx_edit.v rtl/tx/wts_tx_bank.v rtl/tx/wts_tx_store.v rtl/tx/wts_tx_stream.v rtl/tx/wts_tx_ts.v rtl/tx/wts_tx.v \
   dv/checkers/wts_fifo_chk.sv dv/checkers/wts_rr_arb_chk.sv \
   dv/checkers/wts_fifo_ram_chk.sv dv/checkers/wts_ram_1r1w_chk.sv \
-  dv/checkers/wts_tx_chk.sv dv/checkers/wts_tx_stream_chk.sv dv/checkers/wts_tx_edit_chk.sv \
+  dv/checkers/wts_tx_chk.sv dv/checkers/wts_tx_bank_chk.sv dv/checkers/wts_tx_stream_chk.sv dv/checkers/wts_tx_edit_chk.sv \
   dv/unit/tx/tb_wts_tx.sv
 
 # Interleaved streams, every edit, random MAC readiness
@@ -128,3 +128,22 @@ tx_port_reset_lagged_SRCS := $(TX_SRCS)
 tx_port_reset_lagged_BUILD := tx_unit
 tx_port_reset_lagged_FLAGS := dv/unit/tx/waivers.vlt
 tx_port_reset_lagged_ARGS := +seed=202 +reset_test +discard_test
+
+# Beat store alone: random writes for one to every stream, reads in random
+# order and urgency, entries freed after their last reader
+TX_STORE_SRCS := rtl/common/wts_rr_arb.v rtl/common/wts_ram_1r1w.v rtl/tx/wts_tx_bank.v rtl/tx/wts_tx_store.v \
+  dv/checkers/wts_rr_arb_chk.sv dv/checkers/wts_ram_1r1w_chk.sv dv/checkers/wts_tx_bank_chk.sv \
+  dv/unit/tx/tb_wts_tx_store.sv
+
+WTS_TESTS += tx_store
+tx_store_TOP := tb_wts_tx_store
+tx_store_SRCS := $(TX_STORE_SRCS)
+tx_store_FLAGS := dv/unit/tx/waivers.vlt
+tx_store_ARGS := +seed=1
+
+# The same at full size, 24 streams
+WTS_TESTS += tx_store_full
+tx_store_full_TOP := tb_wts_tx_store
+tx_store_full_SRCS := $(TX_STORE_SRCS)
+tx_store_full_FLAGS := dv/unit/tx/waivers.vlt -GNUM_PORTS=12
+tx_store_full_ARGS := +seed=2
