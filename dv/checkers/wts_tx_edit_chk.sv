@@ -10,8 +10,8 @@ module wts_tx_edit_chk #(
     input logic [NUM_STREAMS-1:0] mask_s1,
     input logic [NUM_STREAMS-1:0] keep_mask_s1,
     input logic [255:0] current_s1,
-    input logic [255:0] cur_carry_s1,
-    input logic [NUM_STREAMS*256-1:0] st_carry,
+    input logic [239:0] cur_carry_s1,
+    input logic [NUM_STREAMS*240-1:0] st_carry,
     input logic [NUM_STREAMS*5-1:0] st_shift,
     input logic [NUM_STREAMS*2-1:0] st_index,
     input logic [NUM_STREAMS-1:0] st_lagged,
@@ -27,7 +27,7 @@ module wts_tx_edit_chk #(
   default disable iff (!rst_n);
 
   // Model the carry of every stream as written
-  logic [255:0] carry_model[NUM_STREAMS];
+  logic [239:0] carry_model[NUM_STREAMS];
   logic [NUM_STREAMS-1:0] carry_written;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -40,7 +40,7 @@ module wts_tx_edit_chk #(
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (keep_mask_s1[s]) carry_model[s] <= current_s1;
+      if (keep_mask_s1[s]) carry_model[s] <= current_s1[255:16];
     end
   end
 
@@ -55,8 +55,8 @@ module wts_tx_edit_chk #(
     bad_stream = -1;
     if (!first_s1) begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (keep_mask_s1[s] && (carry_written[s] && st_carry[256*s+:256] != carry_model[s] ||
-                                st_carry[256*s+:256] != cur_carry_s1)) begin
+        if (keep_mask_s1[s] && (carry_written[s] && st_carry[240*s+:240] != carry_model[s] ||
+                                st_carry[240*s+:240] != cur_carry_s1)) begin
           same_ok = 1'b0;
           bad_stream = s;
         end

@@ -19,6 +19,7 @@ module wts_tx_stream_chk (
     input logic [2:0] tsq_count,
     input logic ts_capture,
     input logic ts_captured,
+    input logic capture_pop,
     input logic first_accept,
     input logic out_event,
     input logic tsq_valid,
@@ -115,6 +116,22 @@ module wts_tx_stream_chk (
   assert property (ts_capture |-> !ts_captured)
   else $error("wts_tx_stream: strobe captured over an unread capture");
 
+  // A capture is read from the time history before its entry is written again
+  int capture_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_age <= 0;
+    end else begin
+      capture_age <= (ts_captured && !capture_pop) ? capture_age + 1 : 0;
+    end
+  end
+
+  a_capture_age :
+  assert property (ts_captured |-> capture_age < WTS_TX_STAMP_HISTORY - 1)
+  else $error("wts_tx_stream: strobe capture waited %0d cycles for the two-step FIFO",
+              capture_age);
+
 endmodule
 
 bind wts_tx_stream wts_tx_stream_chk u_wts_tx_stream_chk (
@@ -136,6 +153,7 @@ bind wts_tx_stream wts_tx_stream_chk u_wts_tx_stream_chk (
     .tsq_count(tsq_count),
     .ts_capture(ts_capture),
     .ts_captured(ts_captured),
+    .capture_pop(capture_pop),
     .first_accept(first_accept),
     .out_event(out_event),
     .tsq_valid(tsq_valid),

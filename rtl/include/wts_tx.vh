@@ -98,12 +98,15 @@ localparam integer WTS_TX_PRIME_W = 3;
 localparam integer WTS_TX_FRAME_WORD_W = 4;
 
 // Strobe capture handed to the two-step FIFO: report fields, then the
-// distributed time, addend and sub-cycle offset of the strobe cycle
+// number of the strobe cycle in the time history and the sub-cycle offset
 localparam integer WTS_TXC_REPORT_LSB = 0;
-localparam integer WTS_TXC_TIME_LSB = 108;
-localparam integer WTS_TXC_ADDEND_LSB = 220;
-localparam integer WTS_TXC_OFFSET_LSB = 260;
-localparam integer WTS_TXC_W = 268;
+localparam integer WTS_TXC_CYCLE_LSB = 108;
+localparam integer WTS_TXC_OFFSET_LSB = 113;
+localparam integer WTS_TXC_W = 121;
+
+// History of the distributed time and addend, one entry per cycle
+localparam integer WTS_TX_STAMP_HISTORY = 32;
+localparam integer WTS_TX_STAMP_CYCLE_W = 5;
 
 // Two-step FIFO entry
 localparam integer WTS_TSF_REPORT_LSB = 0;

@@ -239,6 +239,17 @@ module wts_tx (
       .read_entry1(store_read_entry1)
   );
 
+  // Number the cycles for the time history of the strobe captures
+  reg [WTS_TX_STAMP_CYCLE_W-1:0] stamp_cycle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_cycle <= {WTS_TX_STAMP_CYCLE_W{1'b0}};
+    end else begin
+      stamp_cycle <= stamp_cycle + 1'b1;
+    end
+  end
+
   // Per-stream queues and gearboxes
   wire [NUM_STREAMS-1:0] stream_tvalid;
   wire [NUM_STREAMS-1:0] stream_tready;
@@ -312,8 +323,7 @@ module wts_tx (
           .field_mask(edit_field_en[g] ? edit_field_mask : {WTS_TX_CORR_BYTES{1'b0}}),
           .resid_ahead4_lo(resid_ahead4_lo),
           .resid_ahead3_hi(resid_ahead3_hi),
-          .ptp_time(ptp_time),
-          .ptp_addend(ptp_addend),
+          .stamp_cycle(stamp_cycle),
           .sof(stream_sof[g]),
           .sof_offset(stream_sof_offset[WTS_SUBCYCLE_W*g+:WTS_SUBCYCLE_W]),
           .capture_valid(capture_valid[g]),
@@ -456,6 +466,9 @@ module wts_tx (
       .capture_valid(capture_valid),
       .capture(capture),
       .capture_pop(capture_pop),
+      .stamp_cycle(stamp_cycle),
+      .ptp_time(ptp_time),
+      .ptp_addend(ptp_addend),
       .csr_reg_valid(csr_reg_valid),
       .csr_reg_write(csr_reg_write),
       .csr_reg_addr(csr_reg_addr),

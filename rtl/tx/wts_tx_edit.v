@@ -37,6 +37,9 @@ module wts_tx_edit (
   localparam integer NUM_STREAMS = 2 * NUM_PORTS;
   localparam integer CREDIT_W = 2;
   localparam [WTS_STREAM_W-1:0] STREAM_LIMIT = NUM_STREAMS[WTS_STREAM_W-1:0];
+  // The funnel takes at most the top 30 bytes of the previous beat
+  localparam integer CARRY_W = WTS_BEAT_DATA_W - 16;
+  localparam [15:0] CARRY_PAD = 16'h0000;
 
   input wire clk;
   input wire rst_n;
@@ -355,15 +358,15 @@ module wts_tx_edit (
   end
 
   // Place the first bytes where the funnel takes the carry from
-  reg [WTS_BEAT_DATA_W-1:0] first_carry_s1;
+  reg [CARRY_W-1:0] first_carry_s1;
 
   always @(*) begin
     case (shift_s1)
-      5'd2: first_carry_s1 = {data_s1[0+:16], 240'd0};
-      5'd4: first_carry_s1 = {data_s1[0+:32], 224'd0};
-      5'd6: first_carry_s1 = {data_s1[0+:48], 208'd0};
-      5'd10: first_carry_s1 = {data_s1[0+:80], 176'd0};
-      default: first_carry_s1 = {WTS_BEAT_DATA_W{1'b0}};
+      5'd2: first_carry_s1 = {data_s1[0+:16], 224'd0};
+      5'd4: first_carry_s1 = {data_s1[0+:32], 208'd0};
+      5'd6: first_carry_s1 = {data_s1[0+:48], 192'd0};
+      5'd10: first_carry_s1 = {data_s1[0+:80], 160'd0};
+      default: first_carry_s1 = {CARRY_W{1'b0}};
     endcase
   end
 
@@ -378,7 +381,7 @@ module wts_tx_edit (
   reg [NUM_STREAMS-1:0] st_event;
   reg [NUM_STREAMS-1:0] st_field;
   reg [WTS_TX_POS_W*NUM_STREAMS-1:0] st_pos;
-  reg [WTS_BEAT_DATA_W*NUM_STREAMS-1:0] st_carry;
+  reg [CARRY_W*NUM_STREAMS-1:0] st_carry;
 
   wire [NUM_STREAMS-1:0] stream_reset;
   genvar g;
@@ -416,7 +419,7 @@ module wts_tx_edit (
   reg [WTS_TX_INDEX_W-1:0] cur_index_s1;
   reg cur_event_s1;
   reg [WTS_TX_POS_W-1:0] cur_pos_s1;
-  reg [WTS_BEAT_DATA_W-1:0] cur_carry_s1;
+  reg [CARRY_W-1:0] cur_carry_s1;
 
   always @(*) begin
     cur_lagged_s1 = 1'b0;
@@ -425,7 +428,7 @@ module wts_tx_edit (
     cur_index_s1 = {WTS_TX_INDEX_W{1'b0}};
     cur_event_s1 = 1'b0;
     cur_pos_s1 = {WTS_TX_POS_W{1'b0}};
-    cur_carry_s1 = {WTS_BEAT_DATA_W{1'b0}};
+    cur_carry_s1 = {CARRY_W{1'b0}};
     for (s = 0; s < NUM_STREAMS; s = s + 1) begin
       if (keep_mask_s1[s]) begin
         cur_lagged_s1 = cur_lagged_s1 | st_lagged[s];
@@ -434,7 +437,7 @@ module wts_tx_edit (
         cur_index_s1 = cur_index_s1 | st_index[s*WTS_TX_INDEX_W+:WTS_TX_INDEX_W];
         cur_event_s1 = cur_event_s1 | st_event[s];
         cur_pos_s1 = cur_pos_s1 | st_pos[s*WTS_TX_POS_W+:WTS_TX_POS_W];
-        cur_carry_s1 = cur_carry_s1 | st_carry[WTS_BEAT_DATA_W*s+:WTS_BEAT_DATA_W];
+        cur_carry_s1 = cur_carry_s1 | st_carry[CARRY_W*s+:CARRY_W];
       end
     end
   end
@@ -519,7 +522,7 @@ module wts_tx_edit (
     for (g = 0; g < NUM_STREAMS; g = g + 1) begin : g_carry
       always @(posedge clk) begin
         if (keep_mask_s1[g]) begin
-          st_carry[WTS_BEAT_DATA_W*g+:WTS_BEAT_DATA_W] <= current_s1;
+          st_carry[CARRY_W*g+:CARRY_W] <= current_s1[WTS_BEAT_DATA_W-1-:CARRY_W];
         end
       end
     end
@@ -530,7 +533,7 @@ module wts_tx_edit (
   reg [NUM_STREAMS-1:0] keep_mask_s2;
   reg tag_out_s2;
   reg [WTS_BEAT_DATA_W-1:0] current_s2;
-  reg [WTS_BEAT_DATA_W-1:0] carry_s2;
+  reg [CARRY_W-1:0] carry_s2;
   reg [WTS_TX_SHIFT_W-1:0] shift_s2;
   reg lagged_s2;
   reg first_s2;
@@ -606,7 +609,7 @@ module wts_tx_edit (
       {1'b0, !(first_s2 && !lagged_s2)} + {1'b0, main_last_s2};
 
   // Shift the beats into output order
-  wire [WTS_BEAT_DATA_W-1:0] main_data_s2 = funnel(current_s2, carry_s2, shift_s2);
+  wire [WTS_BEAT_DATA_W-1:0] main_data_s2 = funnel(current_s2, {carry_s2, CARRY_PAD}, shift_s2);
   wire [WTS_BEAT_DATA_W-1:0] extra_data_s2 = spill(current_s2, shift_s2);
 
   reg [WTS_TXQ_W-1:0] main_entry_s2;

@@ -33,8 +33,7 @@ module wts_tx_stream (
     field_mask,
     resid_ahead4_lo,
     resid_ahead3_hi,
-    ptp_time,
-    ptp_addend,
+    stamp_cycle,
     sof,
     sof_offset,
     capture_valid,
@@ -94,8 +93,7 @@ module wts_tx_stream (
   input wire [WTS_TX_CORR_BYTES-1:0] field_mask;
   input wire [31:0] resid_ahead4_lo;
   input wire [31:0] resid_ahead3_hi;
-  input wire [WTS_TIME_W-1:0] ptp_time;
-  input wire [WTS_ADDEND_W-1:0] ptp_addend;
+  input wire [WTS_TX_STAMP_CYCLE_W-1:0] stamp_cycle;
   input wire sof;
   input wire [WTS_SUBCYCLE_W-1:0] sof_offset;
   output wire capture_valid;
@@ -447,7 +445,7 @@ module wts_tx_stream (
   // Write the frozen correction over the field bytes of the word
   reg patch_en;
   reg [WTS_TX_POS_W-1:0] patch_pos;
-  reg [WTS_TX_CORR_W-1:0] patch_value;
+  wire [WTS_TX_CORR_W-1:0] patch_value;
   reg [WTS_WORD_DATA_W-1:0] word_patched;
   reg [WTS_TX_POS_W+1:0] patch_offset;
   integer b;
@@ -686,6 +684,21 @@ module wts_tx_stream (
   wire [32:0] corr_lo = {1'b0, corr_in[31:0]} + {1'b0, corr_resid_p2[31:0]};
   wire [31:0] corr_hi = corr_in[63:32] + {16'h0000, corr_resid_hi_p3} + {31'd0, corr_carry_p3};
 
+  // Freeze the correction when the MAC takes the first word, and keep it
+  // until the frame has loaded its last word
+  wire one_step_pop = first_accept && out_event && tsq_valid && tsq_head_one_step;
+  reg corr_frozen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_frozen <= 1'b0;
+    end else if (port_reset || gear_end || (gear_load && word_frame_end)) begin
+      corr_frozen <= 1'b0;
+    end else if (one_step_pop) begin
+      corr_frozen <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     corr_sum_lo_p1 <= corr_sum_lo[31:16];
     corr_sum_carry_p1 <= corr_sum_lo[32];
@@ -693,11 +706,12 @@ module wts_tx_stream (
     corr_lo_p3 <= corr_lo[31:0];
     corr_carry_p3 <= corr_lo[32];
     corr_resid_hi_p3 <= corr_resid_p2[47:32];
-    corr_now <= {corr_hi, corr_lo_p3};
+    if (!corr_frozen && !one_step_pop) begin
+      corr_now <= {corr_hi, corr_lo_p3};
+    end
   end
 
-  // Freeze the correction when the MAC takes the first word
-  wire one_step_pop = first_accept && out_event && tsq_valid && tsq_head_one_step;
+  assign patch_value = corr_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -709,8 +723,7 @@ module wts_tx_stream (
 
   always @(posedge clk) begin
     if (one_step_pop) begin
-      patch_value <= corr_now;
-      patch_pos   <= tsq_head[WTS_TXR_POS_LSB+:WTS_TX_POS_W];
+      patch_pos <= tsq_head[WTS_TXR_POS_LSB+:WTS_TX_POS_W];
     end
   end
 
@@ -718,8 +731,7 @@ module wts_tx_stream (
   reg ts_pending;
   reg ts_pending_event;
   reg ts_captured;
-  reg [WTS_TIME_W-1:0] capture_time;
-  reg [WTS_ADDEND_W-1:0] capture_addend;
+  reg [WTS_TX_STAMP_CYCLE_W-1:0] capture_cycle;
   reg [WTS_SUBCYCLE_W-1:0] capture_offset;
   wire two_step_start = first_accept && out_event && tsq_valid && !tsq_head_one_step;
   wire match_pending = sof && ts_pending;
@@ -754,8 +766,7 @@ module wts_tx_stream (
 
   always @(posedge clk) begin
     if (ts_capture) begin
-      capture_time   <= ptp_time;
-      capture_addend <= ptp_addend;
+      capture_cycle  <= stamp_cycle;
       capture_offset <= sof_offset;
     end
   end
@@ -764,7 +775,7 @@ module wts_tx_stream (
   assign ts_ready = tsq_valid && (tsq_head_one_step ? primed : (!ts_pending_event && !ts_captured));
   assign capture_valid = ts_captured;
   assign capture = {
-    capture_offset, capture_addend, capture_time, tsq_head[WTS_TXR_TS_LSB+:WTS_TXR_REPORT_W]
+    capture_offset, capture_cycle, tsq_head[WTS_TXR_TS_LSB+:WTS_TXR_REPORT_W]
   };
 
   assign credit = credit_out;

@@ -6,6 +6,9 @@ module wts_tx_ts (
     capture_valid,
     capture,
     capture_pop,
+    stamp_cycle,
+    ptp_time,
+    ptp_addend,
     csr_reg_valid,
     csr_reg_write,
     csr_reg_addr,
@@ -34,6 +37,9 @@ module wts_tx_ts (
   input wire [NUM_STREAMS-1:0] capture_valid;
   input wire [NUM_STREAMS*WTS_TXC_W-1:0] capture;
   output wire [NUM_STREAMS-1:0] capture_pop;
+  input wire [WTS_TX_STAMP_CYCLE_W-1:0] stamp_cycle;
+  input wire [WTS_TIME_W-1:0] ptp_time;
+  input wire [WTS_ADDEND_W-1:0] ptp_addend;
   input wire csr_reg_valid;
   input wire csr_reg_write;
   // The window is decoded by csr, so only the offset bits are read
@@ -68,9 +74,9 @@ module wts_tx_ts (
   reg [DELAY-1:0] stamp_valid;
   reg [WTS_STREAM_W-1:0] stamp_stream[0:DELAY-1];
   reg [WTS_TXR_REPORT_W-1:0] stamp_report[0:DELAY-1];
-  reg [WTS_TIME_W-1:0] stamp_time_s1;
+  wire [WTS_TIME_W-1:0] stamp_time_s1;
   reg [WTS_TIME_W-1:0] stamp_time_s2;
-  reg [WTS_ADDEND_W-1:0] stamp_addend_s1;
+  wire [WTS_ADDEND_W-1:0] stamp_addend_s1;
   reg [WTS_SUBCYCLE_W-1:0] stamp_offset_s1;
   reg [PART_W-1:0] stamp_part_lo_s2;
   reg [PART_W-1:0] stamp_part_hi_s2;
@@ -92,10 +98,24 @@ module wts_tx_ts (
       stamp_stream[i] <= stamp_stream[i-1];
       stamp_report[i] <= stamp_report[i-1];
     end
-    stamp_time_s1   <= granted[WTS_TXC_TIME_LSB+:WTS_TIME_W];
-    stamp_addend_s1 <= granted[WTS_TXC_ADDEND_LSB+:WTS_ADDEND_W];
     stamp_offset_s1 <= granted[WTS_TXC_OFFSET_LSB+:WTS_SUBCYCLE_W];
   end
+
+  // Keep the time and addend of the last cycles, so that a capture holds only
+  // the number of its strobe cycle. A capture waits for its grant at most
+  // NUM_STREAMS cycles, less than the history holds.
+  wts_ram_1r1w #(
+      .WIDTH(WTS_ADDEND_W + WTS_TIME_W),
+      .DEPTH(WTS_TX_STAMP_HISTORY)
+  ) u_history (
+      .clk(clk),
+      .rd_en(|grant),
+      .rd_addr(granted[WTS_TXC_CYCLE_LSB+:WTS_TX_STAMP_CYCLE_W]),
+      .rd_data({stamp_addend_s1, stamp_time_s1}),
+      .wr_en(1'b1),
+      .wr_addr(stamp_cycle),
+      .wr_data({ptp_addend, ptp_time})
+  );
 
   // Multiply offset halves by the addend
   always @(posedge clk) begin
