@@ -3,7 +3,8 @@
 module wts_tx_bank_chk #(
     parameter int NUM_STREAMS = 24,
     parameter int ENTRIES = 288,
-    parameter int ADDR_W = 9
+    parameter int ADDR_W = 9,
+    parameter int READ_PORTS = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,8 +15,9 @@ module wts_tx_bank_chk #(
     input logic [NUM_STREAMS-1:0] fetch_req,
     input logic [2*NUM_STREAMS-1:0] fetch_urgency,
     input logic [NUM_STREAMS-1:0] fetch_grant,
-    input logic read_en,
-    input logic [ADDR_W-1:0] read_addr,
+    input logic [READ_PORTS-1:0] read_en,
+    input logic [ADDR_W*READ_PORTS-1:0] read_addr,
+    input logic [NUM_STREAMS*READ_PORTS-1:0] read_share,
     input logic [ENTRIES-1:0] free_map,
     input logic [ENTRIES-1:0] free_set
 );
@@ -24,9 +26,23 @@ module wts_tx_bank_chk #(
   endclocking
   default disable iff (!rst_n);
 
-  // Reader mask of every entry, kept beside the RTL's reader counts
+  // Reader mask of every entry, kept beside the RTL's reader counts. The
+  // read ports of one cycle may read the same entry for different streams.
   logic [NUM_STREAMS-1:0] readers[ENTRIES];
   logic [ENTRIES-1:0] live;
+  logic [NUM_STREAMS-1:0] entry_grant[ENTRIES];
+  logic [ENTRIES-1:0] entry_read;
+
+  always_comb begin
+    entry_read = '0;
+    for (int e = 0; e < ENTRIES; e++) entry_grant[e] = '0;
+    for (int r = 0; r < READ_PORTS; r++) begin
+      if (read_en[r]) begin
+        entry_read[read_addr[ADDR_W*r+:ADDR_W]] = 1'b1;
+        entry_grant[read_addr[ADDR_W*r+:ADDR_W]] |= read_share[NUM_STREAMS*r+:NUM_STREAMS];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -35,23 +51,25 @@ module wts_tx_bank_chk #(
         readers[e] <= '0;
       end
     end else begin
-      if (read_en) begin
-        if (!live[read_addr]) begin
-          $error("wts_tx_bank: streams %h read entry %0d, which is free", fetch_grant, read_addr);
-        end else if ((fetch_grant & ~readers[read_addr]) != '0) begin
-          $error("wts_tx_bank: streams %h read entry %0d, whose readers are %h", fetch_grant,
-                 read_addr, readers[read_addr]);
-        end
-        readers[read_addr] <= readers[read_addr] & ~fetch_grant;
-        if ((readers[read_addr] & ~fetch_grant) == '0) begin
-          if (!free_set[read_addr]) begin
-            $error("wts_tx_bank: entry %0d not freed after its last readers %h", read_addr,
-                   fetch_grant);
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (entry_read[e]) begin
+          if (!live[e]) begin
+            $error("wts_tx_bank: streams %h read entry %0d, which is free", entry_grant[e], e);
+          end else if ((entry_grant[e] & ~readers[e]) != '0) begin
+            $error("wts_tx_bank: streams %h read entry %0d, whose readers are %h", entry_grant[e],
+                   e, readers[e]);
           end
-          live[read_addr] <= 1'b0;
-        end else if (free_set[read_addr]) begin
-          $error("wts_tx_bank: entry %0d freed with readers %h left", read_addr,
-                 readers[read_addr] & ~fetch_grant);
+          readers[e] <= readers[e] & ~entry_grant[e];
+          if ((readers[e] & ~entry_grant[e]) == '0) begin
+            if (!free_set[e]) begin
+              $error("wts_tx_bank: entry %0d not freed after its last readers %h", e,
+                     entry_grant[e]);
+            end
+            live[e] <= 1'b0;
+          end else if (free_set[e]) begin
+            $error("wts_tx_bank: entry %0d freed with readers %h left", e,
+                   readers[e] & ~entry_grant[e]);
+          end
         end
       end
       if (alloc) begin
@@ -64,9 +82,9 @@ module wts_tx_bank_chk #(
     end
   end
 
-  // Frees only come from the last reader's read
-  a_free_once :
-  assert property ($onehot0(free_set))
+  // Frees only come from the last readers' reads, one per read port
+  a_free_read :
+  assert property ((free_set & ~entry_read) == '0 && $countones(free_set) <= READ_PORTS)
   else $error("wts_tx_bank: %0d entries freed in one cycle", $countones(free_set));
 
   a_free_live :
@@ -79,10 +97,10 @@ module wts_tx_bank_chk #(
 
   // Cover one read for several streams and a free on it
   c_shared_read :
-  cover property (read_en && $countones(fetch_grant) > 1);
+  cover property (read_en != '0 && $countones(fetch_grant) > 1);
 
   c_shared_free :
-  cover property (read_en && $countones(fetch_grant) > 1 && free_set != '0);
+  cover property (read_en != '0 && $countones(fetch_grant) > 1 && free_set != '0);
 
   // Allocation and the read port
   a_alloc_ok :
@@ -90,37 +108,44 @@ module wts_tx_bank_chk #(
   else $error("wts_tx_bank: no free entry to allocate");
 
   a_grant_request :
-  assert property ((fetch_grant & ~fetch_req) == '0 && (read_en == (fetch_grant != '0)))
+  assert property ((fetch_grant & ~fetch_req) == '0 && ((read_en != '0) == (fetch_grant != '0)))
   else $error("wts_tx_bank: read grant %h for requests %h", fetch_grant, fetch_req);
 
-  // The most urgent request wins
-  int top_urgency;
-  int granted_urgency;
+  // The most urgent request of each read port's streams wins
+  int top_urgency[READ_PORTS];
+  int granted_urgency[READ_PORTS];
 
   always_comb begin
-    top_urgency = -1;
-    granted_urgency = -1;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (fetch_req[s] && int'(fetch_urgency[2*s+:2]) > top_urgency) begin
-        top_urgency = int'(fetch_urgency[2*s+:2]);
-      end
-      if (fetch_grant[s] && int'(fetch_urgency[2*s+:2]) > granted_urgency) begin
-        granted_urgency = int'(fetch_urgency[2*s+:2]);
+    for (int r = 0; r < READ_PORTS; r++) begin
+      top_urgency[r] = -1;
+      granted_urgency[r] = -1;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if ((s / 2) % READ_PORTS == r) begin
+          if (fetch_req[s] && int'(fetch_urgency[2*s+:2]) > top_urgency[r]) begin
+            top_urgency[r] = int'(fetch_urgency[2*s+:2]);
+          end
+          if (read_share[NUM_STREAMS*r+s] && int'(fetch_urgency[2*s+:2]) > granted_urgency[r]) begin
+            granted_urgency[r] = int'(fetch_urgency[2*s+:2]);
+          end
+        end
       end
     end
   end
 
-  a_grant_urgency :
-  assert property (top_urgency >= 0 |-> granted_urgency == top_urgency)
-  else $error("wts_tx_bank: read granted at urgency %0d while %0d waits", granted_urgency,
-              top_urgency);
+  for (genvar r = 0; r < READ_PORTS; r++) begin : g_port
+    a_grant_urgency :
+    assert property (top_urgency[r] >= 0 |-> granted_urgency[r] == top_urgency[r])
+    else $error("wts_tx_bank: read port %0d granted at urgency %0d while %0d waits", r,
+                granted_urgency[r], top_urgency[r]);
+  end
 
 endmodule
 
 bind wts_tx_bank wts_tx_bank_chk #(
     .NUM_STREAMS(NUM_STREAMS),
     .ENTRIES(ENTRIES),
-    .ADDR_W(ADDR_W)
+    .ADDR_W(ADDR_W),
+    .READ_PORTS(READ_PORTS)
 ) u_wts_tx_bank_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -133,6 +158,7 @@ bind wts_tx_bank wts_tx_bank_chk #(
     .fetch_grant(fetch_grant),
     .read_en(read_en),
     .read_addr(read_addr),
+    .read_share(read_share),
     .free_map(free_map),
     .free_set(free_set)
 );

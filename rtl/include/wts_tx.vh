@@ -37,6 +37,9 @@ localparam integer WTS_TX_STAGE_DEPTH = 2;
 localparam integer WTS_TX_STAGE_COUNT_W = 2;
 // Beat store address, wide enough for the full build
 localparam integer WTS_TX_ENTRY_W = 9;
+// Ports served by one read port of a store bank. Each bank keeps one copy of
+// its entries per read port, so the streams of 4 ports share one read a cycle.
+localparam integer WTS_TX_PORTS_PER_READ = 4;
 // Read urgency of a stream: 3 sending with at most 2 staged words left, 2
 // sending with more, 1 a frame waiting for its second entry, 0 otherwise
 localparam integer WTS_TX_URGENCY_W = 2;

@@ -115,6 +115,7 @@ module wts_tx (
 
   localparam integer NUM_STREAMS = 2 * NUM_PORTS;
   localparam integer CREDIT_W = 2;
+  localparam integer READ_PORTS = (NUM_PORTS + WTS_TX_PORTS_PER_READ - 1) / WTS_TX_PORTS_PER_READ;
 
   genvar g;
 
@@ -213,8 +214,8 @@ module wts_tx (
   wire [NUM_STREAMS-1:0] store_fetch_bank;
   wire [NUM_STREAMS*WTS_TX_ENTRY_W-1:0] store_fetch_addr;
   wire [NUM_STREAMS-1:0] store_fetch_grant;
-  wire [WTS_TXQ_W-1:0] store_read_entry0;
-  wire [WTS_TXQ_W-1:0] store_read_entry1;
+  wire [READ_PORTS*WTS_TXQ_W-1:0] store_read_entry0;
+  wire [READ_PORTS*WTS_TXQ_W-1:0] store_read_entry1;
 
   wts_tx_store #(
       .NUM_PORTS(NUM_PORTS)
@@ -313,8 +314,8 @@ module wts_tx (
           .fetch_bank(store_fetch_bank[g]),
           .fetch_addr(store_fetch_addr[WTS_TX_ENTRY_W*g+:WTS_TX_ENTRY_W]),
           .fetch_grant(store_fetch_grant[g]),
-          .read_entry0(store_read_entry0),
-          .read_entry1(store_read_entry1),
+          .read_entry0(store_read_entry0[WTS_TXQ_W*((g/2)%READ_PORTS)+:WTS_TXQ_W]),
+          .read_entry1(store_read_entry1[WTS_TXQ_W*((g/2)%READ_PORTS)+:WTS_TXQ_W]),
           .credit_direct(edit_credit[CREDIT_W*g+:CREDIT_W]),
           .discard_first(edit_discard[g] || edit_cancel_q[g]),
           .ts_push(edit_ts_push[g]),

@@ -24,6 +24,7 @@ module wts_tx_bank (
   localparam integer ADDR_W = $clog2(ENTRIES);
   localparam integer COUNT_W = $clog2(NUM_STREAMS + 1);
   localparam integer SIDX_W = $clog2(NUM_STREAMS);
+  localparam integer READ_PORTS = (NUM_PORTS + WTS_TX_PORTS_PER_READ - 1) / WTS_TX_PORTS_PER_READ;
 
   input wire clk;
   input wire rst_n;
@@ -35,11 +36,10 @@ module wts_tx_bank (
   input wire [NUM_STREAMS*WTS_TX_URGENCY_W-1:0] fetch_urgency;
   input wire [NUM_STREAMS*WTS_TX_ENTRY_W-1:0] fetch_addr;
   output wire [NUM_STREAMS-1:0] fetch_grant;
-  output wire [WTS_TXQ_W-1:0] read_entry;
+  output wire [READ_PORTS*WTS_TXQ_W-1:0] read_entry;
 
   integer s;
   integer e;
-  integer l;
   genvar g;
 
   // Free entries and the next one to allocate. The enables are gated with
@@ -66,64 +66,119 @@ module wts_tx_bank (
     end
   end
 
-  // Grant the read port to the most urgent requests, round robin among them
-  reg [NUM_STREAMS-1:0] level_req[0:WTS_TX_URGENCY_LEVELS-1];
-  reg [NUM_STREAMS-1:0] arb_req;
+  // Split the streams by port over the read ports of the copies
+  reg [NUM_STREAMS-1:0] port_streams[0:READ_PORTS-1];
+  integer r;
 
   always @(*) begin
-    for (l = 0; l < WTS_TX_URGENCY_LEVELS; l = l + 1) begin
+    for (r = 0; r < READ_PORTS; r = r + 1) begin
       for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-        level_req[l][s] = fetch_req[s] &&
-            (fetch_urgency[WTS_TX_URGENCY_W*s+:WTS_TX_URGENCY_W] == l[WTS_TX_URGENCY_W-1:0]);
-      end
-    end
-    arb_req = fetch_req;
-    for (l = 0; l < WTS_TX_URGENCY_LEVELS; l = l + 1) begin
-      if (level_req[l] != {NUM_STREAMS{1'b0}}) begin
-        arb_req = level_req[l];
+        port_streams[r][s] = ((s / 2) % READ_PORTS) == r;
       end
     end
   end
 
-  wire [NUM_STREAMS-1:0] arb_grant;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SIDX_W-1:0] grant_index;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [READ_PORTS-1:0] read_en;
+  wire [ADDR_W*READ_PORTS-1:0] read_addr;
+  wire [COUNT_W*READ_PORTS-1:0] read_count;
+  wire [NUM_STREAMS*READ_PORTS-1:0] read_share;
+  genvar rp;
 
-  wts_rr_arb #(
-      .N(NUM_STREAMS)
-  ) u_read_arb (
-      .clk(clk),
-      .rst_n(rst_n),
-      .req(arb_req),
-      .advance(1'b1),
-      .grant(arb_grant),
-      .grant_index(grant_index)
-  );
+  generate
+    for (rp = 0; rp < READ_PORTS; rp = rp + 1) begin : g_read
+      wire [NUM_STREAMS-1:0] port_req = fetch_req & port_streams[rp];
 
-  // Read the granted address once for every stream that asks for it, as the
-  // members of a shared read do
-  reg read_en;
-  reg [ADDR_W-1:0] read_addr;
-  reg [NUM_STREAMS-1:0] read_share;
-  reg [COUNT_W-1:0] read_count;
+      // Grant the read port to the most urgent requests, round robin among them
+      reg [NUM_STREAMS-1:0] level_req[0:WTS_TX_URGENCY_LEVELS-1];
+      reg [NUM_STREAMS-1:0] arb_req;
+      integer ls;
+      integer ll;
+
+      always @(*) begin
+        for (ll = 0; ll < WTS_TX_URGENCY_LEVELS; ll = ll + 1) begin
+          for (ls = 0; ls < NUM_STREAMS; ls = ls + 1) begin
+            level_req[ll][ls] = port_req[ls] &&
+                (fetch_urgency[WTS_TX_URGENCY_W*ls+:WTS_TX_URGENCY_W] == ll[WTS_TX_URGENCY_W-1:0]);
+          end
+        end
+        arb_req = port_req;
+        for (ll = 0; ll < WTS_TX_URGENCY_LEVELS; ll = ll + 1) begin
+          if (level_req[ll] != {NUM_STREAMS{1'b0}}) begin
+            arb_req = level_req[ll];
+          end
+        end
+      end
+
+      wire [NUM_STREAMS-1:0] arb_grant;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SIDX_W-1:0] grant_index;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      wts_rr_arb #(
+          .N(NUM_STREAMS)
+      ) u_read_arb (
+          .clk(clk),
+          .rst_n(rst_n),
+          .req(arb_req),
+          .advance(1'b1),
+          .grant(arb_grant),
+          .grant_index(grant_index)
+      );
+
+      // Read the granted address once for every stream of the port that asks
+      // for it, as the members of a shared read do
+      reg port_read_en;
+      reg [ADDR_W-1:0] port_read_addr;
+      reg [NUM_STREAMS-1:0] port_share;
+      reg [COUNT_W-1:0] port_count;
+
+      always @(*) begin
+        port_read_en   = rst_n && (arb_grant != {NUM_STREAMS{1'b0}});
+        port_read_addr = {ADDR_W{1'b0}};
+        for (ls = 0; ls < NUM_STREAMS; ls = ls + 1) begin
+          if (arb_grant[ls]) begin
+            port_read_addr = fetch_addr[WTS_TX_ENTRY_W*ls+:ADDR_W];
+          end
+        end
+        port_count = {COUNT_W{1'b0}};
+        for (ls = 0; ls < NUM_STREAMS; ls = ls + 1) begin
+          port_share[ls] = port_read_en && port_req[ls] &&
+              (fetch_addr[WTS_TX_ENTRY_W*ls+:ADDR_W] == port_read_addr);
+          port_count = port_count + {{(COUNT_W - 1) {1'b0}}, port_share[ls]};
+        end
+      end
+
+      assign read_en[rp] = port_read_en;
+      assign read_addr[ADDR_W*rp+:ADDR_W] = port_read_addr;
+      assign read_count[COUNT_W*rp+:COUNT_W] = port_count;
+      assign read_share[NUM_STREAMS*rp+:NUM_STREAMS] = port_share;
+
+      // Keep one copy of the entries per read port
+      wts_ram_1r1w #(
+          .WIDTH(WTS_TXQ_W),
+          .DEPTH(ENTRIES)
+      ) u_ram (
+          .clk(clk),
+          .rd_en(port_read_en),
+          .rd_addr(port_read_addr),
+          .rd_data(read_entry[WTS_TXQ_W*rp+:WTS_TXQ_W]),
+          .wr_en(alloc),
+          .wr_addr(alloc_index),
+          .wr_data(push_entry)
+      );
+    end
+  endgenerate
+
+  reg [NUM_STREAMS-1:0] grant_any;
 
   always @(*) begin
-    read_en   = rst_n && (arb_grant != {NUM_STREAMS{1'b0}});
-    read_addr = {ADDR_W{1'b0}};
-    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      if (arb_grant[s]) begin
-        read_addr = fetch_addr[WTS_TX_ENTRY_W*s+:ADDR_W];
-      end
-    end
-    read_count = {COUNT_W{1'b0}};
-    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      read_share[s] = read_en && fetch_req[s] && (fetch_addr[WTS_TX_ENTRY_W*s+:ADDR_W] == read_addr);
-      read_count = read_count + {{(COUNT_W - 1) {1'b0}}, read_share[s]};
+    grant_any = {NUM_STREAMS{1'b0}};
+    for (r = 0; r < READ_PORTS; r = r + 1) begin
+      grant_any = grant_any | read_share[NUM_STREAMS*r+:NUM_STREAMS];
     end
   end
 
-  assign fetch_grant = read_share;
+  assign fetch_grant = grant_any;
 
   // Count the readers of each entry, and free it after the last one
   reg [COUNT_W-1:0] claim_count;
@@ -140,10 +195,21 @@ module wts_tx_bank (
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : g_entry
       wire entry_alloc = alloc && alloc_onehot[g];
-      wire entry_read = read_en && (read_addr == g[ADDR_W-1:0]);
+      reg entry_read;
+      reg [COUNT_W-1:0] entry_count;
+      integer er;
 
+      // Sum the streams that read the entry on every port
       always @(*) begin
-        free_set[g] = entry_read && (reader_count[g] == read_count);
+        entry_read  = 1'b0;
+        entry_count = {COUNT_W{1'b0}};
+        for (er = 0; er < READ_PORTS; er = er + 1) begin
+          if (read_en[er] && (read_addr[ADDR_W*er+:ADDR_W] == g[ADDR_W-1:0])) begin
+            entry_read  = 1'b1;
+            entry_count = entry_count + read_count[COUNT_W*er+:COUNT_W];
+          end
+        end
+        free_set[g] = entry_read && (reader_count[g] == entry_count);
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -152,7 +218,7 @@ module wts_tx_bank (
         end else if (entry_alloc) begin
           reader_count[g] <= claim_count;
         end else if (entry_read) begin
-          reader_count[g] <= reader_count[g] - read_count;
+          reader_count[g] <= reader_count[g] - entry_count;
         end
       end
     end
@@ -175,18 +241,5 @@ module wts_tx_bank (
   end
 
   assign alloc_addr = {{(WTS_TX_ENTRY_W - ADDR_W) {1'b0}}, alloc_index};
-
-  wts_ram_1r1w #(
-      .WIDTH(WTS_TXQ_W),
-      .DEPTH(ENTRIES)
-  ) u_ram (
-      .clk(clk),
-      .rd_en(read_en),
-      .rd_addr(read_addr),
-      .rd_data(read_entry),
-      .wr_en(alloc),
-      .wr_addr(alloc_index),
-      .wr_data(push_entry)
-  );
 
 endmodule

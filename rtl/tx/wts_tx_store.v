@@ -27,6 +27,7 @@ module wts_tx_store (
   `include "wts_tx.vh"
 
   localparam integer NUM_STREAMS = 2 * NUM_PORTS;
+  localparam integer READ_PORTS = (NUM_PORTS + WTS_TX_PORTS_PER_READ - 1) / WTS_TX_PORTS_PER_READ;
 
   input wire clk;
   input wire rst_n;
@@ -44,8 +45,8 @@ module wts_tx_store (
   input wire [NUM_STREAMS-1:0] fetch_bank;
   input wire [NUM_STREAMS*WTS_TX_ENTRY_W-1:0] fetch_addr;
   output wire [NUM_STREAMS-1:0] fetch_grant;
-  output wire [WTS_TXQ_W-1:0] read_entry0;
-  output wire [WTS_TXQ_W-1:0] read_entry1;
+  output wire [READ_PORTS*WTS_TXQ_W-1:0] read_entry0;
+  output wire [READ_PORTS*WTS_TXQ_W-1:0] read_entry1;
 
   // Alternate the bank of the first entry of each write, and put a second
   // entry into the other bank, so both banks take half the writes and each
@@ -66,7 +67,7 @@ module wts_tx_store (
 
   wire [WTS_TX_ENTRY_W-1:0] bank_alloc_addr[0:1];
   wire [NUM_STREAMS-1:0] bank_grant[0:1];
-  wire [WTS_TXQ_W-1:0] bank_read_entry[0:1];
+  wire [READ_PORTS*WTS_TXQ_W-1:0] bank_read_entry[0:1];
   genvar b;
 
   generate

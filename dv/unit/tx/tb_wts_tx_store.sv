@@ -9,6 +9,7 @@ module tb_wts_tx_store #(
   `include "wts_tx.vh"
 
   localparam int NUM_STREAMS = 2 * NUM_PORTS;
+  localparam int READ_PORTS = (NUM_PORTS + WTS_TX_PORTS_PER_READ - 1) / WTS_TX_PORTS_PER_READ;
   // Entries a stream may hold in the store, as when two of its 12 are staged
   localparam int STREAM_LIMIT = WTS_TX_FIFO_DEPTH - WTS_TX_STAGE_DEPTH;
 
@@ -42,8 +43,8 @@ module tb_wts_tx_store #(
   logic [NUM_STREAMS-1:0] fetch_bank;
   logic [NUM_STREAMS*WTS_TX_ENTRY_W-1:0] fetch_addr;
   logic [NUM_STREAMS-1:0] fetch_grant;
-  logic [WTS_TXQ_W-1:0] read_entry0;
-  logic [WTS_TXQ_W-1:0] read_entry1;
+  logic [READ_PORTS*WTS_TXQ_W-1:0] read_entry0;
+  logic [READ_PORTS*WTS_TXQ_W-1:0] read_entry1;
 
   wts_tx_store #(
       .NUM_PORTS(NUM_PORTS)
@@ -77,11 +78,16 @@ module tb_wts_tx_store #(
   slot_t queue[NUM_STREAMS][$];
   bit [NUM_STREAMS-1:0] want;
   logic [WTS_TX_URGENCY_W-1:0] hurry[NUM_STREAMS];
-  logic [WTS_TXQ_W-1:0] expect_entry[2];
-  bit expect_valid[2];
-  bit expect_valid_next[2];
+  logic [WTS_TXQ_W-1:0] expect_entry[2][READ_PORTS];
+  bit expect_valid[2][READ_PORTS];
+  bit expect_valid_next[2][READ_PORTS];
   int shared_reads;
-  int expect_stream[2];
+  int expect_stream[2][READ_PORTS];
+
+  // Read port of a stream, by its port
+  function automatic int read_port(int s);
+    return (s / 2) % READ_PORTS;
+  endfunction
 
   task automatic check(bit ok, string what);
     if (ok) begin
@@ -168,57 +174,67 @@ module tb_wts_tx_store #(
     end
   end
 
-  // Check the read data of both banks and pop the granted slots
+  // Check the read data of every read port of both banks and pop the granted slots
   always @(posedge clk) begin
     if (rst_n) begin
       for (int k = 0; k < 2; k++) begin
-        if (expect_valid[k]) begin
-          reads++;
-          check((k ? read_entry1 : read_entry0) == expect_entry[k], $sformatf(
-                "stream %0d read the entry it wrote from bank %0d", expect_stream[k], k));
+        for (int r = 0; r < READ_PORTS; r++) begin
+          if (expect_valid[k][r]) begin
+            reads++;
+            check((k ? read_entry1[WTS_TXQ_W*r+:WTS_TXQ_W] : read_entry0[WTS_TXQ_W*r+:WTS_TXQ_W]) ==
+                  expect_entry[k][r], $sformatf(
+                  "stream %0d read the entry it wrote from bank %0d port %0d", expect_stream[k][r], k,
+                  r));
+          end
+          expect_valid[k][r] <= 1'b0;
         end
-        expect_valid[k] <= 1'b0;
       end
       for (int k = 0; k < 2; k++) begin
-        automatic int top = -1;
-        automatic int won = -1;
-        automatic int grants = 0;
-        automatic logic [WTS_TX_ENTRY_W-1:0] addr = '0;
-        for (int s = 0; s < NUM_STREAMS; s++) begin
-          if (fetch_req[s] && fetch_bank[s] == k[0] && int'(hurry[s]) > top) top = int'(hurry[s]);
-          if (fetch_grant[s] && fetch_bank[s] == k[0]) begin
-            if (int'(hurry[s]) > won) won = int'(hurry[s]);
-            addr = queue[s][0].addr;
-            grants++;
+        for (int r = 0; r < READ_PORTS; r++) begin
+          automatic int top = -1;
+          automatic int won = -1;
+          automatic int grants = 0;
+          automatic logic [WTS_TX_ENTRY_W-1:0] addr = '0;
+          for (int s = 0; s < NUM_STREAMS; s++) begin
+            if (read_port(s) == r) begin
+              if (fetch_req[s] && fetch_bank[s] == k[0] && int'(hurry[s]) > top) top = int'(hurry[s]);
+              if (fetch_grant[s] && fetch_bank[s] == k[0]) begin
+                if (int'(hurry[s]) > won) won = int'(hurry[s]);
+                addr = queue[s][0].addr;
+                grants++;
+              end
+            end
           end
-        end
-        if (top > 0 && won == top) urgent_wins++;
-        if (grants > 1) shared_reads++;
-        check(top < 0 || won == top, $sformatf("bank %0d read granted at urgency %0d while %0d waits",
-                                               k, won, top));
-        // Every stream that asks for the granted entry takes the read
-        for (int s = 0; s < NUM_STREAMS; s++) begin
-          if (fetch_req[s] && fetch_bank[s] == k[0] && grants != 0) begin
-            check(fetch_grant[s] == (queue[s][0].addr == addr), $sformatf(
-                  "stream %0d shares the read of entry %0d in bank %0d", s, addr, k));
+          if (top > 0 && won == top) urgent_wins++;
+          if (grants > 1) shared_reads++;
+          check(top < 0 || won == top, $sformatf(
+                "bank %0d port %0d read granted at urgency %0d while %0d waits", k, r, won, top));
+          // Every stream of the port that asks for the granted entry takes the read
+          for (int s = 0; s < NUM_STREAMS; s++) begin
+            if (read_port(s) == r && fetch_req[s] && fetch_bank[s] == k[0] && grants != 0) begin
+              check(fetch_grant[s] == (queue[s][0].addr == addr), $sformatf(
+                    "stream %0d shares the read of entry %0d in bank %0d", s, addr, k));
+            end
           end
         end
       end
       for (int s = 0; s < NUM_STREAMS; s++) begin
         if (fetch_grant[s]) begin
+          automatic int k = queue[s][0].bank;
+          automatic int r = read_port(s);
           check(fetch_req[s], $sformatf("stream %0d granted without a request", s));
-          if (expect_valid_next[queue[s][0].bank]) begin
-            check(expect_entry[queue[s][0].bank] == queue[s][0].entry, $sformatf(
-                  "streams granted one read in bank %0d expect one entry", queue[s][0].bank));
+          if (expect_valid_next[k][r]) begin
+            check(expect_entry[k][r] == queue[s][0].entry, $sformatf(
+                  "streams granted one read in bank %0d port %0d expect one entry", k, r));
           end
-          expect_valid_next[queue[s][0].bank] = 1'b1;
-          expect_valid[queue[s][0].bank] <= 1'b1;
-          expect_entry[queue[s][0].bank] = queue[s][0].entry;
-          expect_stream[queue[s][0].bank] <= s;
+          expect_valid_next[k][r] = 1'b1;
+          expect_valid[k][r] <= 1'b1;
+          expect_entry[k][r] = queue[s][0].entry;
+          expect_stream[k][r] <= s;
           void'(queue[s].pop_front());
         end
       end
-      expect_valid_next = '{1'b0, 1'b0};
+      for (int k = 0; k < 2; k++) for (int r = 0; r < READ_PORTS; r++) expect_valid_next[k][r] = 1'b0;
     end
   end
 
@@ -236,8 +252,12 @@ module tb_wts_tx_store #(
     push_entry1 = '0;
     want = '0;
     for (int s = 0; s < NUM_STREAMS; s++) hurry[s] = '0;
-    expect_valid = '{1'b0, 1'b0};
-    expect_valid_next = '{1'b0, 1'b0};
+    for (int k = 0; k < 2; k++) begin
+      for (int r = 0; r < READ_PORTS; r++) begin
+        expect_valid[k][r] = 1'b0;
+        expect_valid_next[k][r] = 1'b0;
+      end
+    end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
