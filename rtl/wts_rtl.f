@@ -66,6 +66,7 @@ rtl/tx/wts_tx.v
 rtl/tx/wts_tx_edit.v
 rtl/tx/wts_tx_bank.v
 rtl/tx/wts_tx_store.v
+rtl/tx/wts_tx_rec.v
 rtl/tx/wts_tx_stream.v
 rtl/tx/wts_tx_ts.v
 rtl/csr/wts_csr.v

@@ -19,7 +19,7 @@ module wts_tx_edit_chk #(
     input logic [NUM_STREAMS*6-1:0] st_pos,
     input logic [NUM_STREAMS-1:0] edit_push_mask,
     input logic edit_push0,
-    input logic field_placed
+    input logic record_shared
 );
 
   default clocking @(posedge clk);
@@ -89,8 +89,8 @@ module wts_tx_edit_chk #(
   c_shared_beat :
   cover property ($countones(keep_mask_s1) > 1);
 
-  c_one_step_correction :
-  cover property (field_placed);
+  c_shared_record :
+  cover property (record_shared);
 
 endmodule
 
@@ -112,5 +112,5 @@ bind wts_tx_edit wts_tx_edit_chk #(
     .st_pos(st_pos),
     .edit_push_mask(edit_push_mask),
     .edit_push0(edit_push0),
-    .field_placed(|(edit_field_mask & {8{|edit_field_en}}))
+    .record_shared($countones(edit_ts_push) > 1)
 );

@@ -14,15 +14,18 @@ module wts_tx_stream_chk (
     input logic tready,
     input logic [3:0] credit_pending,
     input logic port_reset,
-    input logic ts_push,
-    input logic tsq_pop,
-    input logic [2:0] tsq_count,
+    input logic rec_push,
+    input logic recq_pop,
+    input logic [2:0] recq_count,
+    input logic rec_req,
+    input logic rec_grant,
+    input logic one_step_pop,
+    input logic two_step_start,
     input logic ts_capture,
     input logic ts_captured,
     input logic capture_pop,
     input logic first_accept,
     input logic out_event,
-    input logic tsq_valid,
     input logic discard_first,
     input logic discard_head,
     input logic [4:0] discard_count,
@@ -90,18 +93,22 @@ module wts_tx_stream_chk (
   assert property (credit_pending <= WTS_TX_CREDITS)
   else $error("wts_tx_stream: %0d credits pending", credit_pending);
 
-  // Timestamp records
+  // Timestamp record pointers
   a_tsq_room :
-  assert property (ts_push && !port_reset |-> tsq_count < WTS_TX_TSQ_DEPTH)
+  assert property (rec_push |-> recq_count < WTS_TX_TSQ_DEPTH || recq_pop)
   else $error("wts_tx_stream: timestamp record pushed into a full queue");
 
   a_tsq_count :
-  assert property (tsq_count <= WTS_TX_TSQ_DEPTH)
-  else $error("wts_tx_stream: %0d timestamp records", tsq_count);
+  assert property (recq_count <= WTS_TX_TSQ_DEPTH && (!recq_pop || recq_count != 3'd0))
+  else $error("wts_tx_stream: %0d timestamp records", recq_count);
 
   a_event_has_record :
-  assert property (first_accept && out_event && !port_reset |-> tsq_valid)
+  assert property (first_accept && out_event && !port_reset |-> one_step_pop || two_step_start)
   else $error("wts_tx_stream: event frame started without its timestamp record");
+
+  a_record_grant :
+  assert property (rec_grant |-> rec_req)
+  else $error("wts_tx_stream: record store read without a request");
 
   a_discard_count :
   assert property ((discard_first || discard_head) |-> discard_count < 5'd30)
@@ -148,15 +155,18 @@ bind wts_tx_stream wts_tx_stream_chk u_wts_tx_stream_chk (
     .tready(tready),
     .credit_pending(credit_pending),
     .port_reset(port_reset),
-    .ts_push(ts_push),
-    .tsq_pop(tsq_pop),
-    .tsq_count(tsq_count),
+    .rec_push(rec_push),
+    .recq_pop(recq_pop),
+    .recq_count(recq_count),
+    .rec_req(rec_req),
+    .rec_grant(rec_grant),
+    .one_step_pop(one_step_pop),
+    .two_step_start(two_step_start),
     .ts_capture(ts_capture),
     .ts_captured(ts_captured),
     .capture_pop(capture_pop),
     .first_accept(first_accept),
     .out_event(out_event),
-    .tsq_valid(tsq_valid),
     .discard_first(discard_first),
     .discard_head(discard_head),
     .discard_count(discard_count),

@@ -71,27 +71,37 @@ localparam integer WTS_TX_STATQ_W = WTS_LEN_W + 2;
 // Copies discarded by a port reset and not yet reported, per stream
 localparam integer WTS_TX_DISCARD_COUNT_W = 5;
 
-// Timestamp record of a PTP event frame, queued per stream until it is used.
-// One-step records hold the constant part and the incoming correction field,
-// two-step records the fields reported through the timestamp FIFO.
-localparam integer WTS_TXR_CONST_LSB = 0;
-localparam integer WTS_TXR_CORR_LSB = 64;
+// Timestamp record of a PTP event frame, written once into the record store
+// for all the streams that take the frame: the ingress residence value, the
+// position of the correction field and the fields of the two-step report
+localparam integer WTS_TXR_RESID_LSB = 0;
+localparam integer WTS_TXR_POS_LSB = 64;
+localparam integer WTS_TXR_REPORT_LSB = 70;
+localparam integer WTS_TXR_W = 178;
 localparam integer WTS_TXR_TS_LSB = 0;
 localparam integer WTS_TXR_MSGTYPE_LSB = 80;
 localparam integer WTS_TXR_DOMAIN_LSB = 84;
 localparam integer WTS_TXR_SEQ_LSB = 92;
 localparam integer WTS_TXR_REPORT_W = 108;
-localparam integer WTS_TXR_POS_LSB = 128;
-localparam integer WTS_TXR_ONE_STEP_LSB = 134;
-localparam integer WTS_TXR_W = 135;
 localparam integer WTS_TX_POS_W = 6;
 localparam integer WTS_TX_CORR_W = 64;
 localparam integer WTS_TX_CORR_BYTES = 8;
 
-// Timestamp records per stream: a record waits from the first beat of its
-// frame, and 8 credits hold at most 4 frames that have not started
+// Record pointers per stream: a record waits from the first beat of its
+// frame, and 8 credits hold at most 4 frames that have not started. The
+// store holds one more record per stream, that of a started two-step frame
+// whose strobe has not yet been taken.
 localparam integer WTS_TX_TSQ_DEPTH = 4;
 localparam integer WTS_TX_TSQ_COUNT_W = 3;
+localparam integer WTS_TX_TSQ_PTR_W = 2;
+localparam integer WTS_TX_REC_PER_STREAM = 5;
+localparam integer WTS_TX_REC_ENTRY_W = 7;
+
+// Conversion of a loaded record into the one-step constant part
+localparam [1:0] WTS_TXK_IDLE = 2'd0;
+localparam [1:0] WTS_TXK_LOW = 2'd1;
+localparam [1:0] WTS_TXK_HIGH = 2'd2;
+localparam [1:0] WTS_TXK_READY = 2'd3;
 
 // Cycles the correction pipeline needs after its constants change
 localparam integer WTS_TX_PRIME_CYCLES = 4;
@@ -100,12 +110,12 @@ localparam integer WTS_TX_PRIME_W = 3;
 // Frame word counter of the gearbox, saturating
 localparam integer WTS_TX_FRAME_WORD_W = 4;
 
-// Strobe capture handed to the two-step FIFO: report fields, then the
-// number of the strobe cycle in the time history and the sub-cycle offset
-localparam integer WTS_TXC_REPORT_LSB = 0;
-localparam integer WTS_TXC_CYCLE_LSB = 108;
-localparam integer WTS_TXC_OFFSET_LSB = 113;
-localparam integer WTS_TXC_W = 121;
+// Strobe capture handed to the two-step FIFO: the number of the strobe cycle
+// in the time history, the sub-cycle offset and the record of the frame
+localparam integer WTS_TXC_CYCLE_LSB = 0;
+localparam integer WTS_TXC_OFFSET_LSB = 5;
+localparam integer WTS_TXC_RECORD_LSB = 13;
+localparam integer WTS_TXC_W = 20;
 
 // History of the distributed time and addend, one entry per cycle
 localparam integer WTS_TX_STAMP_HISTORY = 32;

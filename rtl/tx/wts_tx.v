@@ -135,10 +135,7 @@ module wts_tx (
   wire [NUM_STREAMS-1:0] edit_ts_push;
   wire [WTS_TX_POS_W-1:0] edit_ts_pos;
   wire [WTS_TXR_REPORT_W-1:0] edit_ts_report;
-  wire [NUM_PORTS*WTS_RESID_W-1:0] edit_ts_const;
-  wire [WTS_TX_CORR_W-1:0] edit_field_data;
-  wire [WTS_TX_CORR_BYTES-1:0] edit_field_mask;
-  wire [NUM_STREAMS-1:0] edit_field_en;
+  wire [WTS_RESID_W-1:0] edit_ts_resid;
 
   wts_tx_edit #(
       .NUM_PORTS(NUM_PORTS)
@@ -149,8 +146,6 @@ module wts_tx (
       .bm_rd(bm_rd),
       .bm_rd_mask(bm_rd_mask),
       .csr_rtag_etype(csr_rtag_etype),
-      .csr_port_one_step(csr_port_one_step),
-      .csr_port_tx_latency(csr_port_tx_latency),
       .port_reset(port_reset),
       .edit_push0(edit_push0),
       .edit_push1(edit_push1),
@@ -164,10 +159,38 @@ module wts_tx (
       .edit_ts_push(edit_ts_push),
       .edit_ts_pos(edit_ts_pos),
       .edit_ts_report(edit_ts_report),
-      .edit_ts_const(edit_ts_const),
-      .edit_field_data(edit_field_data),
-      .edit_field_mask(edit_field_mask),
-      .edit_field_en(edit_field_en)
+      .edit_ts_resid(edit_ts_resid)
+  );
+
+  // Timestamp record store, one record per event frame for all its streams
+  wire [WTS_TXR_W-1:0] rec_push_record;
+  wire [WTS_TX_REC_ENTRY_W-1:0] rec_alloc_ptr;
+  wire [NUM_STREAMS-1:0] rec_req;
+  wire [NUM_STREAMS*WTS_TX_REC_ENTRY_W-1:0] rec_ptr;
+  wire [NUM_STREAMS-1:0] rec_grant;
+  wire stamp_req;
+  wire [WTS_TX_REC_ENTRY_W-1:0] stamp_ptr;
+  wire [WTS_TXR_W-1:0] rec_read_record;
+
+  assign rec_push_record[WTS_TXR_RESID_LSB+:WTS_RESID_W] = edit_ts_resid;
+  assign rec_push_record[WTS_TXR_POS_LSB+:WTS_TX_POS_W] = edit_ts_pos;
+  assign rec_push_record[WTS_TXR_REPORT_LSB+:WTS_TXR_REPORT_W] = edit_ts_report;
+
+  wts_tx_rec #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_rec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(edit_ts_push != {NUM_STREAMS{1'b0}}),
+      .push_record(rec_push_record),
+      .push_claim(edit_ts_push),
+      .alloc_ptr(rec_alloc_ptr),
+      .stream_req(rec_req),
+      .stream_ptr(rec_ptr),
+      .stream_grant(rec_grant),
+      .stamp_req(stamp_req),
+      .stamp_ptr(stamp_ptr),
+      .read_record(rec_read_record)
   );
 
   // Delay the residence lead value to 4 cycles ahead of ptp_resid, and its
@@ -275,22 +298,6 @@ module wts_tx (
 
       wire [15:0] tpid = csr_port_stag[g/2] ? WTS_TX_TPID_STAG : WTS_TX_TPID_CTAG;
 
-      // Timestamp record with the port's one-step setting and constant
-      wire one_step = csr_port_one_step[g/2];
-      reg [WTS_TXR_W-1:0] ts_record;
-
-      always @(*) begin
-        ts_record = {WTS_TXR_W{1'b0}};
-        ts_record[WTS_TXR_POS_LSB+:WTS_TX_POS_W] = edit_ts_pos;
-        ts_record[WTS_TXR_ONE_STEP_LSB] = one_step;
-        if (one_step) begin
-          ts_record[WTS_TXR_CONST_LSB+:WTS_RESID_W] =
-              edit_ts_const[WTS_RESID_W*(g/2)+:WTS_RESID_W];
-        end else begin
-          ts_record[WTS_TXR_TS_LSB+:WTS_TXR_REPORT_W] = edit_ts_report;
-        end
-      end
-
       wts_tx_stream u_stream (
           .clk(clk),
           .rst_n(rst_n),
@@ -318,10 +325,14 @@ module wts_tx (
           .read_entry1(store_read_entry1[WTS_TXQ_W*((g/2)%READ_PORTS)+:WTS_TXQ_W]),
           .credit_direct(edit_credit[CREDIT_W*g+:CREDIT_W]),
           .discard_first(edit_discard[g] || edit_cancel_q[g]),
-          .ts_push(edit_ts_push[g]),
-          .ts_record(ts_record),
-          .field_data(edit_field_data),
-          .field_mask(edit_field_en[g] ? edit_field_mask : {WTS_TX_CORR_BYTES{1'b0}}),
+          .rec_push(edit_ts_push[g]),
+          .rec_one_step(csr_port_one_step[g/2]),
+          .rec_alloc_ptr(rec_alloc_ptr),
+          .rec_req(rec_req[g]),
+          .rec_ptr(rec_ptr[WTS_TX_REC_ENTRY_W*g+:WTS_TX_REC_ENTRY_W]),
+          .rec_grant(rec_grant[g]),
+          .rec_data(rec_read_record),
+          .tx_latency(csr_port_tx_latency[32*(g/2)+:32]),
           .resid_ahead4_lo(resid_ahead4_lo),
           .resid_ahead3_hi(resid_ahead3_hi),
           .stamp_cycle(stamp_cycle),
@@ -467,6 +478,9 @@ module wts_tx (
       .capture_valid(capture_valid),
       .capture(capture),
       .capture_pop(capture_pop),
+      .stamp_req(stamp_req),
+      .stamp_ptr(stamp_ptr),
+      .stamp_record(rec_read_record),
       .stamp_cycle(stamp_cycle),
       .ptp_time(ptp_time),
       .ptp_addend(ptp_addend),

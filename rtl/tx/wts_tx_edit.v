@@ -7,8 +7,6 @@ module wts_tx_edit (
     bm_rd,
     bm_rd_mask,
     csr_rtag_etype,
-    csr_port_one_step,
-    csr_port_tx_latency,
     port_reset,
     edit_push0,
     edit_push1,
@@ -22,10 +20,7 @@ module wts_tx_edit (
     edit_ts_push,
     edit_ts_pos,
     edit_ts_report,
-    edit_ts_const,
-    edit_field_data,
-    edit_field_mask,
-    edit_field_en
+    edit_ts_resid
 );
 
   parameter integer NUM_PORTS = 12;
@@ -50,8 +45,6 @@ module wts_tx_edit (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [NUM_STREAMS-1:0] bm_rd_mask;
   input wire [WTS_ETYPE_W-1:0] csr_rtag_etype;
-  input wire [NUM_PORTS-1:0] csr_port_one_step;
-  input wire [NUM_PORTS*32-1:0] csr_port_tx_latency;
   input wire [NUM_PORTS-1:0] port_reset;
   output wire edit_push0;
   output wire edit_push1;
@@ -65,10 +58,7 @@ module wts_tx_edit (
   output wire [NUM_STREAMS-1:0] edit_ts_push;
   output wire [WTS_TX_POS_W-1:0] edit_ts_pos;
   output wire [WTS_TXR_REPORT_W-1:0] edit_ts_report;
-  output wire [NUM_PORTS*WTS_RESID_W-1:0] edit_ts_const;
-  output wire [WTS_TX_CORR_W-1:0] edit_field_data;
-  output wire [WTS_TX_CORR_BYTES-1:0] edit_field_mask;
-  output wire [NUM_STREAMS-1:0] edit_field_en;
+  output wire [WTS_RESID_W-1:0] edit_ts_resid;
 
   integer i;
   integer s;
@@ -195,18 +185,6 @@ module wts_tx_edit (
   // Place the correction field in the output frame
   wire [WTS_TX_POS_W-1:0] pos_s0 = fi_ptp_offset_s0 + 6'd8 + delta_s0;
 
-  // Start the constant part, PORT_TX_LATENCY - R_in, with its low half, for
-  // every port, since the beat may go to streams of several ports
-  reg [33*NUM_PORTS-1:0] const_lo_s0;
-  integer p;
-
-  always @(*) begin
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      const_lo_s0[33*p+:33] = {1'b0, csr_port_tx_latency[32*p+:16], 16'h0000} -
-          {1'b0, fi_resid_s0[31:0]};
-    end
-  end
-
   // Region edges of the first beat, in carry coordinates
   localparam [WTS_TX_EDGE_W-1:0] TAG_OFFSET = WTS_TX_TAG_OFFSET[WTS_TX_EDGE_W-1:0];
   localparam [WTS_TX_EDGE_W-1:0] RTAG_BYTES = WTS_TX_RTAG_BYTES[WTS_TX_EDGE_W-1:0];
@@ -250,9 +228,7 @@ module wts_tx_edit (
   reg [63:0] rtag_bytes_s1;
   reg event_s1;
   reg [WTS_TX_POS_W-1:0] pos_s1;
-  reg [32*NUM_PORTS-1:0] const_lo_s1;
-  reg [NUM_PORTS-1:0] const_borrow_s1;
-  reg [31:0] resid_hi_s1;
+  reg [WTS_RESID_W-1:0] resid_s1;
   reg [WTS_TXR_REPORT_W-1:0] report_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -266,10 +242,6 @@ module wts_tx_edit (
   end
 
   always @(posedge clk) begin
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      const_lo_s1[32*p+:32] <= const_lo_s0[33*p+:32];
-      const_borrow_s1[p] <= const_lo_s0[33*p+32];
-    end
     tag_out_s1 <= !untag_s0;
     data_s1 <= rd_data_s0;
     first_s1 <= rd_first_s0;
@@ -287,20 +259,8 @@ module wts_tx_edit (
     rtag_bytes_s1 <= rtag_bytes_s0;
     event_s1 <= fi_ptp_event_s0;
     pos_s1 <= pos_s0;
-    resid_hi_s1 <= fi_resid_s0[63:32];
+    resid_s1 <= fi_resid_s0;
     report_s1 <= fi_report_s0;
-  end
-
-  // Finish the constant part with its high half
-  reg [WTS_RESID_W*NUM_PORTS-1:0] const_s1;
-
-  always @(*) begin
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      const_s1[WTS_RESID_W*p+:WTS_RESID_W] = {
-        {16'h0000, csr_port_tx_latency[32*p+16+:16]} - resid_hi_s1 - {31'd0, const_borrow_s1[p]},
-        const_lo_s1[32*p+:32]
-      };
-    end
   end
 
   wire [WTS_TX_SHIFT_W-1:0] shift_s1 = delta_s1[WTS_TX_SHIFT_W-1:0];
@@ -379,7 +339,6 @@ module wts_tx_edit (
   reg [WTS_TX_SHIFT_W*NUM_STREAMS-1:0] st_shift;
   reg [WTS_TX_INDEX_W*NUM_STREAMS-1:0] st_index;
   reg [NUM_STREAMS-1:0] st_event;
-  reg [NUM_STREAMS-1:0] st_field;
   reg [WTS_TX_POS_W*NUM_STREAMS-1:0] st_pos;
   reg [CARRY_W*NUM_STREAMS-1:0] st_carry;
 
@@ -442,15 +401,6 @@ module wts_tx_edit (
     end
   end
 
-  // One-step correction of each stream's port
-  reg [NUM_STREAMS-1:0] one_step_s1;
-
-  always @(*) begin
-    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      one_step_s1[s] = csr_port_one_step[s/2];
-    end
-  end
-
   // The last beat taken into a frame always owes its credit to the next
   // entry. A dropped beat returns its own credit and the owed one, a first
   // beat the owed one of the frame it cancels, and a reset the owed credit of
@@ -493,7 +443,6 @@ module wts_tx_edit (
           st_shift[WTS_TX_SHIFT_W*g+:WTS_TX_SHIFT_W] <= {WTS_TX_SHIFT_W{1'b0}};
           st_index[WTS_TX_INDEX_W*g+:WTS_TX_INDEX_W] <= {WTS_TX_INDEX_W{1'b0}};
           st_event[g] <= 1'b0;
-          st_field[g] <= 1'b0;
           st_pos[WTS_TX_POS_W*g+:WTS_TX_POS_W] <= {WTS_TX_POS_W{1'b0}};
         end else if (drop_mask_s1[g]) begin
           st_in_frame[g] <= 1'b0;
@@ -505,7 +454,6 @@ module wts_tx_edit (
             st_shift[WTS_TX_SHIFT_W*g+:WTS_TX_SHIFT_W] <= shift_s1;
             st_index[WTS_TX_INDEX_W*g+:WTS_TX_INDEX_W] <= 2'd1;
             st_event[g] <= event_s1;
-            st_field[g] <= event_s1 && one_step_s1[g];
             st_pos[WTS_TX_POS_W*g+:WTS_TX_POS_W] <= pos_s1;
           end else if (cur_index_s1 != 2'd3) begin
             st_index[WTS_TX_INDEX_W*g+:WTS_TX_INDEX_W] <= cur_index_s1 + 2'd1;
@@ -543,9 +491,8 @@ module wts_tx_edit (
   reg [WTS_TX_INDEX_W-1:0] index_s2;
   reg [CREDIT_W*NUM_STREAMS-1:0] credit_s2;
   reg event_s2;
-  reg [NUM_STREAMS-1:0] field_s2;
   reg [WTS_TX_POS_W-1:0] pos_s2;
-  reg [WTS_RESID_W*NUM_PORTS-1:0] const_s2;
+  reg [WTS_RESID_W-1:0] resid_s2;
   reg [WTS_TXR_REPORT_W-1:0] report_s2;
 
   // Flag the copies whose first beat a port reset discards
@@ -566,9 +513,6 @@ module wts_tx_edit (
   end
 
   always @(posedge clk) begin
-    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      field_s2[s] <= first_s1 ? (event_s1 && one_step_s1[s]) : st_field[s];
-    end
     tag_out_s2 <= first_s1 ? tag_out_s1 : cur_tag_out_s1;
     current_s2 <= current_s1;
     carry_s2 <= first_s1 ? first_carry_s1 : cur_carry_s1;
@@ -581,7 +525,7 @@ module wts_tx_edit (
     index_s2 <= first_s1 ? 2'd0 : cur_index_s1;
     event_s2 <= first_s1 ? event_s1 : cur_event_s1;
     pos_s2 <= first_s1 ? pos_s1 : cur_pos_s1;
-    const_s2 <= const_s1;
+    resid_s2 <= resid_s1;
     report_s2 <= report_s1;
   end
 
@@ -638,41 +582,13 @@ module wts_tx_edit (
     extra_entry_s2[WTS_TXQ_EVENT_LSB] = !main_en_s2 && event_s2;
   end
 
-  // Pick the correction field bytes out of output beats 0 and 1
-  // Hold the beat number at 3, the value that stands for every later beat
-  wire [WTS_TX_INDEX_W-1:0] extra_index_s2 =
-      (main_en_s2 && (main_index_s2 != 2'd3)) ? main_index_s2 + 2'd1 : main_index_s2;
-  reg [WTS_TX_CORR_W-1:0] field_data_s2;
-  reg [WTS_TX_CORR_BYTES-1:0] field_mask_s2;
-  reg [WTS_TX_POS_W-1:0] field_position_s2;
-  reg [WTS_TX_INDEX_W-1:0] field_beat_s2;
-
-  always @(*) begin
-    for (i = 0; i < WTS_TX_CORR_BYTES; i = i + 1) begin
-      field_position_s2 = pos_s2 + i[WTS_TX_POS_W-1:0];
-      field_beat_s2 = {1'b0, field_position_s2[WTS_TX_POS_W-1]};
-      field_mask_s2[i] = 1'b0;
-      field_data_s2[8*i+:8] = extra_data_s2[8*field_position_s2[4:0]+:8];
-      if (main_en_s2 && (main_index_s2 == field_beat_s2)) begin
-        field_mask_s2[i] = valid_s2;
-        field_data_s2[8*i+:8] = main_data_s2[8*field_position_s2[4:0]+:8];
-      end else if (extra_en_s2 && (extra_index_s2 == field_beat_s2)) begin
-        field_mask_s2[i] = valid_s2;
-      end
-    end
-  end
-
-  // Queue a timestamp record with the first beat of every event frame, in
-  // every stream that keeps it. Each stream builds its record from its
-  // port's one-step setting and constant, and takes the field bytes only
-  // while its frame has a one-step correction.
+  // Write a timestamp record with the first beat of every event frame, once
+  // for all the streams that keep it. Each stream applies its port's
+  // one-step setting and transmit latency after it reads the record.
   assign edit_ts_push = (valid_s2 && first_s2 && event_s2) ? keep_mask_s2 : {NUM_STREAMS{1'b0}};
   assign edit_ts_pos = pos_s2;
   assign edit_ts_report = report_s2;
-  assign edit_ts_const = const_s2;
-  assign edit_field_data = field_data_s2;
-  assign edit_field_mask = field_mask_s2;
-  assign edit_field_en = keep_mask_s2 & field_s2;
+  assign edit_ts_resid = resid_s2;
 
   // Write one or two entries for every stream that keeps the beat. A first
   // entry with a tag is flagged, so the gearbox writes the port's TPID over

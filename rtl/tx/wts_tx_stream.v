@@ -27,10 +27,14 @@ module wts_tx_stream (
     read_entry1,
     credit_direct,
     discard_first,
-    ts_push,
-    ts_record,
-    field_data,
-    field_mask,
+    rec_push,
+    rec_one_step,
+    rec_alloc_ptr,
+    rec_req,
+    rec_ptr,
+    rec_grant,
+    rec_data,
+    tx_latency,
     resid_ahead4_lo,
     resid_ahead3_hi,
     stamp_cycle,
@@ -87,10 +91,17 @@ module wts_tx_stream (
   input wire [WTS_TXQ_W-1:0] read_entry1;
   input wire [1:0] credit_direct;
   input wire discard_first;
-  input wire ts_push;
-  input wire [WTS_TXR_W-1:0] ts_record;
-  input wire [WTS_TX_CORR_W-1:0] field_data;
-  input wire [WTS_TX_CORR_BYTES-1:0] field_mask;
+  input wire rec_push;
+  input wire rec_one_step;
+  input wire [WTS_TX_REC_ENTRY_W-1:0] rec_alloc_ptr;
+  output wire rec_req;
+  output wire [WTS_TX_REC_ENTRY_W-1:0] rec_ptr;
+  input wire rec_grant;
+  // Only the residence value and the position of a loaded record are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [WTS_TXR_W-1:0] rec_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [31:0] tx_latency;
   input wire [31:0] resid_ahead4_lo;
   input wire [31:0] resid_ahead3_hi;
   input wire [WTS_TX_STAMP_CYCLE_W-1:0] stamp_cycle;
@@ -581,76 +592,146 @@ module wts_tx_stream (
     end
   end
 
-  // Timestamp records, oldest in slot 0
-  reg [WTS_TXR_W-1:0] tsq_slot[0:WTS_TX_TSQ_DEPTH-1];
-  reg [WTS_TXR_W-1:0] tsq_next[0:WTS_TX_TSQ_DEPTH-1];
-  reg [WTS_TX_TSQ_COUNT_W-1:0] tsq_count;
-  wire tsq_valid = (tsq_count != {WTS_TX_TSQ_COUNT_W{1'b0}});
-  wire [WTS_TXR_W-1:0] tsq_head = tsq_slot[0];
-  wire tsq_head_one_step = tsq_head[WTS_TXR_ONE_STEP_LSB];
-  wire tsq_pop;
+  // Record pointers of the waiting event frames, oldest first, each with the
+  // one-step setting of the port when its first beat passed the edits
+  reg [WTS_TX_REC_ENTRY_W:0] recq_slot[0:WTS_TX_TSQ_DEPTH-1];
+  reg [WTS_TX_TSQ_PTR_W-1:0] recq_rd_ptr;
+  reg [WTS_TX_TSQ_PTR_W-1:0] recq_wr_ptr;
+  reg [WTS_TX_TSQ_COUNT_W-1:0] recq_count;
+  wire recq_valid = (recq_count != {WTS_TX_TSQ_COUNT_W{1'b0}});
+  wire [WTS_TX_REC_ENTRY_W-1:0] recq_ptr = recq_slot[recq_rd_ptr][WTS_TX_REC_ENTRY_W-1:0];
+  wire recq_one_step = recq_slot[recq_rd_ptr][WTS_TX_REC_ENTRY_W];
+  wire recq_pop;
 
-  // Order the field bytes as a big-endian value
-  reg [WTS_TX_CORR_W-1:0] field_value;
-  reg [WTS_TX_CORR_BYTES-1:0] field_value_mask;
-  integer k;
-
-  always @(*) begin
-    for (k = 0; k < WTS_TX_CORR_BYTES; k = k + 1) begin
-      field_value[8*(WTS_TX_CORR_BYTES-1-k)+:8] = field_data[8*k+:8];
-      field_value_mask[WTS_TX_CORR_BYTES-1-k]   = field_mask[k];
+  always @(posedge clk) begin
+    if (rec_push) begin
+      recq_slot[recq_wr_ptr] <= {rec_one_step, rec_alloc_ptr};
     end
   end
 
-  // Push a record, merge field bytes into the newest one, pop the oldest
-  wire field_merge = (field_mask != {WTS_TX_CORR_BYTES{1'b0}});
-  wire [WTS_TX_TSQ_COUNT_W-1:0] tsq_newest = ts_push ? tsq_count : tsq_count - 1'b1;
-  integer j;
-
-  always @(*) begin
-    for (j = 0; j < WTS_TX_TSQ_DEPTH; j = j + 1) begin
-      tsq_next[j] = tsq_slot[j];
-      if (ts_push && (tsq_count == j[WTS_TX_TSQ_COUNT_W-1:0])) begin
-        tsq_next[j] = ts_record;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recq_rd_ptr <= {WTS_TX_TSQ_PTR_W{1'b0}};
+      recq_wr_ptr <= {WTS_TX_TSQ_PTR_W{1'b0}};
+      recq_count  <= {WTS_TX_TSQ_COUNT_W{1'b0}};
+    end else begin
+      if (rec_push) begin
+        recq_wr_ptr <= recq_wr_ptr + 1'b1;
       end
-      if (field_merge && (tsq_newest == j[WTS_TX_TSQ_COUNT_W-1:0])) begin
-        for (k = 0; k < WTS_TX_CORR_BYTES; k = k + 1) begin
-          if (field_value_mask[k]) begin
-            tsq_next[j][WTS_TXR_CORR_LSB+8*k+:8] = field_value[8*k+:8];
-          end
-        end
+      if (recq_pop) begin
+        recq_rd_ptr <= recq_rd_ptr + 1'b1;
       end
+      recq_count <= recq_count + {2'b00, rec_push} - {2'b00, recq_pop};
     end
-    if (tsq_pop) begin
-      for (j = 0; j < WTS_TX_TSQ_DEPTH - 1; j = j + 1) begin
-        tsq_next[j] = tsq_next[j+1];
+  end
+
+  // Record of the oldest one-step frame, loaded from the store and turned
+  // into the constant part PORT_TX_LATENCY - R_in, low half first
+  reg [1:0] head_state;
+  reg [WTS_RESID_W-1:0] head_const;
+  reg [WTS_TX_POS_W-1:0] head_pos;
+  reg head_borrow;
+  reg rec_landing;
+  reg drop_owed;
+  reg capture_ptr_valid;
+  reg capture_drop;
+  reg [WTS_TX_REC_ENTRY_W-1:0] capture_ptr;
+  wire head_loaded = (head_state != WTS_TXK_IDLE);
+  wire head_two_step = !head_loaded && !rec_landing && recq_valid && !recq_one_step;
+  wire [32:0] const_lo = {1'b0, tx_latency[15:0], 16'h0000} - {1'b0, head_const[31:0]};
+  wire [31:0] const_hi = {16'h0000, tx_latency[31:16]} - head_const[63:32] -
+      {31'd0, head_borrow};
+
+  // Count the pointers that a port reset has left to release, which may take
+  // longer than the reset itself
+  reg [WTS_TX_TSQ_COUNT_W-1:0] recq_stale;
+  wire recq_stale_any = (recq_stale != {WTS_TX_TSQ_COUNT_W{1'b0}});
+
+  // Ask the store for one read at a time: release an abandoned two-step
+  // record, release the oldest record after a reset or a discard, or load it
+  wire release_head = recq_valid &&
+      (port_reset || recq_stale_any || (drop_owed && !head_loaded && !rec_landing));
+  wire load_head = recq_valid && recq_one_step && !head_loaded && !rec_landing && !port_reset &&
+      !recq_stale_any && !drop_owed;
+  wire head_granted = rec_grant && !capture_drop;
+  wire one_step_pop;
+  wire two_step_start;
+  wire two_step_take = two_step_start && !port_reset;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recq_stale <= {WTS_TX_TSQ_COUNT_W{1'b0}};
+    end else if (port_reset) begin
+      recq_stale <= recq_count + {2'b00, rec_push} - {2'b00, recq_pop};
+    end else if (recq_stale_any && head_granted) begin
+      recq_stale <= recq_stale - 1'b1;
+    end
+  end
+
+  assign rec_req = capture_drop || release_head || load_head;
+  assign rec_ptr = capture_drop ? capture_ptr : recq_ptr;
+  assign recq_pop = head_granted || two_step_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_state  <= WTS_TXK_IDLE;
+      rec_landing <= 1'b0;
+      drop_owed   <= 1'b0;
+    end else begin
+      rec_landing <= head_granted && load_head;
+      if (port_reset || one_step_pop || (drop_owed && head_loaded)) begin
+        head_state <= WTS_TXK_IDLE;
+      end else if (rec_landing) begin
+        head_state <= WTS_TXK_LOW;
+      end else if (head_state == WTS_TXK_LOW) begin
+        head_state <= WTS_TXK_HIGH;
+      end else if (head_state == WTS_TXK_HIGH) begin
+        head_state <= WTS_TXK_READY;
+      end
+      if (port_reset) begin
+        drop_owed <= 1'b0;
+      end else if (discard_held && head_event) begin
+        drop_owed <= head_loaded || rec_landing || recq_valid;
+      end else if (head_loaded || (head_granted && release_head) ||
+                   !(rec_landing || recq_valid)) begin
+        drop_owed <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
-    for (j = 0; j < WTS_TX_TSQ_DEPTH; j = j + 1) begin
-      tsq_slot[j] <= tsq_next[j];
+    if (rec_landing) begin
+      head_const <= rec_data[WTS_TXR_RESID_LSB+:WTS_RESID_W];
+      head_pos   <= rec_data[WTS_TXR_POS_LSB+:WTS_TX_POS_W];
+    end else if (head_state == WTS_TXK_LOW) begin
+      head_const[31:0] <= const_lo[31:0];
+      head_borrow <= const_lo[32];
+    end else if (head_state == WTS_TXK_HIGH) begin
+      head_const[63:32] <= const_hi;
     end
   end
 
-  // A held event frame owns the newest record, because nothing follows it
-  wire tsq_drop = discard_held && head_event && tsq_valid;
-  wire [WTS_TX_TSQ_COUNT_W-1:0] tsq_count_push = tsq_count + {2'b00, ts_push};
+  // Take the correction field of the frame from its first two output beats,
+  // which are both staged before it starts
+  wire [2*WTS_BEAT_DATA_W-1:0] field_window = {
+    stage_entry[!fifo_rd_ptr[0]][WTS_TXQ_DATA_LSB+:WTS_BEAT_DATA_W],
+    stage_entry[fifo_rd_ptr[0]][WTS_TXQ_DATA_LSB+:WTS_BEAT_DATA_W]
+  };
+  reg [WTS_TX_CORR_W-1:0] field_value;
+  reg [WTS_TX_POS_W-1:0] field_index;
+  integer k;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tsq_count <= {WTS_TX_TSQ_COUNT_W{1'b0}};
-    end else if (port_reset) begin
-      tsq_count <= {WTS_TX_TSQ_COUNT_W{1'b0}};
-    end else begin
-      tsq_count <= tsq_count_push - {2'b00, tsq_pop} - {2'b00, tsq_drop};
+  always @(*) begin
+    for (k = 0; k < WTS_TX_CORR_BYTES; k = k + 1) begin
+      field_index = head_pos + k[WTS_TX_POS_W-1:0];
+      field_value[8*(WTS_TX_CORR_BYTES-1-k)+:8] = field_window[8*field_index+:8];
     end
   end
 
-  // Count the cycles the oldest record has stood unchanged
-  wire head_change = tsq_pop || tsq_drop || (ts_push && !tsq_valid) ||
-      (field_merge && (tsq_newest == {WTS_TX_TSQ_COUNT_W{1'b0}}));
+  // Count the cycles the record and the staged beats have stood unchanged
+  wire field_staged = (stage_valid == {WTS_TX_STAGE_DEPTH{1'b1}});
+  wire head_change = (head_state != WTS_TXK_READY) || (stage_set != {WTS_TX_STAGE_DEPTH{1'b0}}) ||
+      (stage_clear != {WTS_TX_STAGE_DEPTH{1'b0}});
   reg [WTS_TX_PRIME_W-1:0] prime_count;
   wire primed = (prime_count == WTS_TX_PRIME_CYCLES[WTS_TX_PRIME_W-1:0]);
 
@@ -666,8 +747,8 @@ module wts_tx_stream (
 
   // Compute the correction of every coming cycle from the residence lead
   // value, so that acceptance of the first word only has to freeze it
-  wire [WTS_RESID_W-1:0] corr_const = tsq_head[WTS_TXR_CONST_LSB+:WTS_RESID_W];
-  wire [WTS_TX_CORR_W-1:0] corr_in = tsq_head[WTS_TXR_CORR_LSB+:WTS_TX_CORR_W];
+  wire [WTS_RESID_W-1:0] corr_const = head_const;
+  wire [WTS_TX_CORR_W-1:0] corr_in = field_value;
   reg [15:0] corr_sum_lo_p1;
   reg corr_sum_carry_p1;
   reg [47:0] corr_resid_p2;
@@ -686,7 +767,7 @@ module wts_tx_stream (
 
   // Freeze the correction when the MAC takes the first word, and keep it
   // until the frame has loaded its last word
-  wire one_step_pop = first_accept && out_event && tsq_valid && tsq_head_one_step;
+  assign one_step_pop = first_accept && out_event && (head_state == WTS_TXK_READY);
   reg corr_frozen;
 
   always @(posedge clk or negedge rst_n) begin
@@ -723,7 +804,7 @@ module wts_tx_stream (
 
   always @(posedge clk) begin
     if (one_step_pop) begin
-      patch_pos <= tsq_head[WTS_TXR_POS_LSB+:WTS_TX_POS_W];
+      patch_pos <= head_pos;
     end
   end
 
@@ -733,7 +814,7 @@ module wts_tx_stream (
   reg ts_captured;
   reg [WTS_TX_STAMP_CYCLE_W-1:0] capture_cycle;
   reg [WTS_SUBCYCLE_W-1:0] capture_offset;
-  wire two_step_start = first_accept && out_event && tsq_valid && !tsq_head_one_step;
+  assign two_step_start = first_accept && out_event && head_two_step;
   wire match_pending = sof && ts_pending;
   wire match_new = sof && !ts_pending && first_accept;
   wire ts_lost = ts_pending && ts_pending_event && first_accept && !sof;
@@ -771,12 +852,32 @@ module wts_tx_stream (
     end
   end
 
-  assign tsq_pop = tsq_valid && (one_step_pop || ts_lost || capture_pop);
-  assign ts_ready = tsq_valid && (tsq_head_one_step ? primed : (!ts_pending_event && !ts_captured));
+  // Hold the record of a started two-step frame for the timestamp unit, and
+  // release it when the frame gets no strobe or the port is reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_ptr_valid <= 1'b0;
+      capture_drop <= 1'b0;
+    end else if (capture_pop || (rec_grant && capture_drop)) begin
+      capture_ptr_valid <= 1'b0;
+      capture_drop <= 1'b0;
+    end else if (two_step_take) begin
+      capture_ptr_valid <= 1'b1;
+    end else if (capture_ptr_valid && (port_reset || ts_lost)) begin
+      capture_drop <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (two_step_take) begin
+      capture_ptr <= recq_ptr;
+    end
+  end
+
+  assign ts_ready = !drop_owed && !recq_stale_any && ((head_state == WTS_TXK_READY) ? (primed && field_staged) :
+      (head_two_step && !ts_pending_event && !ts_captured && !capture_ptr_valid));
   assign capture_valid = ts_captured;
-  assign capture = {
-    capture_offset, capture_cycle, tsq_head[WTS_TXR_TS_LSB+:WTS_TXR_REPORT_W]
-  };
+  assign capture = {capture_ptr, capture_offset, capture_cycle};
 
   assign credit = credit_out;
   assign busy = head_valid || (gear_state != WTS_TXG_IDLE) || out_valid;

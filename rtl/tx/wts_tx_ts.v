@@ -6,6 +6,9 @@ module wts_tx_ts (
     capture_valid,
     capture,
     capture_pop,
+    stamp_req,
+    stamp_ptr,
+    stamp_record,
     stamp_cycle,
     ptp_time,
     ptp_addend,
@@ -37,6 +40,12 @@ module wts_tx_ts (
   input wire [NUM_STREAMS-1:0] capture_valid;
   input wire [NUM_STREAMS*WTS_TXC_W-1:0] capture;
   output wire [NUM_STREAMS-1:0] capture_pop;
+  output wire stamp_req;
+  output wire [WTS_TX_REC_ENTRY_W-1:0] stamp_ptr;
+  // Only the report fields of the record are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [WTS_TXR_W-1:0] stamp_record;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [WTS_TX_STAMP_CYCLE_W-1:0] stamp_cycle;
   input wire [WTS_TIME_W-1:0] ptp_time;
   input wire [WTS_ADDEND_W-1:0] ptp_addend;
@@ -73,7 +82,8 @@ module wts_tx_ts (
   // Register the granted capture
   reg [DELAY-1:0] stamp_valid;
   reg [WTS_STREAM_W-1:0] stamp_stream[0:DELAY-1];
-  reg [WTS_TXR_REPORT_W-1:0] stamp_report[0:DELAY-1];
+  // The report comes from the record store one cycle after the grant
+  reg [WTS_TXR_REPORT_W-1:0] stamp_report[1:DELAY-1];
   wire [WTS_TIME_W-1:0] stamp_time_s1;
   reg [WTS_TIME_W-1:0] stamp_time_s2;
   wire [WTS_ADDEND_W-1:0] stamp_addend_s1;
@@ -81,6 +91,10 @@ module wts_tx_ts (
   reg [PART_W-1:0] stamp_part_lo_s2;
   reg [PART_W-1:0] stamp_part_hi_s2;
   wire [WTS_TXC_W-1:0] granted = capture[WTS_TXC_W*grant_index+:WTS_TXC_W];
+
+  // Read the record of the granted capture from the record store
+  assign stamp_req = (grant != {NUM_STREAMS{1'b0}});
+  assign stamp_ptr = granted[WTS_TXC_RECORD_LSB+:WTS_TX_REC_ENTRY_W];
   integer i;
 
   always @(posedge clk or negedge rst_n) begin
@@ -93,8 +107,9 @@ module wts_tx_ts (
 
   always @(posedge clk) begin
     stamp_stream[0] <= {{(WTS_STREAM_W - STREAM_INDEX_W) {1'b0}}, grant_index};
-    stamp_report[0] <= granted[WTS_TXC_REPORT_LSB+:WTS_TXR_REPORT_W];
-    for (i = 1; i < DELAY; i = i + 1) begin
+    stamp_stream[1] <= stamp_stream[0];
+    stamp_report[1] <= stamp_record[WTS_TXR_REPORT_LSB+:WTS_TXR_REPORT_W];
+    for (i = 2; i < DELAY; i = i + 1) begin
       stamp_stream[i] <= stamp_stream[i-1];
       stamp_report[i] <= stamp_report[i-1];
     end
