@@ -5,7 +5,7 @@ TX_SRCS := rtl/common/wts_fifo.v rtl/common/wts_rr_arb.v \
   rtl/tx/wts_tx_edit.v rtl/tx/wts_tx_bank.v rtl/tx/wts_tx_store.v rtl/tx/wts_tx_rec.v rtl/tx/wts_tx_stream.v rtl/tx/wts_tx_ts.v rtl/tx/wts_tx.v \
   dv/checkers/wts_fifo_chk.sv dv/checkers/wts_rr_arb_chk.sv \
   dv/checkers/wts_fifo_ram_chk.sv dv/checkers/wts_ram_1r1w_chk.sv \
-  dv/checkers/wts_tx_chk.sv dv/checkers/wts_tx_bank_chk.sv dv/checkers/wts_tx_stream_chk.sv dv/checkers/wts_tx_edit_chk.sv \
+  dv/checkers/wts_tx_chk.sv dv/checkers/wts_tx_bank_chk.sv dv/checkers/wts_tx_rec_chk.sv dv/checkers/wts_tx_stream_chk.sv dv/checkers/wts_tx_edit_chk.sv \
   dv/unit/tx/tb_wts_tx.sv
 
 # Interleaved streams, every edit, random MAC readiness
