@@ -113,8 +113,8 @@ beat per cycle, within the credits that ``wts_tx`` returns
 (``WTS_TX_CREDITS`` beats per stream). One read can serve several copies:
 every read context that waits for the same beat of the same frame takes it
 (see Shared reads). ``wts_tx`` edits each beat once in one shared pipeline,
-then packs it into the output FIFOs of the streams that took it and into
-their 256-to-64 gearboxes. The start control of
+then writes each output beat once into a beat store shared by all streams,
+from which the streams that took it feed their 256-to-64 gearboxes. The start control of
 ``wts_tas`` keeps the granted frames of each stream in order and tells
 ``wts_tx`` when the next one may start, so an express frame never starts
 after its latest start time under the guard band and the first word of a
@@ -197,7 +197,8 @@ decision in the same cycle, so they all wait for the frame's first beat and
 the copies with equal edit bits read it, and every later beat, together. An opened copy is held like
 an express prefetch: ``bm_pf_hold`` of its stream is high, it reads the
 frame as the writer stores it up to ``WTS_TX_CREDITS`` beats (two cells), and
-``wts_tx`` keeps the beats in the stream's FIFO without starting the frame.
+``wts_tx`` keeps the beats in the stream's output queue without starting the
+frame.
 These reads finish no cell and take no queue charge.
 
 The copies still go through their queues. When the dequeue of an opened
@@ -224,18 +225,97 @@ stream, 24 copies of the 256-bit first-beat editor and funnel shifter, while
 the copies of a frame nearly always share their edits. A shared read
 therefore only goes to copies with the same edit bits, so the byte layout of the output
 frame (the shift, the tag and R-TAG regions) is the same for every member,
-and the pipeline edits the beat once and writes its entries into the FIFO of
-every member. What depends on the port is applied per stream at the FIFO
-write: each stream writes its own TPID over bytes 12 and 13 of the first
-output entry when the frame leaves with a tag, and the timestamp record of
-an event frame takes the stream's one-step setting and the constant
-``PORT_TX_LATENCY - R_in`` computed for its port (the pipeline computes the
-constant for all ports at once, an adder per port). The per-stream frame
+and the pipeline edits the beat once and writes its entries into the beat
+store once for all members. What depends on the port is applied per stream
+after the read: the gearbox writes the stream's own TPID over bytes 12 and
+13 of the first output entry when the frame leaves with a tag, and the
+stream applies its port's one-step setting and forms the constant
+``PORT_TX_LATENCY - R_in`` when it reads the frame's timestamp record. The per-stream frame
 state (shift, output beat index, carry) is written for every taker, and
 because the takers have all taken the same beats of the frame before, it is
 the same in each, which ``wts_tx_edit_chk`` asserts, so a copy that falls
 behind continues from its own state. A multicast whose copies have different
 edit bits reads its beats once per distinct set of edit bits.
+
+Beat store
+~~~~~~~~~~
+
+The output entries of ``wts_tx`` are kept in a store of two banks
+(``wts_tx_store``, ``wts_tx_bank``), each of 12 entries per stream (288 at
+full size). The edit pipeline writes an entry once, whatever the number of
+streams that take it, and gives it a reader count, the number of streams
+that did not stage it directly. The entry is freed when the count reaches
+zero, that is, after the read of its last reader, which ``wts_tx_bank_chk``
+asserts against a reader mask per entry. The first entry of a write goes to
+the two banks in turn, and a second entry of the same cycle (a frame end
+that spills into one more beat) to the other bank.
+
+Each stream keeps a queue of 12 slots in flops, in frame order. A slot holds
+the bank and address of its entry and the few fields needed to drop it
+unread (first, last and the credits it returns). The two oldest entries are
+staged in flops, the head for the gearbox and the next one. A pushed entry
+goes straight into the stage when every older entry of the stream is staged
+and a stage slot is free. Otherwise the stream fetches its oldest entry that
+is not staged as soon as a stage slot frees, and the read lands one cycle
+after its grant, straight into the gearbox when the entry is the head. A
+held frame is the only frame of its stream, because the hold rises only on
+an idle stream, so its first two entries are staged directly and a release
+starts it without a read. The same holds for the held beats of an opened
+cut-through copy.
+
+A running frame asks for its third entry when the head has been sent, and
+the read must be granted while the second entry is sent, within 4 cycles at
+one word per cycle. When the MACs of all ports take their burst allowance in
+the same cycles, as after a stall of every port in ``top_buffer_full``, every
+port needs such a read within the same 4 cycles. Two read ports grant only 8
+of the 12, and the first version of the store ended the other copies with
+the error word after 8 words. Each bank therefore keeps one copy of its
+entries per read port, with one read port for every 4 egress ports (3 copies
+at full size, 1 at layout size). Port ``p`` reads through port ``p mod 3``,
+so each read port serves at most 4 frames in any burst, even when all their
+entries lie in one bank. Each read port grants by urgency, then round robin,
+and a read serves every stream of the port that asks for the same entry:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Urgency
+     - Stream state
+   * - 3
+     - Sending, with the head not staged or at most 2 of its words left
+   * - 2
+     - Sending, with 3 or 4 words of the head left
+   * - 1
+     - Idle, with a first entry at the head waiting for the second
+   * - 0
+     - Otherwise, including entries that are read only to be dropped
+
+An entry that is dropped (a port reset, a discarded held frame or the rest
+of a frame cut by an underrun) is either popped from the stage or, when it
+was never fetched, popped in the cycle its read is granted, which releases it
+without landing.
+
+Timestamp records
+~~~~~~~~~~~~~~~~~
+
+The timestamp record of an event frame (``R_in``, the field position and the
+two-step report, 178 bits) is written once into a record store
+(``wts_tx_rec``) of 5 records per stream, with a reader count like the beat
+store. Each stream keeps a queue of 4 record pointers, each with the one-step
+setting of its port when the frame's first beat passed the edits. The stream
+reads its oldest one-step record into flops, forms ``PORT_TX_LATENCY - R_in``
+in two steps and starts its correction pipeline, which takes
+``correction_in`` from the two staged beats of the frame rather than from a
+copy in the record. A two-step frame hands its record pointer to the strobe
+capture when its first word is accepted, and ``wts_tx_ts`` reads the report
+from the store when it takes the capture, which frees the record. Records
+that a port reset, a discarded held frame or a missing strobe leave behind
+are released through the same read port, one per grant. The timestamp unit
+has priority on that port and the streams share the rest round robin.
+
+A strobe capture holds the number of its cycle in a 32-entry history of the
+time base and addend, a RAM that ``wts_tx_ts`` writes in every cycle and
+reads when it takes the capture, at most 24 cycles after the strobe.
 
 Egress latency
 --------------
@@ -280,11 +360,11 @@ queue index is decoded after the grant either. The descriptor still leaves
 one cycle after the grant.
 
 The start rule of ``wts_tx`` counts the beats that have passed ``bm_rd`` but
-not yet reached the output FIFO, so a long frame starts while its fourth
+not yet reached the output queue, so a long frame starts while its fourth
 output beat is still in the edit pipeline. A copy longer than 128 bytes that
 is read from its dequeue on thus waits for five beats from the one read
-port. An opened cut-through copy has its beats in the FIFO before its
-dequeue, so it waits for nothing but the dequeue.
+port. An opened cut-through copy has its beats in the queue, the first two
+staged, before its dequeue, so it waits for nothing but the dequeue.
 
 Cut-through budget
 ------------------
@@ -350,10 +430,10 @@ Read chain, beside the enqueues:
      - 2
      - 49
    * - Edit: a beat on ``bm_rd`` one cycle after its read, in the eleven
-       output FIFOs 3 cycles later
+       output queues 3 cycles later
      - 4
      - fourth beat 51, fifth 53
-   * - Start rule: met by the beats in the FIFO and those still in the edit
+   * - Start rule: met by the beats in the queue and those still in the edit
        pipeline, the first copy's first word valid
      -
      - 50
@@ -377,7 +457,7 @@ Express prefetch
 Gate lists on several ports can open express classes in the same cycle, and
 one dequeue and one beat read per cycle cannot then start every port's
 express frame in time. The first beats of each port's next express frame are
-therefore fetched into its express output FIFO before the gate opens, and the
+therefore fetched into its express output queue before the gate opens, and the
 gate event only releases them.
 
 Bound
@@ -394,7 +474,7 @@ the cycles ``g`` to ``g + 4``:
   its gate state in the coming list entry has been known since then, and no
   other head of the port's express classes has changed since then;
 - the express stream of ``p`` is idle, that is, no express copy is being read,
-  is in the output FIFO or is on the MAC interface, while the preemptable
+  is in the output queue or is on the MAC interface, while the preemptable
   stream may be sending;
 - the copy is stored.
 
@@ -452,7 +532,7 @@ cycles, so a prefetch whose beats were all read before the abort is idle 2
 cycles after it, and a choice that changes back and forth is fetched again
 about 5 cycles after each change. A copy dequeued on the stream in the cycle
 of the abort is read from the next cycle on, and its first beat reaches the
-output FIFO after the discard, so the discard never drops it. When the
+output queue after the discard, so the discard never drops it. When the
 aborted copy reads the last beat of a cell in that cycle, the link it fetches
 is not followed, so the new copy keeps its own head cell. Because
 ``wts_pre`` does not see a held frame as busy, a class map change can take

@@ -399,16 +399,20 @@ that covers it. A test named here as not written yet is listed in
        broadcast's 88 beat writes make a 10 Gb/s stream underrun inside its
        frame, and the eleventh copy of a cut-through multicast starts late.
      - high
-     - One shared beat RAM with a reader mask per entry, written once per
-       beat, with the read port granted by urgency.
+     - One shared beat RAM with a reader count per entry, written once per
+       beat, with reads granted by urgency. A first version with one read
+       port per bank ended frames with the error word after 8 words in
+       ``top_buffer_full`` and ``system_split_exhaust``, when every port's
+       MAC took its burst in the same cycles and 12 frames needed their third
+       beat within 4 cycles. Each bank now keeps one copy of its entries per
+       read port, one read port for every 4 egress ports.
      - ``top_ct_multicast``, ``top_ct_mcast_stall`` and
        ``top_stored_bcast_bursts`` (stored broadcasts of up to 1,518 bytes
        from a 2.5 Gb/s port while every 10 Gb/s port runs a stream, with
        every MAC in the burst mode of the merge model, no valid gap inside a
-       frame, every frame delivered in order). The beat RAM is not in the
-       landed RTL yet, because a first version ended frames with the error
-       marker in ``top_buffer_full`` and ``system_split_exhaust``, so these
-       tests run on the flop FIFOs.
+       frame, every frame delivered in order), ``top_buffer_full`` and
+       ``system_split_exhaust`` (every port's MAC released in one cycle), and
+       ``tx_store`` and ``tx_store_full`` for the reader counts.
    * - A4
      - A 1 ms cycle keeps classes 0 to 6 open for 900 us and class 7 for
        100 us. Class 0's next close lies 900,000 ns ahead, which needs 20
@@ -440,6 +444,7 @@ that covers it. A test named here as not written yet is listed in
      - ``make flops-tas`` itemises ``wts_tas`` at 6,741 flops a port at
        layout size (11,804 with full schedule times), within its budget, and
        ``make synth-tas`` maps 25,133 flops for four ports and meets
-       2,604 ps with 237 ps of slack after buffering. ``make synth`` has not
-       been run on the present RTL, and the budgets of ``wts_rx`` and
-       ``wts_tx`` are missed (see the known issues).
+       2,604 ps with 237 ps of slack after buffering. ``syn/tx_flops.ys``
+       counts 48,501 flops of ``wts_tx`` at full size, within its budget of
+       50,000. ``make synth`` has not been run on the present RTL, and the
+       budget of ``wts_rx`` is missed (see the known issues).

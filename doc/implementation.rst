@@ -376,6 +376,103 @@ schedule time of 78 bits. ``make flops-psfp`` counts 6,274 flops in
 14,484. ``make synth-psfp`` maps 11,536 flops, and the compare of the 64
 events into ``u_gate.fire_q`` has 561 ps of buffered slack.
 
+Flops of wts_tx
+~~~~~~~~~~~~~~~
+
+The budget of ``wts_tx`` is 50,000 flops at full size (12 ports, 24 streams).
+``syn/tx_flops.ys`` reads the unit through ``read_slang`` with the full
+build's parameters and the macro define, infers its registers (``proc``,
+``opt -fast``, ``memory``) and reports them by module with ``stat -width``,
+as ``make flops-UNIT`` does at layout size. The flop bits are the widths of
+the ``$dff`` cells summed over every module but the summary of the design
+hierarchy. You run it from the repository root:
+
+.. code-block:: sh
+
+   TMPDIR=/tmp yosys -q -l build/tx_flops.log -s syn/tx_flops.ys
+   awk '/^=== / { m = ($2 == "design") ? "" : $2 }
+        m != "" && $2 ~ /^\$_?(s?dff|adff|dlatch|aldff)[a-z]*_[0-9]+$/ {
+          n = split($2, w, "_"); s += $1 * w[n] }
+        END { print s }' build/tx_flops.log
+
+It counts 48,501 flops, so the unit meets its budget. The same count gave
+64,364 when the output beats first moved into the beat store and the
+timestamp records, strobe captures and constants of the one-step correction
+were still kept per stream, and 119,886 with the output FIFOs in flops. The
+RAMs of the beat store, the record store and the time history are macros at
+full size and are not counted. The two-step FIFO (16 entries of 225 bits)
+stays below the 4,096 bits from which ``wts_ram_1r1w`` uses macros, so its
+model is counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Per stream
+     - Full size
+   * - Beat stages, two entries of 269 bits
+     - 538
+     - 12,912
+   * - Queue slots, 12 of 14 bits (address, bank, first, last, credits)
+     - 168
+     - 4,032
+   * - One-step correction pipeline, frozen value included
+     - 178
+     - 4,272
+   * - Output word register
+     - 80
+     - 1,920
+   * - Loaded one-step record (constant part, field position) and patch
+       position
+     - 77
+     - 1,848
+   * - Record pointers, 4 of 8 bits
+     - 32
+     - 768
+   * - Strobe capture (cycle number, offset, record pointer)
+     - 20
+     - 480
+   * - Queue, gearbox and record control, credit, length and discard
+       counters
+     - 85
+     - 2,040
+   * - Statistics queue, 4 records and pointers
+     - 59
+     - 1,416
+   * - Edit pipeline: carry bank, 24 streams of 240 bits
+     -
+     - 5,760
+   * - Edit pipeline: stage registers and frame state
+     -
+     - 1,757
+   * - Beat store: free maps, allocation choices and reader counts of two
+       banks of 288 entries, six read arbiters
+     -
+     - 4,208
+   * - Record store: free map and reader counts of 120 records, arbiter
+     -
+     - 744
+   * - Two-step FIFO model, its read registers and pointers
+     -
+     - 4,296
+   * - Timestamp unit: egress time pipeline, report delay, arbiter
+     -
+     - 1,663
+   * - Residence lead delay, cycle number, statistics output and the rest
+     -
+     - 385
+   * - Total
+     -
+     - 48,501
+
+The unit has not been synthesized since the output beats moved into RAM, so
+the synthesis table above still gives ``wts_tx`` with its output FIFOs in
+flops. The beat store takes two banks of 288 entries of 269 bits, each kept
+in 3 copies for its read ports (15 ``fakeregfile_128x64`` macros a copy, 90
+in all). The record store (120 records of 178 bits) and the time history of
+``wts_tx_ts`` (32 entries of 152 bits) take 3 macros each. At layout size a
+bank has one copy of 96 entries (5 macros).
+
 The buffered paths with the least margin are listed below. They are timed
 without wires, so placement will take part of the margin.
 

@@ -11,14 +11,10 @@ Not built
 ---------
 
 - The receive staging of ``wts_rx`` is still built from flops, about
-  150,000 of them in the full build, and the output FIFOs of ``wts_tx`` are
-  flops too (about 120,000 flops in the full build). A staging RAM and a
-  shared output beat store were built, but neither is in this tree: with the
-  staging RAM ``system_linerate_65`` broke the order of the header and end
-  tokens (assertions ``a_stream_order`` of the filter checker and
-  ``a_context_tag`` of the recovery checker), and with the beat store
-  ``top_buffer_full`` and ``system_split_exhaust`` sent 65-byte frames with
-  the error marker on the 10 Gb/s ports.
+  150,000 of them in the full build. A staging RAM was built, but it is not
+  in this tree: with it ``system_linerate_65`` broke the order of the header
+  and end tokens (assertions ``a_stream_order`` of the filter checker and
+  ``a_context_tag`` of the recovery checker).
 - ``make pnr`` runs every unit through the layout flow, but only the units
   named in the implementation document have been laid out. The synthesized
   netlist has not been simulated in Icarus, and no netlist run of
@@ -44,7 +40,10 @@ Not built
 Failing tests and missed targets
 --------------------------------
 
-- ``wts_rx`` and ``wts_tx`` miss their flop budgets (50,000 each).
+- ``wts_rx`` misses its flop budget of 50,000. ``wts_tx`` meets its own
+  by a Yosys count before mapping (see the flops of ``wts_tx`` in the
+  implementation document), but it has not been synthesized since its output
+  queues moved into RAM.
   ``wts_tas`` meets its budget of 7,000 flops a port at layout size
   (``make flops-tas``, 6,741), but the full build has not been synthesized,
   so its 84,000 at full size is not measured.
@@ -280,6 +279,16 @@ Weaknesses
 - With static registers ``BUFFER_FULL`` is not expected at the ports,
   because admission keeps a headroom of three cells per stream. The bound in
   the buffer manager section is a reasoned one, not a proof.
+- The read ports of the ``wts_tx`` beat store serve every running frame in
+  time by reasoning, not by proof: when every MAC takes its burst at once,
+  each read port has at most 4 frames that need their third beat within 4
+  cycles. A preemptable frame suspended under express traffic can still take
+  one read of its port ahead of them, and a bank's entries are not spread
+  evenly, so the margin rests on ``top_buffer_full``,
+  ``system_split_exhaust`` and ``top_stored_bcast_bursts``.
+- The beat store keeps 3 copies of each bank at full size for its read
+  ports, 90 ``fakeregfile_128x64`` macros against 30 with one read port per
+  bank. The layout build has one read port per bank and no extra macro.
 - The start rule of ``wts_tx`` counts beats in flight from the read port,
   which leaves about 12 cycles of margin against an underrun after the
   fourth beat at 10 Gb/s, by reasoning and the unit tests, not by proof.

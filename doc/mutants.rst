@@ -277,7 +277,7 @@ and is still killed by ``tas_gcl`` (``make mutants MUTANTS=M31,M32``).
      - killed
    * - M02
      - tx
-     - ``rtl/tx/wts_tx_edit.v:431``
+     - ``rtl/tx/wts_tx_edit.v:393``
      - ``cur_lagged_s1 = cur_lagged_s1 | st_lagged[s];``
      - ``cur_lagged_s1 = cur_lagged_s1 | ~st_lagged[s];``
      - data

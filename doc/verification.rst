@@ -1914,9 +1914,9 @@ point in the run under Results.
      - Several streams keep one beat in the edit pipeline
      - ``tx_group``, ``tx_group_ptp``, ``tx_group_full``
    * - ``wts_tx_edit_chk``
-     - ``c_one_step_correction``
-     - A one-step correction field is placed in an output beat
-     - ``tx_ptp_back_to_back``, ``tx_ptp_random``
+     - ``c_shared_record``
+     - One timestamp record is written for several streams
+     - ``tx_group_ptp``
    * - ``wts_frer_rcv_chk``
      - ``c_recovery_discard``
      - A recovery function discards a frame

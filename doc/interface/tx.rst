@@ -5,7 +5,8 @@ The egress unit takes the read beats of the buffer manager, edits the
 header of each copy in one shared pipeline, and sends the result on the
 express or preemptable MAC stream of the egress port. Each of the 24 streams
 has its own output queue of 12 beats and a 256-to-64-bit gearbox. The queued
-beats are kept in a beat store shared by all streams, and each stream holds
+beats are kept in a beat store shared by all streams, where each beat is
+written once with the number of streams that read it, and each stream holds
 its two oldest beats in its own stage. The beats of
 different streams can arrive interleaved in any order, so every stream keeps
 its own edit state between beats. One beat can go to several streams at once,
@@ -178,18 +179,23 @@ and has a beat ready at least once every ``floor(98.3 / R)`` cycles with
 before it is needed at 10 Gb/s. For a cut-through copy the same holds when the ingress port delivers
 at least at the egress rate, which the cut-through rule ensures.
 
-The beat store has two banks, each with one read per cycle, and grants the
-reads of running frames first, those with the fewest staged words ahead of
-the others. One read serves every stream that asks for the same beat. A
-running frame asks for its third beat when its first beat has
-been sent, so at one word per cycle the read has 4 cycles to be granted.
+The beat store has two banks. Each bank keeps one copy of its entries per
+read port and has one read port for every 4 egress ports (3 at full size, 1
+at layout size), and port ``p`` reads through port ``p mod`` the number of
+read ports. Each read port grants the reads of running frames first, those
+with the fewest staged words ahead of the others. One read serves every
+stream of its read port that asks for the same beat. A running frame asks for
+its third beat when its first beat has been sent, so at one word per cycle
+the read has 4 cycles to be granted. When every MAC takes its burst at once,
+each read port of a bank has at most 4 such reads to grant in those 4 cycles.
 
 If a word is still missing when the MAC could take it, the unit ends the frame
 with a one-byte word of value 0x00 with ``tlast`` and ``tuser`` set, and
 discards the rest of the frame as it arrives. This keeps the MAC contract but
 loses the frame. It happens when the buffer manager misses the requirement
-above, or when more running frames wait for a beat store read than the banks
-can grant in time, which the known issues list as a bound not yet proved.
+above, or when more running frames wait for a beat store read than a read
+port can grant in time, which the known issues list as a bound reasoned but
+not proved.
 
 Held frames
 ^^^^^^^^^^^
@@ -301,9 +307,9 @@ Latency
      - 1
    * - Last word of a queue entry taken to its credit pulse
      - 1, later while earlier credits are queued
-   * - Beat on ``bm_rd`` that completes a one-step record to first word
+   * - First beat of a one-step event frame on ``bm_rd`` to first word
        valid, at the earliest
-     - 8
+     - 12
    * - Strobe to two-step FIFO entry readable, at the earliest
      - 8
 
@@ -314,15 +320,23 @@ Every frame whose FI has ``ptp_event`` set gets a timestamp record when its
 first read beat passes the edit pipeline. The record is a one-step record when
 ``csr_port_one_step`` of the egress port is set in that cycle, and a two-step
 record otherwise, so a change of ``PORT_CTRL.ONE_STEP`` applies to frames read
-after it. Each stream queues up to 4 records, which is enough because 8
-credits never hold more than 4 frames that have not started. The queue of a
-port is emptied while ``csr_port_rst_req`` or ``csr_port_rst`` is high.
+after it. The record is written once into a record store shared by all
+streams, for every stream that takes the beat, and each stream queues
+pointers to up to 4 records, which is enough because 8 credits never hold
+more than 4 frames that have not started. The store holds 5 records per
+stream, the fifth being that of a started two-step frame whose strobe has
+not yet reached the timestamp FIFO. A record is freed when its last stream
+has used or dropped it. The records of a port are dropped when
+``csr_port_rst_req`` or ``csr_port_rst`` rises, and the record of a held
+frame when the frame is discarded.
 
 An event frame starts only when its own record is the oldest of its stream
 and, in addition:
 
-- for a one-step record, the record has been complete and unchanged for 4
-  cycles, which the correction pipeline needs (see below);
+- for a one-step record, the record has been read from the store and turned
+  into the constant part (see below), and the constant part and the first
+  two output beats of the frame have stood unchanged in the stream for 4
+  cycles, which the correction pipeline needs;
 - for a two-step record, the egress timestamp of the previous two-step event
   frame of the stream has been taken into the timestamp FIFO.
 
@@ -339,15 +353,17 @@ the tag and R-TAG edits (-10 to +10 bytes). ``correction_in`` is read from the
 stored frame, and ``R_in`` is the FI ``resid`` field. No other byte changes, and
 no checksum is involved because the correction is only applied at layer 2.
 
-The record holds the constant part ``PORT_TX_LATENCY - R_in`` (formed from the
-FI of the first beat, two cycles after it arrives) and ``correction_in``
-(collected from output beats 0 and 1 as they are written). A pipeline per
-stream adds ``ptp_resid_lead`` to the constant part, shifts the sum and adds
-``correction_in``, so that in every cycle it holds the corrected value for that
-cycle. Acceptance of the first word only freezes that value, and the field can
-leave as early as the third word. The record is complete when the output beat
-that holds the last byte of the field has been written, and the frame can start
-4 cycles later at the earliest.
+The record holds ``R_in`` and the position of the field. When a one-step
+record is the oldest of its stream, the stream reads it from the store and
+forms the constant part ``PORT_TX_LATENCY - R_in`` with the register value of
+that time, in 2 cycles. ``correction_in`` is taken from output beats 0 and 1
+of the frame, which are both staged before it starts. A pipeline per stream
+adds ``ptp_resid_lead`` to the constant part, shifts the sum and adds
+``correction_in``, so that in every cycle it holds the corrected value for
+that cycle. Acceptance of the first word freezes that value until the frame's
+last word, and the field can leave as early as the third word. A change of
+``PORT_TX_LATENCY`` therefore applies to the one-step frames whose record is
+read after it.
 
 The residence counter is never stepped, so a step of the time base while the
 frame waits in a queue does not change its correction.
@@ -371,8 +387,10 @@ stream. A strobe with no started frame waiting for it is ignored. If the next
 frame starts before the strobe of a two-step event frame has come, that frame
 gets no entry.
 
-Strobes of different streams are served round robin, one per cycle. An entry
-is written at the earliest 8 cycles after its strobe. The FIFO holds 16
+Strobes of different streams are served round robin, one per cycle, so a
+strobe waits at most 24 cycles. The unit keeps ``time(c)`` and
+``addend(c)`` of the last 32 cycles in a RAM and reads them when the strobe is
+served. An entry is written at the earliest 8 cycles after its strobe. The FIFO holds 16
 entries. An entry that finds it full is dropped and sets ``TS_STATUS.OVERFLOW``.
 ``tx_irq_two_step`` pulses for one cycle in the cycle after an entry is written
 into the empty FIFO.

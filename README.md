@@ -88,7 +88,7 @@ and the full-size timing of the present RTL.
 | `wts_qm` | 96 queues with one enqueue and one dequeue per cycle and a head cache that hands out a descriptor one cycle after its grant |
 | `wts_tas` | Gate control lists with double-buffered banks and copy-back, configuration change at a set time, re-anchoring on every time step, queueMaxSDU guard bands with a latest start time for every guarded frame, classes open in every entry never closing, the next close of every class tracked ahead of time, express frames planned behind the bytes still on the MAC, hold and release at any advance, strict priority, credit-based shapers, a preemptable start decided on the gate of the cycle of its first word, a head above queueMaxSDU discarded at the head of its queue and counted as a transmission overrun, a class map change that drains only the stream that loses a class |
 | `wts_pre` | Preemptable classes on the preemptable stream while preemption is active, changed at frame boundaries, a preemptable frame started only under an open gate |
-| `wts_tx` | Tag push, pop and rewrite, R-TAG insert and strip, one-step correction, two-step timestamp FIFO, error marker, MAC transmit contract, a held express frame for the prefetch, one edit of a shared beat for every stream that takes it |
+| `wts_tx` | Tag push, pop and rewrite, R-TAG insert and strip, one-step correction, two-step timestamp FIFO, error marker, MAC transmit contract, a held express frame for the prefetch, one edit of a shared beat for every stream that takes it, output beats and timestamp records written once into shared RAMs with a reader count per entry |
 | `wts_csr` | AXI4-Lite slave, register map, table engine, 64-bit statistics counters in one RAM per engine, where a read takes the RAM port for a cycle of its own so that every access has a bound, transmission overrun and latent error reset counters, management slots for the header-time tables, interrupts, a generated register header |
 
 ## Results
@@ -112,6 +112,7 @@ unless the row says otherwise.
 | Every unit alone at the layout size (4 ports, 1,024 cells), worst slack at 2,604 ps after buffering, slow corner, before placement | 237 ps or more (`wts_tas`). `wts_tas`, `wts_psfp` (419.7 ps) and `wts_csr` (1,552.6 ps) were measured on the present RTL, the other units before the latest changes of their neighbours | 0 ps or more | `make synth-units` |
 | Whole switch at full size, worst slack after buffering, slow corner, before placement | 191.4 ps, on the RTL before the close tracker, the read-side fixes and the split of `wts_bm_read`. The present RTL is not yet measured at full size | 0 ps or more | `make synth` |
 | Layout of the units at both corners (WC, BC), routed, router DRC, worst setup and hold slack | `wts_pre`: routed, 0 DRC, setup 1,937.0 ps (WC) and 2,017.2 ps (BC), hold 116.1 ps (WC) and 55.4 ps (BC). The other units are not laid out yet | every net routed, no DRC, no negative slack | `make pnr` |
+| `wts_tx` flops at full size, before mapping | 48,501 | 50,000 | `yosys -s syn/tx_flops.ys` (see the implementation document) |
 | `wts_tas` flops per port at layout size, before mapping | 6,741 (25,133 flops after mapping for 4 ports, `make synth-tas`) | 7,000 | `make flops-tas` |
 | Formal proofs: free list (unbounded), vector recovery, gate-list copy-back | 6 of 6 tasks pass | all pass | `make formal` |
 | Mutants: 30 one-line faults | 28 killed, 1 proved equivalent, 1 waived | each killed, proved or waived | `make mutants` |
