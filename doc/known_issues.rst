@@ -286,6 +286,12 @@ Weaknesses
   one read of its port ahead of them, and a bank's entries are not spread
   evenly, so the margin rests on ``top_buffer_full``,
   ``system_split_exhaust`` and ``top_stored_bcast_bursts``.
+- Port resets with PTP traffic in the ``tx_unit`` bench (``+reset_test
+  +ptp_test``, seed 14) give two-step FIFO entries one frame behind the
+  bench's expectation after a reset, with and without the record store. The
+  bench does not model which two-step frames a port reset leaves without an
+  entry, and the cause has not been analysed, so no such test is in
+  ``make test``.
 - The beat store keeps 3 copies of each bank at full size for its read
   ports, 90 ``fakeregfile_128x64`` macros against 30 with one read port per
   bank. The layout build has one read port per bank and no extra macro.

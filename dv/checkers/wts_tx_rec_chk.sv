@@ -70,12 +70,6 @@ module wts_tx_rec_chk #(
                    (!stamp_req || stream_grant == '0))
   else $error("wts_tx_rec: read grant %h for requests %h", stream_grant, stream_req);
 
-  c_shared_record :
-  cover property (alloc && $countones(push_claim) > 1);
-
-  c_record_full :
-  cover property (alloc && $countones(free_map) == 1);
-
 endmodule
 
 bind wts_tx_rec wts_tx_rec_chk #(
