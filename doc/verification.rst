@@ -924,7 +924,10 @@ Storage change results
 These tests guard the move of the receive staging and the output FIFOs into
 RAM. They were run on the RTL before that move, with ``make test`` or with
 ``scripts/run_test`` on the same full build and the seeds in
-``dv/top/tests.mk``.
+``dv/top/tests.mk``. The rows of ``top_stored_bcast_bursts`` and of the
+cut-through tests were run again with the output queues in the beat store,
+with the figures given, and so were ``top_buffer_full`` and
+``system_split_exhaust``, which pass.
 
 .. list-table::
    :header-rows: 1
@@ -957,7 +960,7 @@ RAM. They were run on the RTL before that move, with ``make test`` or with
    * - ``top_ct_aligned``, ``top_ct_multicast``, ``top_ct_mcast_stall``
      - Pass
      - With the changed MAC models. First words at most 56, 59 and 39
-       cycles after byte 64
+       cycles after byte 64, on the flop FIFOs and on the beat store alike
    * - ``top_ct_aligned_streams``, ``top_ct_multicast_streams``,
        ``system_linerate_65``
      - Not run
