@@ -964,10 +964,14 @@ Storage change results
 ~~~~~~~~~~~~~~~~~~~~~~
 
 These tests guard the move of the receive staging and the output FIFOs into
-RAM. Except for the last two rows they were run on the RTL before the move,
-with ``make test`` or with ``scripts/run_test`` on the same full build and
-the seeds in ``dv/top/tests.mk``. The last two rows were run with the
-receive staging in RAM and the output FIFOs still in flops.
+RAM. They were run on the RTL before that move, with ``make test`` or with
+``scripts/run_test`` on the same full build and the seeds in
+``dv/top/tests.mk``. The last two rows were run with the receive staging
+in RAM and the output FIFOs still in flops. The rows of
+``top_stored_bcast_bursts`` and of the cut-through tests were run again
+with the output queues in the beat store and the receive staging in
+flops, with the figures given, and so were ``top_buffer_full`` and
+``system_split_exhaust``, which pass.
 
 .. list-table::
    :header-rows: 1
@@ -1000,7 +1004,7 @@ receive staging in RAM and the output FIFOs still in flops.
    * - ``top_ct_aligned``, ``top_ct_multicast``, ``top_ct_mcast_stall``
      - Pass
      - With the changed MAC models. First words at most 56, 59 and 39
-       cycles after byte 64
+       cycles after byte 64, on the flop FIFOs and on the beat store alike
    * - ``top_ct_aligned_streams``, ``top_ct_multicast_streams``,
        ``top_ct_aligned``, ``top_ct_multicast``
      - Pass
@@ -2308,9 +2312,9 @@ point in the run under Results.
      - Several streams keep one beat in the edit pipeline
      - ``tx_group``, ``tx_group_ptp``, ``tx_group_full``
    * - ``wts_tx_edit_chk``
-     - ``c_one_step_correction``
-     - A one-step correction field is placed in an output beat
-     - ``tx_ptp_back_to_back``, ``tx_ptp_random``
+     - ``c_shared_record``
+     - One timestamp record is written for several streams
+     - ``tx_group_ptp``
    * - ``wts_frer_rcv_chk``
      - ``c_recovery_discard``
      - A recovery function discards a frame

@@ -10,8 +10,8 @@ module wts_tx_edit_chk #(
     input logic [NUM_STREAMS-1:0] mask_s1,
     input logic [NUM_STREAMS-1:0] keep_mask_s1,
     input logic [255:0] current_s1,
-    input logic [255:0] cur_carry_s1,
-    input logic [NUM_STREAMS*256-1:0] st_carry,
+    input logic [239:0] cur_carry_s1,
+    input logic [NUM_STREAMS*240-1:0] st_carry,
     input logic [NUM_STREAMS*5-1:0] st_shift,
     input logic [NUM_STREAMS*2-1:0] st_index,
     input logic [NUM_STREAMS-1:0] st_lagged,
@@ -19,7 +19,7 @@ module wts_tx_edit_chk #(
     input logic [NUM_STREAMS*6-1:0] st_pos,
     input logic [NUM_STREAMS-1:0] edit_push_mask,
     input logic edit_push0,
-    input logic field_placed
+    input logic record_shared
 );
 
   default clocking @(posedge clk);
@@ -27,7 +27,7 @@ module wts_tx_edit_chk #(
   default disable iff (!rst_n);
 
   // Model the carry of every stream as written
-  logic [255:0] carry_model[NUM_STREAMS];
+  logic [239:0] carry_model[NUM_STREAMS];
   logic [NUM_STREAMS-1:0] carry_written;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -40,7 +40,7 @@ module wts_tx_edit_chk #(
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (keep_mask_s1[s]) carry_model[s] <= current_s1;
+      if (keep_mask_s1[s]) carry_model[s] <= current_s1[255:16];
     end
   end
 
@@ -55,8 +55,8 @@ module wts_tx_edit_chk #(
     bad_stream = -1;
     if (!first_s1) begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        if (keep_mask_s1[s] && (carry_written[s] && st_carry[256*s+:256] != carry_model[s] ||
-                                st_carry[256*s+:256] != cur_carry_s1)) begin
+        if (keep_mask_s1[s] && (carry_written[s] && st_carry[240*s+:240] != carry_model[s] ||
+                                st_carry[240*s+:240] != cur_carry_s1)) begin
           same_ok = 1'b0;
           bad_stream = s;
         end
@@ -89,8 +89,8 @@ module wts_tx_edit_chk #(
   c_shared_beat :
   cover property ($countones(keep_mask_s1) > 1);
 
-  c_one_step_correction :
-  cover property (field_placed);
+  c_shared_record :
+  cover property (record_shared);
 
 endmodule
 
@@ -112,5 +112,5 @@ bind wts_tx_edit wts_tx_edit_chk #(
     .st_pos(st_pos),
     .edit_push_mask(edit_push_mask),
     .edit_push0(edit_push0),
-    .field_placed(|(edit_field_mask & {8{|edit_field_en}}))
+    .record_shared($countones(edit_ts_push) > 1)
 );

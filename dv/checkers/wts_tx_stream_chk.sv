@@ -14,20 +14,30 @@ module wts_tx_stream_chk (
     input logic tready,
     input logic [3:0] credit_pending,
     input logic port_reset,
-    input logic ts_push,
-    input logic tsq_pop,
-    input logic [2:0] tsq_count,
+    input logic rec_push,
+    input logic recq_pop,
+    input logic [2:0] recq_count,
+    input logic rec_req,
+    input logic rec_grant,
+    input logic one_step_pop,
+    input logic two_step_start,
     input logic ts_capture,
     input logic ts_captured,
+    input logic capture_pop,
     input logic first_accept,
     input logic out_event,
-    input logic tsq_valid,
     input logic discard_first,
     input logic discard_head,
     input logic [4:0] discard_count,
     input logic read_beat,
     input logic [3:0] beats_inflight,
-    input logic [3:0] beats_landed
+    input logic [3:0] beats_landed,
+    input logic [1:0] fetch_count,
+    input logic [1:0] stage_valid,
+    input logic head_ready,
+    input logic fetch_req,
+    input logic fetch_grant,
+    input logic land_pending
 );
 
   `include "wts_defs.vh"
@@ -50,6 +60,30 @@ module wts_tx_stream_chk (
   assert property (fifo_last_count <= fifo_count)
   else $error("wts_tx_stream: %0d frame ends counted in %0d entries", fifo_last_count, fifo_count);
 
+  // Staged entries
+  a_stage_level :
+  assert property (fetch_count <= WTS_TX_STAGE_DEPTH && fetch_count <= fifo_count)
+  else $error("wts_tx_stream: %0d entries staged of %0d", fetch_count, fifo_count);
+
+  a_stage_valid :
+  assert property ($countones(stage_valid) + int'(land_pending) == int'(fetch_count))
+  else $error("wts_tx_stream: stage slots %b and a landing %b for %0d staged entries",
+              stage_valid, land_pending, fetch_count);
+
+  a_pop_staged :
+  assert property (fifo_pop |-> head_ready || (fetch_grant && fetch_count == 2'd0))
+  else $error("wts_tx_stream: entry left the queue neither staged nor dropped at the store");
+
+  c_drop_unfetched :
+  cover property (fifo_pop && fetch_grant && fetch_count == 2'd0);
+
+  c_land_at_head :
+  cover property (land_pending && head_ready && fetch_count == 2'd1);
+
+  a_grant_request :
+  assert property (fetch_grant |-> fetch_req)
+  else $error("wts_tx_stream: beat store read without a request");
+
   // Statistics queue and credits
   a_stat_room :
   assert property (out_valid && tready && out_last |-> !stat_full)
@@ -59,18 +93,22 @@ module wts_tx_stream_chk (
   assert property (credit_pending <= WTS_TX_CREDITS)
   else $error("wts_tx_stream: %0d credits pending", credit_pending);
 
-  // Timestamp records
+  // Timestamp record pointers
   a_tsq_room :
-  assert property (ts_push && !port_reset |-> tsq_count < WTS_TX_TSQ_DEPTH)
+  assert property (rec_push |-> recq_count < WTS_TX_TSQ_DEPTH || recq_pop)
   else $error("wts_tx_stream: timestamp record pushed into a full queue");
 
   a_tsq_count :
-  assert property (tsq_count <= WTS_TX_TSQ_DEPTH)
-  else $error("wts_tx_stream: %0d timestamp records", tsq_count);
+  assert property (recq_count <= WTS_TX_TSQ_DEPTH && (!recq_pop || recq_count != 3'd0))
+  else $error("wts_tx_stream: %0d timestamp records", recq_count);
 
   a_event_has_record :
-  assert property (first_accept && out_event && !port_reset |-> tsq_valid)
+  assert property (first_accept && out_event && !port_reset |-> one_step_pop || two_step_start)
   else $error("wts_tx_stream: event frame started without its timestamp record");
+
+  a_record_grant :
+  assert property (rec_grant |-> rec_req)
+  else $error("wts_tx_stream: record store read without a request");
 
   a_discard_count :
   assert property ((discard_first || discard_head) |-> discard_count < 5'd30)
@@ -84,6 +122,22 @@ module wts_tx_stream_chk (
   a_capture_free :
   assert property (ts_capture |-> !ts_captured)
   else $error("wts_tx_stream: strobe captured over an unread capture");
+
+  // A capture is read from the time history before its entry is written again
+  int capture_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_age <= 0;
+    end else begin
+      capture_age <= (ts_captured && !capture_pop) ? capture_age + 1 : 0;
+    end
+  end
+
+  a_capture_age :
+  assert property (ts_captured |-> capture_age < WTS_TX_STAMP_HISTORY - 1)
+  else $error("wts_tx_stream: strobe capture waited %0d cycles for the two-step FIFO",
+              capture_age);
 
 endmodule
 
@@ -101,18 +155,28 @@ bind wts_tx_stream wts_tx_stream_chk u_wts_tx_stream_chk (
     .tready(tready),
     .credit_pending(credit_pending),
     .port_reset(port_reset),
-    .ts_push(ts_push),
-    .tsq_pop(tsq_pop),
-    .tsq_count(tsq_count),
+    .rec_push(rec_push),
+    .recq_pop(recq_pop),
+    .recq_count(recq_count),
+    .rec_req(rec_req),
+    .rec_grant(rec_grant),
+    .one_step_pop(one_step_pop),
+    .two_step_start(two_step_start),
     .ts_capture(ts_capture),
     .ts_captured(ts_captured),
+    .capture_pop(capture_pop),
     .first_accept(first_accept),
     .out_event(out_event),
-    .tsq_valid(tsq_valid),
     .discard_first(discard_first),
     .discard_head(discard_head),
     .discard_count(discard_count),
     .read_beat(read_beat),
     .beats_inflight(beats_inflight),
-    .beats_landed(beats_landed)
+    .beats_landed(beats_landed),
+    .fetch_count(fetch_count),
+    .stage_valid(stage_valid),
+    .head_ready(head_ready),
+    .fetch_req(fetch_req),
+    .fetch_grant(fetch_grant),
+    .land_pending(land_pending)
 );

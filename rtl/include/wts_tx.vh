@@ -17,7 +17,8 @@ localparam [5:0] WTS_TX_DELTA_TAG_REMOVE = 6'd60;
 localparam [5:0] WTS_TX_DELTA_RTAG_ADD = 6'd6;
 localparam [5:0] WTS_TX_DELTA_RTAG_REMOVE = 6'd58;
 
-// Output FIFO entry: one beat of the edited frame
+// Output entry: one beat of the edited frame, with the flag of a first entry
+// whose tag gets the port's TPID in the gearbox
 localparam integer WTS_TXQ_DATA_LSB = 0;
 localparam integer WTS_TXQ_BYTES_LSB = 256;
 localparam integer WTS_TXQ_FIRST_LSB = 262;
@@ -26,10 +27,23 @@ localparam integer WTS_TXQ_ERR_LSB = 264;
 localparam integer WTS_TXQ_CREDITS_LSB = 265;
 localparam integer WTS_TXQ_CREDITS_W = 2;
 localparam integer WTS_TXQ_EVENT_LSB = 267;
-localparam integer WTS_TXQ_W = 268;
+localparam integer WTS_TXQ_TAG_LSB = 268;
+localparam integer WTS_TXQ_W = 269;
 
-// Output FIFO sizing and the start rule, in output beats
+// Output queue sizing and the start rule, in output beats. The beat store
+// holds 12 entries per stream, and a stream stages its next 2 in flops.
 localparam integer WTS_TX_FIFO_DEPTH = 12;
+localparam integer WTS_TX_STAGE_DEPTH = 2;
+localparam integer WTS_TX_STAGE_COUNT_W = 2;
+// Beat store address, wide enough for the full build
+localparam integer WTS_TX_ENTRY_W = 9;
+// Ports served by one read port of a store bank. Each bank keeps one copy of
+// its entries per read port, so the streams of 4 ports share one read a cycle.
+localparam integer WTS_TX_PORTS_PER_READ = 4;
+// Read urgency of a stream: 3 sending with at most 2 staged words left, 2
+// sending with more, 1 a frame waiting for its second entry, 0 otherwise
+localparam integer WTS_TX_URGENCY_W = 2;
+localparam integer WTS_TX_URGENCY_LEVELS = 4;
 localparam integer WTS_TX_FIFO_PTR_W = 4;
 localparam integer WTS_TX_FIFO_COUNT_W = 4;
 localparam integer WTS_TX_START_BEATS = 4;
@@ -57,27 +71,37 @@ localparam integer WTS_TX_STATQ_W = WTS_LEN_W + 2;
 // Copies discarded by a port reset and not yet reported, per stream
 localparam integer WTS_TX_DISCARD_COUNT_W = 5;
 
-// Timestamp record of a PTP event frame, queued per stream until it is used.
-// One-step records hold the constant part and the incoming correction field,
-// two-step records the fields reported through the timestamp FIFO.
-localparam integer WTS_TXR_CONST_LSB = 0;
-localparam integer WTS_TXR_CORR_LSB = 64;
+// Timestamp record of a PTP event frame, written once into the record store
+// for all the streams that take the frame: the ingress residence value, the
+// position of the correction field and the fields of the two-step report
+localparam integer WTS_TXR_RESID_LSB = 0;
+localparam integer WTS_TXR_POS_LSB = 64;
+localparam integer WTS_TXR_REPORT_LSB = 70;
+localparam integer WTS_TXR_W = 178;
 localparam integer WTS_TXR_TS_LSB = 0;
 localparam integer WTS_TXR_MSGTYPE_LSB = 80;
 localparam integer WTS_TXR_DOMAIN_LSB = 84;
 localparam integer WTS_TXR_SEQ_LSB = 92;
 localparam integer WTS_TXR_REPORT_W = 108;
-localparam integer WTS_TXR_POS_LSB = 128;
-localparam integer WTS_TXR_ONE_STEP_LSB = 134;
-localparam integer WTS_TXR_W = 135;
 localparam integer WTS_TX_POS_W = 6;
 localparam integer WTS_TX_CORR_W = 64;
 localparam integer WTS_TX_CORR_BYTES = 8;
 
-// Timestamp records per stream: a record waits from the first beat of its
-// frame, and 8 credits hold at most 4 frames that have not started
+// Record pointers per stream: a record waits from the first beat of its
+// frame, and 8 credits hold at most 4 frames that have not started. The
+// store holds one more record per stream, that of a started two-step frame
+// whose strobe has not yet been taken.
 localparam integer WTS_TX_TSQ_DEPTH = 4;
 localparam integer WTS_TX_TSQ_COUNT_W = 3;
+localparam integer WTS_TX_TSQ_PTR_W = 2;
+localparam integer WTS_TX_REC_PER_STREAM = 5;
+localparam integer WTS_TX_REC_ENTRY_W = 7;
+
+// Conversion of a loaded record into the one-step constant part
+localparam [1:0] WTS_TXK_IDLE = 2'd0;
+localparam [1:0] WTS_TXK_LOW = 2'd1;
+localparam [1:0] WTS_TXK_HIGH = 2'd2;
+localparam [1:0] WTS_TXK_READY = 2'd3;
 
 // Cycles the correction pipeline needs after its constants change
 localparam integer WTS_TX_PRIME_CYCLES = 4;
@@ -86,13 +110,16 @@ localparam integer WTS_TX_PRIME_W = 3;
 // Frame word counter of the gearbox, saturating
 localparam integer WTS_TX_FRAME_WORD_W = 4;
 
-// Strobe capture handed to the two-step FIFO: report fields, then the
-// distributed time, addend and sub-cycle offset of the strobe cycle
-localparam integer WTS_TXC_REPORT_LSB = 0;
-localparam integer WTS_TXC_TIME_LSB = 108;
-localparam integer WTS_TXC_ADDEND_LSB = 220;
-localparam integer WTS_TXC_OFFSET_LSB = 260;
-localparam integer WTS_TXC_W = 268;
+// Strobe capture handed to the two-step FIFO: the number of the strobe cycle
+// in the time history, the sub-cycle offset and the record of the frame
+localparam integer WTS_TXC_CYCLE_LSB = 0;
+localparam integer WTS_TXC_OFFSET_LSB = 5;
+localparam integer WTS_TXC_RECORD_LSB = 13;
+localparam integer WTS_TXC_W = 20;
+
+// History of the distributed time and addend, one entry per cycle
+localparam integer WTS_TX_STAMP_HISTORY = 32;
+localparam integer WTS_TX_STAMP_CYCLE_W = 5;
 
 // Two-step FIFO entry
 localparam integer WTS_TSF_REPORT_LSB = 0;

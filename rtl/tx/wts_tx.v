@@ -115,6 +115,7 @@ module wts_tx (
 
   localparam integer NUM_STREAMS = 2 * NUM_PORTS;
   localparam integer CREDIT_W = 2;
+  localparam integer READ_PORTS = (NUM_PORTS + WTS_TX_PORTS_PER_READ - 1) / WTS_TX_PORTS_PER_READ;
 
   genvar g;
 
@@ -127,7 +128,6 @@ module wts_tx (
   wire [NUM_STREAMS-1:0] edit_push_mask;
   wire [WTS_TXQ_W-1:0] edit_entry0;
   wire [WTS_TXQ_W-1:0] edit_entry1;
-  wire edit_tag0;
   wire [CREDIT_W*NUM_STREAMS-1:0] edit_credit;
   wire [NUM_STREAMS-1:0] edit_busy;
   wire [NUM_STREAMS-1:0] edit_discard;
@@ -135,10 +135,7 @@ module wts_tx (
   wire [NUM_STREAMS-1:0] edit_ts_push;
   wire [WTS_TX_POS_W-1:0] edit_ts_pos;
   wire [WTS_TXR_REPORT_W-1:0] edit_ts_report;
-  wire [NUM_PORTS*WTS_RESID_W-1:0] edit_ts_const;
-  wire [WTS_TX_CORR_W-1:0] edit_field_data;
-  wire [WTS_TX_CORR_BYTES-1:0] edit_field_mask;
-  wire [NUM_STREAMS-1:0] edit_field_en;
+  wire [WTS_RESID_W-1:0] edit_ts_resid;
 
   wts_tx_edit #(
       .NUM_PORTS(NUM_PORTS)
@@ -149,15 +146,12 @@ module wts_tx (
       .bm_rd(bm_rd),
       .bm_rd_mask(bm_rd_mask),
       .csr_rtag_etype(csr_rtag_etype),
-      .csr_port_one_step(csr_port_one_step),
-      .csr_port_tx_latency(csr_port_tx_latency),
       .port_reset(port_reset),
       .edit_push0(edit_push0),
       .edit_push1(edit_push1),
       .edit_push_mask(edit_push_mask),
       .edit_entry0(edit_entry0),
       .edit_entry1(edit_entry1),
-      .edit_tag0(edit_tag0),
       .edit_credit(edit_credit),
       .edit_busy(edit_busy),
       .edit_discard(edit_discard),
@@ -165,10 +159,38 @@ module wts_tx (
       .edit_ts_push(edit_ts_push),
       .edit_ts_pos(edit_ts_pos),
       .edit_ts_report(edit_ts_report),
-      .edit_ts_const(edit_ts_const),
-      .edit_field_data(edit_field_data),
-      .edit_field_mask(edit_field_mask),
-      .edit_field_en(edit_field_en)
+      .edit_ts_resid(edit_ts_resid)
+  );
+
+  // Timestamp record store, one record per event frame for all its streams
+  wire [WTS_TXR_W-1:0] rec_push_record;
+  wire [WTS_TX_REC_ENTRY_W-1:0] rec_alloc_ptr;
+  wire [NUM_STREAMS-1:0] rec_req;
+  wire [NUM_STREAMS*WTS_TX_REC_ENTRY_W-1:0] rec_ptr;
+  wire [NUM_STREAMS-1:0] rec_grant;
+  wire stamp_req;
+  wire [WTS_TX_REC_ENTRY_W-1:0] stamp_ptr;
+  wire [WTS_TXR_W-1:0] rec_read_record;
+
+  assign rec_push_record[WTS_TXR_RESID_LSB+:WTS_RESID_W] = edit_ts_resid;
+  assign rec_push_record[WTS_TXR_POS_LSB+:WTS_TX_POS_W] = edit_ts_pos;
+  assign rec_push_record[WTS_TXR_REPORT_LSB+:WTS_TXR_REPORT_W] = edit_ts_report;
+
+  wts_tx_rec #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_rec (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(edit_ts_push != {NUM_STREAMS{1'b0}}),
+      .push_record(rec_push_record),
+      .push_claim(edit_ts_push),
+      .alloc_ptr(rec_alloc_ptr),
+      .stream_req(rec_req),
+      .stream_ptr(rec_ptr),
+      .stream_grant(rec_grant),
+      .stamp_req(stamp_req),
+      .stamp_ptr(stamp_ptr),
+      .read_record(rec_read_record)
   );
 
   // Delay the residence lead value to 4 cycles ahead of ptp_resid, and its
@@ -204,7 +226,55 @@ module wts_tx (
   // held frame or what a discard left of one
   reg [NUM_STREAMS-1:0] edit_cancel_q;
 
-  // Per-stream FIFOs and gearboxes
+  // Shared beat store
+  wire store_push0_bank;
+  wire [WTS_TX_ENTRY_W-1:0] store_alloc_addr0;
+  wire [WTS_TX_ENTRY_W-1:0] store_alloc_addr1;
+  wire [NUM_STREAMS-1:0] store_claim0;
+  wire [NUM_STREAMS-1:0] store_claim1;
+  wire [NUM_STREAMS-1:0] store_fetch_req;
+  wire [NUM_STREAMS*WTS_TX_URGENCY_W-1:0] store_fetch_urgency;
+  wire [NUM_STREAMS-1:0] store_fetch_bank;
+  wire [NUM_STREAMS*WTS_TX_ENTRY_W-1:0] store_fetch_addr;
+  wire [NUM_STREAMS-1:0] store_fetch_grant;
+  wire [READ_PORTS*WTS_TXQ_W-1:0] store_read_entry0;
+  wire [READ_PORTS*WTS_TXQ_W-1:0] store_read_entry1;
+
+  wts_tx_store #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push0(edit_push0),
+      .push1(edit_push1),
+      .push_entry0(edit_entry0),
+      .push_entry1(edit_entry1),
+      .claim0(store_claim0),
+      .claim1(store_claim1),
+      .push0_bank(store_push0_bank),
+      .alloc_addr0(store_alloc_addr0),
+      .alloc_addr1(store_alloc_addr1),
+      .fetch_req(store_fetch_req),
+      .fetch_urgency(store_fetch_urgency),
+      .fetch_bank(store_fetch_bank),
+      .fetch_addr(store_fetch_addr),
+      .fetch_grant(store_fetch_grant),
+      .read_entry0(store_read_entry0),
+      .read_entry1(store_read_entry1)
+  );
+
+  // Number the cycles for the time history of the strobe captures
+  reg [WTS_TX_STAMP_CYCLE_W-1:0] stamp_cycle;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_cycle <= {WTS_TX_STAMP_CYCLE_W{1'b0}};
+    end else begin
+      stamp_cycle <= stamp_cycle + 1'b1;
+    end
+  end
+
+  // Per-stream queues and gearboxes
   wire [NUM_STREAMS-1:0] stream_tvalid;
   wire [NUM_STREAMS-1:0] stream_tready;
   wire [NUM_STREAMS*WTS_WORD_DATA_W-1:0] stream_tdata;
@@ -226,32 +296,7 @@ module wts_tx (
     for (g = 0; g < NUM_STREAMS; g = g + 1) begin : g_stream
       wire stream_hit = edit_push_mask[g];
 
-      // Write the port's TPID over the tag of a first entry
       wire [15:0] tpid = csr_port_stag[g/2] ? WTS_TX_TPID_STAG : WTS_TX_TPID_CTAG;
-      reg [WTS_TXQ_W-1:0] entry0;
-
-      always @(*) begin
-        entry0 = edit_entry0;
-        if (edit_tag0) begin
-          entry0[WTS_TXQ_DATA_LSB+8*WTS_TX_TAG_OFFSET+:16] = {tpid[7:0], tpid[15:8]};
-        end
-      end
-
-      // Timestamp record with the port's one-step setting and constant
-      wire one_step = csr_port_one_step[g/2];
-      reg [WTS_TXR_W-1:0] ts_record;
-
-      always @(*) begin
-        ts_record = {WTS_TXR_W{1'b0}};
-        ts_record[WTS_TXR_POS_LSB+:WTS_TX_POS_W] = edit_ts_pos;
-        ts_record[WTS_TXR_ONE_STEP_LSB] = one_step;
-        if (one_step) begin
-          ts_record[WTS_TXR_CONST_LSB+:WTS_RESID_W] =
-              edit_ts_const[WTS_RESID_W*(g/2)+:WTS_RESID_W];
-        end else begin
-          ts_record[WTS_TXR_TS_LSB+:WTS_TXR_REPORT_W] = edit_ts_report;
-        end
-      end
 
       wts_tx_stream u_stream (
           .clk(clk),
@@ -263,18 +308,34 @@ module wts_tx (
           .discard(stream_discard[g]),
           .push0(edit_push0 && stream_hit),
           .push1(edit_push1 && stream_hit),
-          .push_entry0(entry0),
+          .push_entry0(edit_entry0),
           .push_entry1(edit_entry1),
+          .tpid(tpid),
+          .push0_bank(store_push0_bank),
+          .alloc_addr0(store_alloc_addr0),
+          .alloc_addr1(store_alloc_addr1),
+          .claim0(store_claim0[g]),
+          .claim1(store_claim1[g]),
+          .fetch_req(store_fetch_req[g]),
+          .fetch_urgency(store_fetch_urgency[WTS_TX_URGENCY_W*g+:WTS_TX_URGENCY_W]),
+          .fetch_bank(store_fetch_bank[g]),
+          .fetch_addr(store_fetch_addr[WTS_TX_ENTRY_W*g+:WTS_TX_ENTRY_W]),
+          .fetch_grant(store_fetch_grant[g]),
+          .read_entry0(store_read_entry0[WTS_TXQ_W*((g/2)%READ_PORTS)+:WTS_TXQ_W]),
+          .read_entry1(store_read_entry1[WTS_TXQ_W*((g/2)%READ_PORTS)+:WTS_TXQ_W]),
           .credit_direct(edit_credit[CREDIT_W*g+:CREDIT_W]),
           .discard_first(edit_discard[g] || edit_cancel_q[g]),
-          .ts_push(edit_ts_push[g]),
-          .ts_record(ts_record),
-          .field_data(edit_field_data),
-          .field_mask(edit_field_en[g] ? edit_field_mask : {WTS_TX_CORR_BYTES{1'b0}}),
+          .rec_push(edit_ts_push[g]),
+          .rec_one_step(csr_port_one_step[g/2]),
+          .rec_alloc_ptr(rec_alloc_ptr),
+          .rec_req(rec_req[g]),
+          .rec_ptr(rec_ptr[WTS_TX_REC_ENTRY_W*g+:WTS_TX_REC_ENTRY_W]),
+          .rec_grant(rec_grant[g]),
+          .rec_data(rec_read_record),
+          .tx_latency(csr_port_tx_latency[32*(g/2)+:32]),
           .resid_ahead4_lo(resid_ahead4_lo),
           .resid_ahead3_hi(resid_ahead3_hi),
-          .ptp_time(ptp_time),
-          .ptp_addend(ptp_addend),
+          .stamp_cycle(stamp_cycle),
           .sof(stream_sof[g]),
           .sof_offset(stream_sof_offset[WTS_SUBCYCLE_W*g+:WTS_SUBCYCLE_W]),
           .capture_valid(capture_valid[g]),
@@ -417,6 +478,12 @@ module wts_tx (
       .capture_valid(capture_valid),
       .capture(capture),
       .capture_pop(capture_pop),
+      .stamp_req(stamp_req),
+      .stamp_ptr(stamp_ptr),
+      .stamp_record(rec_read_record),
+      .stamp_cycle(stamp_cycle),
+      .ptp_time(ptp_time),
+      .ptp_addend(ptp_addend),
       .csr_reg_valid(csr_reg_valid),
       .csr_reg_write(csr_reg_write),
       .csr_reg_addr(csr_reg_addr),

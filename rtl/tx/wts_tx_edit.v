@@ -7,15 +7,12 @@ module wts_tx_edit (
     bm_rd,
     bm_rd_mask,
     csr_rtag_etype,
-    csr_port_one_step,
-    csr_port_tx_latency,
     port_reset,
     edit_push0,
     edit_push1,
     edit_push_mask,
     edit_entry0,
     edit_entry1,
-    edit_tag0,
     edit_credit,
     edit_busy,
     edit_discard,
@@ -23,10 +20,7 @@ module wts_tx_edit (
     edit_ts_push,
     edit_ts_pos,
     edit_ts_report,
-    edit_ts_const,
-    edit_field_data,
-    edit_field_mask,
-    edit_field_en
+    edit_ts_resid
 );
 
   parameter integer NUM_PORTS = 12;
@@ -38,6 +32,9 @@ module wts_tx_edit (
   localparam integer NUM_STREAMS = 2 * NUM_PORTS;
   localparam integer CREDIT_W = 2;
   localparam [WTS_STREAM_W-1:0] STREAM_LIMIT = NUM_STREAMS[WTS_STREAM_W-1:0];
+  // The funnel takes at most the top 30 bytes of the previous beat
+  localparam integer CARRY_W = WTS_BEAT_DATA_W - 16;
+  localparam [15:0] CARRY_PAD = 16'h0000;
 
   input wire clk;
   input wire rst_n;
@@ -48,15 +45,12 @@ module wts_tx_edit (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [NUM_STREAMS-1:0] bm_rd_mask;
   input wire [WTS_ETYPE_W-1:0] csr_rtag_etype;
-  input wire [NUM_PORTS-1:0] csr_port_one_step;
-  input wire [NUM_PORTS*32-1:0] csr_port_tx_latency;
   input wire [NUM_PORTS-1:0] port_reset;
   output wire edit_push0;
   output wire edit_push1;
   output wire [NUM_STREAMS-1:0] edit_push_mask;
   output wire [WTS_TXQ_W-1:0] edit_entry0;
   output wire [WTS_TXQ_W-1:0] edit_entry1;
-  output wire edit_tag0;
   output wire [CREDIT_W*NUM_STREAMS-1:0] edit_credit;
   output wire [NUM_STREAMS-1:0] edit_busy;
   output wire [NUM_STREAMS-1:0] edit_discard;
@@ -64,10 +58,7 @@ module wts_tx_edit (
   output wire [NUM_STREAMS-1:0] edit_ts_push;
   output wire [WTS_TX_POS_W-1:0] edit_ts_pos;
   output wire [WTS_TXR_REPORT_W-1:0] edit_ts_report;
-  output wire [NUM_PORTS*WTS_RESID_W-1:0] edit_ts_const;
-  output wire [WTS_TX_CORR_W-1:0] edit_field_data;
-  output wire [WTS_TX_CORR_BYTES-1:0] edit_field_mask;
-  output wire [NUM_STREAMS-1:0] edit_field_en;
+  output wire [WTS_RESID_W-1:0] edit_ts_resid;
 
   integer i;
   integer s;
@@ -194,18 +185,6 @@ module wts_tx_edit (
   // Place the correction field in the output frame
   wire [WTS_TX_POS_W-1:0] pos_s0 = fi_ptp_offset_s0 + 6'd8 + delta_s0;
 
-  // Start the constant part, PORT_TX_LATENCY - R_in, with its low half, for
-  // every port, since the beat may go to streams of several ports
-  reg [33*NUM_PORTS-1:0] const_lo_s0;
-  integer p;
-
-  always @(*) begin
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      const_lo_s0[33*p+:33] = {1'b0, csr_port_tx_latency[32*p+:16], 16'h0000} -
-          {1'b0, fi_resid_s0[31:0]};
-    end
-  end
-
   // Region edges of the first beat, in carry coordinates
   localparam [WTS_TX_EDGE_W-1:0] TAG_OFFSET = WTS_TX_TAG_OFFSET[WTS_TX_EDGE_W-1:0];
   localparam [WTS_TX_EDGE_W-1:0] RTAG_BYTES = WTS_TX_RTAG_BYTES[WTS_TX_EDGE_W-1:0];
@@ -249,9 +228,7 @@ module wts_tx_edit (
   reg [63:0] rtag_bytes_s1;
   reg event_s1;
   reg [WTS_TX_POS_W-1:0] pos_s1;
-  reg [32*NUM_PORTS-1:0] const_lo_s1;
-  reg [NUM_PORTS-1:0] const_borrow_s1;
-  reg [31:0] resid_hi_s1;
+  reg [WTS_RESID_W-1:0] resid_s1;
   reg [WTS_TXR_REPORT_W-1:0] report_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -265,10 +242,6 @@ module wts_tx_edit (
   end
 
   always @(posedge clk) begin
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      const_lo_s1[32*p+:32] <= const_lo_s0[33*p+:32];
-      const_borrow_s1[p] <= const_lo_s0[33*p+32];
-    end
     tag_out_s1 <= !untag_s0;
     data_s1 <= rd_data_s0;
     first_s1 <= rd_first_s0;
@@ -286,20 +259,8 @@ module wts_tx_edit (
     rtag_bytes_s1 <= rtag_bytes_s0;
     event_s1 <= fi_ptp_event_s0;
     pos_s1 <= pos_s0;
-    resid_hi_s1 <= fi_resid_s0[63:32];
+    resid_s1 <= fi_resid_s0;
     report_s1 <= fi_report_s0;
-  end
-
-  // Finish the constant part with its high half
-  reg [WTS_RESID_W*NUM_PORTS-1:0] const_s1;
-
-  always @(*) begin
-    for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      const_s1[WTS_RESID_W*p+:WTS_RESID_W] = {
-        {16'h0000, csr_port_tx_latency[32*p+16+:16]} - resid_hi_s1 - {31'd0, const_borrow_s1[p]},
-        const_lo_s1[32*p+:32]
-      };
-    end
   end
 
   wire [WTS_TX_SHIFT_W-1:0] shift_s1 = delta_s1[WTS_TX_SHIFT_W-1:0];
@@ -357,15 +318,15 @@ module wts_tx_edit (
   end
 
   // Place the first bytes where the funnel takes the carry from
-  reg [WTS_BEAT_DATA_W-1:0] first_carry_s1;
+  reg [CARRY_W-1:0] first_carry_s1;
 
   always @(*) begin
     case (shift_s1)
-      5'd2: first_carry_s1 = {data_s1[0+:16], 240'd0};
-      5'd4: first_carry_s1 = {data_s1[0+:32], 224'd0};
-      5'd6: first_carry_s1 = {data_s1[0+:48], 208'd0};
-      5'd10: first_carry_s1 = {data_s1[0+:80], 176'd0};
-      default: first_carry_s1 = {WTS_BEAT_DATA_W{1'b0}};
+      5'd2: first_carry_s1 = {data_s1[0+:16], 224'd0};
+      5'd4: first_carry_s1 = {data_s1[0+:32], 208'd0};
+      5'd6: first_carry_s1 = {data_s1[0+:48], 192'd0};
+      5'd10: first_carry_s1 = {data_s1[0+:80], 160'd0};
+      default: first_carry_s1 = {CARRY_W{1'b0}};
     endcase
   end
 
@@ -378,9 +339,8 @@ module wts_tx_edit (
   reg [WTS_TX_SHIFT_W*NUM_STREAMS-1:0] st_shift;
   reg [WTS_TX_INDEX_W*NUM_STREAMS-1:0] st_index;
   reg [NUM_STREAMS-1:0] st_event;
-  reg [NUM_STREAMS-1:0] st_field;
   reg [WTS_TX_POS_W*NUM_STREAMS-1:0] st_pos;
-  reg [WTS_BEAT_DATA_W*NUM_STREAMS-1:0] st_carry;
+  reg [CARRY_W*NUM_STREAMS-1:0] st_carry;
 
   wire [NUM_STREAMS-1:0] stream_reset;
   genvar g;
@@ -418,7 +378,7 @@ module wts_tx_edit (
   reg [WTS_TX_INDEX_W-1:0] cur_index_s1;
   reg cur_event_s1;
   reg [WTS_TX_POS_W-1:0] cur_pos_s1;
-  reg [WTS_BEAT_DATA_W-1:0] cur_carry_s1;
+  reg [CARRY_W-1:0] cur_carry_s1;
 
   always @(*) begin
     cur_lagged_s1 = 1'b0;
@@ -427,7 +387,7 @@ module wts_tx_edit (
     cur_index_s1 = {WTS_TX_INDEX_W{1'b0}};
     cur_event_s1 = 1'b0;
     cur_pos_s1 = {WTS_TX_POS_W{1'b0}};
-    cur_carry_s1 = {WTS_BEAT_DATA_W{1'b0}};
+    cur_carry_s1 = {CARRY_W{1'b0}};
     for (s = 0; s < NUM_STREAMS; s = s + 1) begin
       if (keep_mask_s1[s]) begin
         cur_lagged_s1 = cur_lagged_s1 | st_lagged[s];
@@ -436,17 +396,8 @@ module wts_tx_edit (
         cur_index_s1 = cur_index_s1 | st_index[s*WTS_TX_INDEX_W+:WTS_TX_INDEX_W];
         cur_event_s1 = cur_event_s1 | st_event[s];
         cur_pos_s1 = cur_pos_s1 | st_pos[s*WTS_TX_POS_W+:WTS_TX_POS_W];
-        cur_carry_s1 = cur_carry_s1 | st_carry[WTS_BEAT_DATA_W*s+:WTS_BEAT_DATA_W];
+        cur_carry_s1 = cur_carry_s1 | st_carry[CARRY_W*s+:CARRY_W];
       end
-    end
-  end
-
-  // One-step correction of each stream's port
-  reg [NUM_STREAMS-1:0] one_step_s1;
-
-  always @(*) begin
-    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      one_step_s1[s] = csr_port_one_step[s/2];
     end
   end
 
@@ -492,7 +443,6 @@ module wts_tx_edit (
           st_shift[WTS_TX_SHIFT_W*g+:WTS_TX_SHIFT_W] <= {WTS_TX_SHIFT_W{1'b0}};
           st_index[WTS_TX_INDEX_W*g+:WTS_TX_INDEX_W] <= {WTS_TX_INDEX_W{1'b0}};
           st_event[g] <= 1'b0;
-          st_field[g] <= 1'b0;
           st_pos[WTS_TX_POS_W*g+:WTS_TX_POS_W] <= {WTS_TX_POS_W{1'b0}};
         end else if (drop_mask_s1[g]) begin
           st_in_frame[g] <= 1'b0;
@@ -504,7 +454,6 @@ module wts_tx_edit (
             st_shift[WTS_TX_SHIFT_W*g+:WTS_TX_SHIFT_W] <= shift_s1;
             st_index[WTS_TX_INDEX_W*g+:WTS_TX_INDEX_W] <= 2'd1;
             st_event[g] <= event_s1;
-            st_field[g] <= event_s1 && one_step_s1[g];
             st_pos[WTS_TX_POS_W*g+:WTS_TX_POS_W] <= pos_s1;
           end else if (cur_index_s1 != 2'd3) begin
             st_index[WTS_TX_INDEX_W*g+:WTS_TX_INDEX_W] <= cur_index_s1 + 2'd1;
@@ -521,7 +470,7 @@ module wts_tx_edit (
     for (g = 0; g < NUM_STREAMS; g = g + 1) begin : g_carry
       always @(posedge clk) begin
         if (keep_mask_s1[g]) begin
-          st_carry[WTS_BEAT_DATA_W*g+:WTS_BEAT_DATA_W] <= current_s1;
+          st_carry[CARRY_W*g+:CARRY_W] <= current_s1[WTS_BEAT_DATA_W-1-:CARRY_W];
         end
       end
     end
@@ -532,7 +481,7 @@ module wts_tx_edit (
   reg [NUM_STREAMS-1:0] keep_mask_s2;
   reg tag_out_s2;
   reg [WTS_BEAT_DATA_W-1:0] current_s2;
-  reg [WTS_BEAT_DATA_W-1:0] carry_s2;
+  reg [CARRY_W-1:0] carry_s2;
   reg [WTS_TX_SHIFT_W-1:0] shift_s2;
   reg lagged_s2;
   reg first_s2;
@@ -542,9 +491,8 @@ module wts_tx_edit (
   reg [WTS_TX_INDEX_W-1:0] index_s2;
   reg [CREDIT_W*NUM_STREAMS-1:0] credit_s2;
   reg event_s2;
-  reg [NUM_STREAMS-1:0] field_s2;
   reg [WTS_TX_POS_W-1:0] pos_s2;
-  reg [WTS_RESID_W*NUM_PORTS-1:0] const_s2;
+  reg [WTS_RESID_W-1:0] resid_s2;
   reg [WTS_TXR_REPORT_W-1:0] report_s2;
 
   // Flag the copies whose first beat a port reset discards
@@ -565,9 +513,6 @@ module wts_tx_edit (
   end
 
   always @(posedge clk) begin
-    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      field_s2[s] <= first_s1 ? (event_s1 && one_step_s1[s]) : st_field[s];
-    end
     tag_out_s2 <= first_s1 ? tag_out_s1 : cur_tag_out_s1;
     current_s2 <= current_s1;
     carry_s2 <= first_s1 ? first_carry_s1 : cur_carry_s1;
@@ -580,7 +525,7 @@ module wts_tx_edit (
     index_s2 <= first_s1 ? 2'd0 : cur_index_s1;
     event_s2 <= first_s1 ? event_s1 : cur_event_s1;
     pos_s2 <= first_s1 ? pos_s1 : cur_pos_s1;
-    const_s2 <= const_s1;
+    resid_s2 <= resid_s1;
     report_s2 <= report_s1;
   end
 
@@ -608,7 +553,7 @@ module wts_tx_edit (
       {1'b0, !(first_s2 && !lagged_s2)} + {1'b0, main_last_s2};
 
   // Shift the beats into output order
-  wire [WTS_BEAT_DATA_W-1:0] main_data_s2 = funnel(current_s2, carry_s2, shift_s2);
+  wire [WTS_BEAT_DATA_W-1:0] main_data_s2 = funnel(current_s2, {carry_s2, CARRY_PAD}, shift_s2);
   wire [WTS_BEAT_DATA_W-1:0] extra_data_s2 = spill(current_s2, shift_s2);
 
   reg [WTS_TXQ_W-1:0] main_entry_s2;
@@ -637,52 +582,25 @@ module wts_tx_edit (
     extra_entry_s2[WTS_TXQ_EVENT_LSB] = !main_en_s2 && event_s2;
   end
 
-  // Pick the correction field bytes out of output beats 0 and 1
-  // Hold the beat number at 3, the value that stands for every later beat
-  wire [WTS_TX_INDEX_W-1:0] extra_index_s2 =
-      (main_en_s2 && (main_index_s2 != 2'd3)) ? main_index_s2 + 2'd1 : main_index_s2;
-  reg [WTS_TX_CORR_W-1:0] field_data_s2;
-  reg [WTS_TX_CORR_BYTES-1:0] field_mask_s2;
-  reg [WTS_TX_POS_W-1:0] field_position_s2;
-  reg [WTS_TX_INDEX_W-1:0] field_beat_s2;
-
-  always @(*) begin
-    for (i = 0; i < WTS_TX_CORR_BYTES; i = i + 1) begin
-      field_position_s2 = pos_s2 + i[WTS_TX_POS_W-1:0];
-      field_beat_s2 = {1'b0, field_position_s2[WTS_TX_POS_W-1]};
-      field_mask_s2[i] = 1'b0;
-      field_data_s2[8*i+:8] = extra_data_s2[8*field_position_s2[4:0]+:8];
-      if (main_en_s2 && (main_index_s2 == field_beat_s2)) begin
-        field_mask_s2[i] = valid_s2;
-        field_data_s2[8*i+:8] = main_data_s2[8*field_position_s2[4:0]+:8];
-      end else if (extra_en_s2 && (extra_index_s2 == field_beat_s2)) begin
-        field_mask_s2[i] = valid_s2;
-      end
-    end
-  end
-
-  // Queue a timestamp record with the first beat of every event frame, in
-  // every stream that keeps it. Each stream builds its record from its
-  // port's one-step setting and constant, and takes the field bytes only
-  // while its frame has a one-step correction.
+  // Write a timestamp record with the first beat of every event frame, once
+  // for all the streams that keep it. Each stream applies its port's
+  // one-step setting and transmit latency after it reads the record.
   assign edit_ts_push = (valid_s2 && first_s2 && event_s2) ? keep_mask_s2 : {NUM_STREAMS{1'b0}};
   assign edit_ts_pos = pos_s2;
   assign edit_ts_report = report_s2;
-  assign edit_ts_const = const_s2;
-  assign edit_field_data = field_data_s2;
-  assign edit_field_mask = field_mask_s2;
-  assign edit_field_en = keep_mask_s2 & field_s2;
+  assign edit_ts_resid = resid_s2;
 
-  // Write one or two entries into the FIFO of every stream that keeps the
-  // beat. A first entry with a tag has its TPID at bytes 12 and 13.
+  // Write one or two entries for every stream that keeps the beat. A first
+  // entry with a tag is flagged, so the gearbox writes the port's TPID over
+  // its bytes 12 and 13.
   wire [WTS_TXQ_W-1:0] entry0_s2 = main_en_s2 ? main_entry_s2 : extra_entry_s2;
+  wire tag0_s2 = tag_out_s2 && entry0_s2[WTS_TXQ_FIRST_LSB];
 
   assign edit_push0 = main_en_s2 || extra_en_s2;
   assign edit_push1 = main_en_s2 && extra_en_s2;
   assign edit_push_mask = keep_mask_s2;
-  assign edit_entry0 = entry0_s2;
+  assign edit_entry0 = {tag0_s2, entry0_s2[WTS_TXQ_TAG_LSB-1:0]};
   assign edit_entry1 = extra_entry_s2;
-  assign edit_tag0 = tag_out_s2 && entry0_s2[WTS_TXQ_FIRST_LSB];
   assign edit_credit = credit_s2;
   assign edit_discard = discard_s2;
   assign edit_cancel = cancel_s1;

@@ -12,16 +12,32 @@ module wts_tx_stream (
     push1,
     push_entry0,
     push_entry1,
+    tpid,
+    push0_bank,
+    alloc_addr0,
+    alloc_addr1,
+    claim0,
+    claim1,
+    fetch_req,
+    fetch_urgency,
+    fetch_bank,
+    fetch_addr,
+    fetch_grant,
+    read_entry0,
+    read_entry1,
     credit_direct,
     discard_first,
-    ts_push,
-    ts_record,
-    field_data,
-    field_mask,
+    rec_push,
+    rec_one_step,
+    rec_alloc_ptr,
+    rec_req,
+    rec_ptr,
+    rec_grant,
+    rec_data,
+    tx_latency,
     resid_ahead4_lo,
     resid_ahead3_hi,
-    ptp_time,
-    ptp_addend,
+    stamp_cycle,
     sof,
     sof_offset,
     capture_valid,
@@ -60,16 +76,35 @@ module wts_tx_stream (
   input wire push1;
   input wire [WTS_TXQ_W-1:0] push_entry0;
   input wire [WTS_TXQ_W-1:0] push_entry1;
+  input wire [15:0] tpid;
+  input wire push0_bank;
+  input wire [WTS_TX_ENTRY_W-1:0] alloc_addr0;
+  input wire [WTS_TX_ENTRY_W-1:0] alloc_addr1;
+  output wire claim0;
+  output wire claim1;
+  output wire fetch_req;
+  output reg [WTS_TX_URGENCY_W-1:0] fetch_urgency;
+  output wire fetch_bank;
+  output wire [WTS_TX_ENTRY_W-1:0] fetch_addr;
+  input wire fetch_grant;
+  input wire [WTS_TXQ_W-1:0] read_entry0;
+  input wire [WTS_TXQ_W-1:0] read_entry1;
   input wire [1:0] credit_direct;
   input wire discard_first;
-  input wire ts_push;
-  input wire [WTS_TXR_W-1:0] ts_record;
-  input wire [WTS_TX_CORR_W-1:0] field_data;
-  input wire [WTS_TX_CORR_BYTES-1:0] field_mask;
+  input wire rec_push;
+  input wire rec_one_step;
+  input wire [WTS_TX_REC_ENTRY_W-1:0] rec_alloc_ptr;
+  output wire rec_req;
+  output wire [WTS_TX_REC_ENTRY_W-1:0] rec_ptr;
+  input wire rec_grant;
+  // Only the residence value and the position of a loaded record are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [WTS_TXR_W-1:0] rec_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [31:0] tx_latency;
   input wire [31:0] resid_ahead4_lo;
   input wire [31:0] resid_ahead3_hi;
-  input wire [WTS_TIME_W-1:0] ptp_time;
-  input wire [WTS_ADDEND_W-1:0] ptp_addend;
+  input wire [WTS_TX_STAMP_CYCLE_W-1:0] stamp_cycle;
   input wire sof;
   input wire [WTS_SUBCYCLE_W-1:0] sof_offset;
   output wire capture_valid;
@@ -97,49 +132,137 @@ module wts_tx_stream (
     end
   endfunction
 
-  // Output FIFO
-  reg [WTS_TXQ_W-1:0] fifo_mem[0:WTS_TX_FIFO_DEPTH-1];
+  // Output queue. Every entry has a slot, and the oldest entries have their
+  // beats staged in flops, either written straight from the edit pipeline or
+  // fetched from the beat store. Stage slot i holds the entries at queue
+  // positions of parity i.
   reg [WTS_TX_FIFO_PTR_W-1:0] fifo_wr_ptr;
   reg [WTS_TX_FIFO_PTR_W-1:0] fifo_rd_ptr;
+  reg [WTS_TX_FIFO_PTR_W-1:0] fetch_ptr;
   reg [WTS_TX_FIFO_COUNT_W-1:0] fifo_count;
   reg [WTS_TX_FIFO_COUNT_W-1:0] fifo_last_count;
+  reg [WTS_TX_STAGE_COUNT_W-1:0] fetch_count;
   wire [WTS_TX_FIFO_PTR_W-1:0] fifo_wr_next = next_slot(fifo_wr_ptr);
   wire [WTS_TX_FIFO_PTR_W-1:0] fifo_wr_second = next_slot(fifo_wr_next);
   wire [WTS_TX_FIFO_PTR_W-1:0] fifo_rd_next = next_slot(fifo_rd_ptr);
   reg fifo_pop;
 
-  // Head entry fields
-  wire [WTS_TXQ_W-1:0] head = fifo_mem[fifo_rd_ptr];
+  // Store bank and address of each slot, and the fields that let an entry
+  // be dropped without reading it
+  reg [WTS_TX_ENTRY_W-1:0] slot_addr[0:WTS_TX_FIFO_DEPTH-1];
+  reg [WTS_TX_FIFO_DEPTH-1:0] slot_bank;
+  reg [WTS_TX_FIFO_DEPTH-1:0] slot_first;
+  reg [WTS_TX_FIFO_DEPTH-1:0] slot_last;
+  reg [WTS_TXQ_CREDITS_W-1:0] slot_credits[0:WTS_TX_FIFO_DEPTH-1];
+
+  reg [WTS_TXQ_W-1:0] stage_entry[0:WTS_TX_STAGE_DEPTH-1];
+  reg [WTS_TX_STAGE_DEPTH-1:0] stage_valid;
+  reg land_pending;
+  reg land_slot;
+  reg land_bank;
+  wire [WTS_TXQ_W-1:0] land_entry = land_bank ? read_entry1 : read_entry0;
+
+  // Head entry fields, valid once the head is staged or lands from the store
+  wire land_head = land_pending && (land_slot == fifo_rd_ptr[0]);
+  wire [WTS_TXQ_W-1:0] head = land_head ? land_entry : stage_entry[fifo_rd_ptr[0]];
   wire head_valid = (fifo_count != {WTS_TX_FIFO_COUNT_W{1'b0}});
+  wire head_ready = stage_valid[fifo_rd_ptr[0]] || land_head;
   wire [WTS_BEAT_DATA_W-1:0] head_data = head[WTS_TXQ_DATA_LSB+:WTS_BEAT_DATA_W];
   wire [WTS_BEAT_BYTES_W-1:0] head_bytes = head[WTS_TXQ_BYTES_LSB+:WTS_BEAT_BYTES_W];
-  wire head_first = head[WTS_TXQ_FIRST_LSB];
-  wire head_last = head[WTS_TXQ_LAST_LSB];
   wire head_err = head[WTS_TXQ_ERR_LSB];
   wire head_event = head[WTS_TXQ_EVENT_LSB];
-  wire [WTS_TXQ_CREDITS_W-1:0] head_credits = head[WTS_TXQ_CREDITS_LSB+:WTS_TXQ_CREDITS_W];
+  wire head_tag = head[WTS_TXQ_TAG_LSB];
+
+  // Head fields of an entry that is staged or not yet fetched
+  wire head_unfetched = head_valid && (fetch_count == {WTS_TX_STAGE_COUNT_W{1'b0}});
+  wire head_known = head_ready || head_unfetched;
+  wire head_first = head_ready ? head[WTS_TXQ_FIRST_LSB] : slot_first[fifo_rd_ptr];
+  wire head_last = head_ready ? head[WTS_TXQ_LAST_LSB] : slot_last[fifo_rd_ptr];
+  wire [WTS_TXQ_CREDITS_W-1:0] head_credits =
+      head_ready ? head[WTS_TXQ_CREDITS_LSB+:WTS_TXQ_CREDITS_W] : slot_credits[fifo_rd_ptr];
+  reg drop_want;
+  wire drop_unfetched = drop_want && head_unfetched;
+
+  // Stage pushed entries directly while every older entry is staged or
+  // fetched and a stage slot is free, and store the others
+  wire fetch_done = (fifo_count == {{(WTS_TX_FIFO_COUNT_W - WTS_TX_STAGE_COUNT_W) {1'b0}}, fetch_count});
+  wire direct0 = push0 && fetch_done && (fetch_count != WTS_TX_STAGE_DEPTH[WTS_TX_STAGE_COUNT_W-1:0]);
+  wire direct1 = push1 && direct0 && (fetch_count == {WTS_TX_STAGE_COUNT_W{1'b0}});
+  wire store0 = push0 && !direct0;
+  wire store1 = push1 && !direct1;
+
+  assign claim0 = store0;
+  assign claim1 = store1;
 
   always @(posedge clk) begin
-    if (push0) begin
-      fifo_mem[fifo_wr_ptr] <= push_entry0;
+    if (store0) begin
+      slot_addr[fifo_wr_ptr] <= alloc_addr0;
+      slot_bank[fifo_wr_ptr] <= push0_bank;
+      slot_first[fifo_wr_ptr] <= push_entry0[WTS_TXQ_FIRST_LSB];
+      slot_last[fifo_wr_ptr] <= push_entry0[WTS_TXQ_LAST_LSB];
+      slot_credits[fifo_wr_ptr] <= push_entry0[WTS_TXQ_CREDITS_LSB+:WTS_TXQ_CREDITS_W];
     end
-    if (push1) begin
-      fifo_mem[fifo_wr_next] <= push_entry1;
+    if (store1) begin
+      slot_addr[fifo_wr_next] <= alloc_addr1;
+      slot_bank[fifo_wr_next] <= !push0_bank;
+      slot_first[fifo_wr_next] <= push_entry1[WTS_TXQ_FIRST_LSB];
+      slot_last[fifo_wr_next] <= push_entry1[WTS_TXQ_LAST_LSB];
+      slot_credits[fifo_wr_next] <= push_entry1[WTS_TXQ_CREDITS_LSB+:WTS_TXQ_CREDITS_W];
     end
   end
 
-  // Track the level and the number of buffered frame ends
+  // Fetch the oldest entry that is not staged
+  wire stage_room = (fetch_count != WTS_TX_STAGE_DEPTH[WTS_TX_STAGE_COUNT_W-1:0]);
+
+  assign fetch_req  = !fetch_done && stage_room;
+  assign fetch_bank = slot_bank[fetch_ptr];
+  assign fetch_addr = slot_addr[fetch_ptr];
+
+  // Fill the stage slots
+  always @(posedge clk) begin
+    if (direct0) begin
+      stage_entry[fifo_wr_ptr[0]] <= push_entry0;
+    end
+    if (direct1) begin
+      stage_entry[fifo_wr_next[0]] <= push_entry1;
+    end
+    if (land_pending) begin
+      stage_entry[land_slot] <= land_entry;
+    end
+  end
+
+  reg [WTS_TX_STAGE_DEPTH-1:0] stage_set;
+  reg [WTS_TX_STAGE_DEPTH-1:0] stage_clear;
+  integer t;
+
+  always @(*) begin
+    for (t = 0; t < WTS_TX_STAGE_DEPTH; t = t + 1) begin
+      stage_set[t] = (direct0 && (fifo_wr_ptr[0] == t[0])) ||
+          (direct1 && (fifo_wr_next[0] == t[0])) || (land_pending && (land_slot == t[0]));
+      stage_clear[t] = fifo_pop && (fifo_rd_ptr[0] == t[0]);
+    end
+  end
+
+  // Track the level and the number of queued frame ends
   wire [WTS_TX_FIFO_COUNT_W-1:0] push_count = {3'd0, push0} + {3'd0, push1};
   wire [WTS_TX_FIFO_COUNT_W-1:0] push_last_count =
       {3'd0, push0 && push_entry0[WTS_TXQ_LAST_LSB]} +
       {3'd0, push1 && push_entry1[WTS_TXQ_LAST_LSB]};
+  wire [WTS_TX_STAGE_COUNT_W-1:0] fetch_add =
+      {1'b0, direct0} + {1'b0, direct1} + {1'b0, fetch_grant};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fifo_wr_ptr <= {WTS_TX_FIFO_PTR_W{1'b0}};
       fifo_rd_ptr <= {WTS_TX_FIFO_PTR_W{1'b0}};
+      fetch_ptr <= {WTS_TX_FIFO_PTR_W{1'b0}};
       fifo_count <= {WTS_TX_FIFO_COUNT_W{1'b0}};
       fifo_last_count <= {WTS_TX_FIFO_COUNT_W{1'b0}};
+      fetch_count <= {WTS_TX_STAGE_COUNT_W{1'b0}};
+      stage_valid <= {WTS_TX_STAGE_DEPTH{1'b0}};
+      land_pending <= 1'b0;
+      land_slot <= 1'b0;
+      land_bank <= 1'b0;
     end else begin
       if (push1) begin
         fifo_wr_ptr <= fifo_wr_second;
@@ -149,8 +272,22 @@ module wts_tx_stream (
       if (fifo_pop) begin
         fifo_rd_ptr <= fifo_rd_next;
       end
+      if (direct1) begin
+        fetch_ptr <= fifo_wr_second;
+      end else if (direct0) begin
+        fetch_ptr <= fifo_wr_next;
+      end else if (fetch_grant) begin
+        fetch_ptr <= next_slot(fetch_ptr);
+      end
       fifo_count <= fifo_count + push_count - {3'd0, fifo_pop};
       fifo_last_count <= fifo_last_count + push_last_count - {3'd0, fifo_pop && head_last};
+      fetch_count <= fetch_count + fetch_add - {1'b0, fifo_pop};
+      stage_valid <= (stage_valid | stage_set) & ~stage_clear;
+      land_pending <= fetch_grant && !drop_unfetched;
+      if (fetch_grant) begin
+        land_slot <= fetch_ptr[0];
+        land_bank <= fetch_bank;
+      end
     end
   end
 
@@ -189,8 +326,11 @@ module wts_tx_stream (
   wire ts_ready;
   wire [WTS_TX_CREDIT_COUNT_W:0] start_level = {1'b0, fifo_count} + {1'b0, beats_inflight};
   wire start_deep = (fifo_count >= START_BEATS) || (start_level > {1'b0, START_BEATS});
-  wire start_ready = head_valid && head_first && !hold && start_ok && (!head_event || ts_ready) &&
-      ((fifo_last_count != {WTS_TX_FIFO_COUNT_W{1'b0}}) || start_deep);
+  // Start with the second entry staged or landing, so that the read port
+  // has the time of two entries to fetch the third
+  wire start_staged = head_last || (fetch_count == WTS_TX_STAGE_DEPTH[WTS_TX_STAGE_COUNT_W-1:0]);
+  wire start_ready = head_ready && head_first && start_staged && !hold && start_ok &&
+      (!head_event || ts_ready) && ((fifo_last_count != {WTS_TX_FIFO_COUNT_W{1'b0}}) || start_deep);
 
   // Output word register
   reg out_valid;
@@ -211,26 +351,40 @@ module wts_tx_stream (
   reg gear_load;
   reg gear_end;
 
+  // Rank the read request by the staged words a running frame has left,
+  // then a frame that waits for its second entry to start
+  always @(*) begin
+    fetch_urgency = 2'd0;
+    if (gear_state == WTS_TXG_SEND) begin
+      fetch_urgency = (!head_ready || word_index[1]) ? 2'd3 : 2'd2;
+    end else if (head_ready && head_first) begin
+      fetch_urgency = 2'd1;
+    end
+  end
+
   // Drop a held frame that was not released. Its later entries are not
   // first entries, so the idle gearbox drops them as they come.
-  wire discard_held = discard && hold && (gear_state == WTS_TXG_IDLE) && head_valid && head_first;
+  wire discard_held = discard && hold && (gear_state == WTS_TXG_IDLE) && head_ready && head_first;
 
+  // Drop an entry that was never fetched when the store grants its read,
+  // which releases it without landing a beat
   always @(*) begin
     fifo_pop = 1'b0;
+    drop_want = 1'b0;
     gear_load = 1'b0;
     gear_end = 1'b0;
     gear_state_next = gear_state;
     case (gear_state)
       WTS_TXG_IDLE: begin
-        if (port_reset || discard_held || (head_valid && !head_first)) begin
-          fifo_pop = head_valid;
+        if (port_reset || discard_held || (head_known && !head_first)) begin
+          drop_want = 1'b1;
         end else if (start_ready && out_free) begin
           gear_load = 1'b1;
         end
       end
       WTS_TXG_SEND: begin
         if (out_free) begin
-          if (port_reset || !head_valid) begin
+          if (port_reset || !head_ready) begin
             gear_end = 1'b1;
           end else begin
             gear_load = 1'b1;
@@ -240,16 +394,19 @@ module wts_tx_stream (
       WTS_TXG_DRAIN: begin
         if (port_reset) begin
           gear_state_next = WTS_TXG_IDLE;
-        end else if (head_valid) begin
-          fifo_pop = 1'b1;
-          if (head_last) begin
-            gear_state_next = WTS_TXG_IDLE;
-          end
+        end else begin
+          drop_want = 1'b1;
         end
       end
       default: gear_state_next = WTS_TXG_IDLE;
     endcase
 
+    if (drop_want) begin
+      fifo_pop = head_ready || (head_unfetched && fetch_grant);
+    end
+    if (drop_want && (gear_state == WTS_TXG_DRAIN)) begin
+      gear_state_next = (head_last && fifo_pop) ? WTS_TXG_IDLE : WTS_TXG_DRAIN;
+    end
     if (gear_load) begin
       fifo_pop = word_entry_end;
       gear_state_next = word_frame_end ? WTS_TXG_IDLE : WTS_TXG_SEND;
@@ -299,13 +456,16 @@ module wts_tx_stream (
   // Write the frozen correction over the field bytes of the word
   reg patch_en;
   reg [WTS_TX_POS_W-1:0] patch_pos;
-  reg [WTS_TX_CORR_W-1:0] patch_value;
+  wire [WTS_TX_CORR_W-1:0] patch_value;
   reg [WTS_WORD_DATA_W-1:0] word_patched;
   reg [WTS_TX_POS_W+1:0] patch_offset;
   integer b;
 
   always @(*) begin
     word_patched = word_data;
+    if (head_tag && (word_index == 2'd1)) begin
+      word_patched[8*(WTS_TX_TAG_OFFSET-WTS_WORD_KEEP_W)+:16] = {tpid[7:0], tpid[15:8]};
+    end
     for (b = 0; b < WTS_WORD_KEEP_W; b = b + 1) begin
       patch_offset = {load_index, b[2:0]} - {2'b00, patch_pos};
       if (patch_en && (load_index >= 4'd2) && (patch_offset < 8'd8)) begin
@@ -397,7 +557,7 @@ module wts_tx_stream (
   // first entry at the head, and it is already counted as sent. A held frame
   // is not counted, because the buffer manager aborts it and flushes its copy
   // from the queue.
-  wire discard_head = (gear_state == WTS_TXG_IDLE) && port_reset && head_valid && head_first &&
+  wire discard_head = (gear_state == WTS_TXG_IDLE) && port_reset && fifo_pop && head_first &&
       !head_started && !hold;
   reg [WTS_TX_DISCARD_COUNT_W-1:0] discard_count;
   wire discard_pending = (discard_count != {WTS_TX_DISCARD_COUNT_W{1'b0}});
@@ -432,76 +592,146 @@ module wts_tx_stream (
     end
   end
 
-  // Timestamp records, oldest in slot 0
-  reg [WTS_TXR_W-1:0] tsq_slot[0:WTS_TX_TSQ_DEPTH-1];
-  reg [WTS_TXR_W-1:0] tsq_next[0:WTS_TX_TSQ_DEPTH-1];
-  reg [WTS_TX_TSQ_COUNT_W-1:0] tsq_count;
-  wire tsq_valid = (tsq_count != {WTS_TX_TSQ_COUNT_W{1'b0}});
-  wire [WTS_TXR_W-1:0] tsq_head = tsq_slot[0];
-  wire tsq_head_one_step = tsq_head[WTS_TXR_ONE_STEP_LSB];
-  wire tsq_pop;
+  // Record pointers of the waiting event frames, oldest first, each with the
+  // one-step setting of the port when its first beat passed the edits
+  reg [WTS_TX_REC_ENTRY_W:0] recq_slot[0:WTS_TX_TSQ_DEPTH-1];
+  reg [WTS_TX_TSQ_PTR_W-1:0] recq_rd_ptr;
+  reg [WTS_TX_TSQ_PTR_W-1:0] recq_wr_ptr;
+  reg [WTS_TX_TSQ_COUNT_W-1:0] recq_count;
+  wire recq_valid = (recq_count != {WTS_TX_TSQ_COUNT_W{1'b0}});
+  wire [WTS_TX_REC_ENTRY_W-1:0] recq_ptr = recq_slot[recq_rd_ptr][WTS_TX_REC_ENTRY_W-1:0];
+  wire recq_one_step = recq_slot[recq_rd_ptr][WTS_TX_REC_ENTRY_W];
+  wire recq_pop;
 
-  // Order the field bytes as a big-endian value
-  reg [WTS_TX_CORR_W-1:0] field_value;
-  reg [WTS_TX_CORR_BYTES-1:0] field_value_mask;
-  integer k;
-
-  always @(*) begin
-    for (k = 0; k < WTS_TX_CORR_BYTES; k = k + 1) begin
-      field_value[8*(WTS_TX_CORR_BYTES-1-k)+:8] = field_data[8*k+:8];
-      field_value_mask[WTS_TX_CORR_BYTES-1-k]   = field_mask[k];
+  always @(posedge clk) begin
+    if (rec_push) begin
+      recq_slot[recq_wr_ptr] <= {rec_one_step, rec_alloc_ptr};
     end
   end
 
-  // Push a record, merge field bytes into the newest one, pop the oldest
-  wire field_merge = (field_mask != {WTS_TX_CORR_BYTES{1'b0}});
-  wire [WTS_TX_TSQ_COUNT_W-1:0] tsq_newest = ts_push ? tsq_count : tsq_count - 1'b1;
-  integer j;
-
-  always @(*) begin
-    for (j = 0; j < WTS_TX_TSQ_DEPTH; j = j + 1) begin
-      tsq_next[j] = tsq_slot[j];
-      if (ts_push && (tsq_count == j[WTS_TX_TSQ_COUNT_W-1:0])) begin
-        tsq_next[j] = ts_record;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recq_rd_ptr <= {WTS_TX_TSQ_PTR_W{1'b0}};
+      recq_wr_ptr <= {WTS_TX_TSQ_PTR_W{1'b0}};
+      recq_count  <= {WTS_TX_TSQ_COUNT_W{1'b0}};
+    end else begin
+      if (rec_push) begin
+        recq_wr_ptr <= recq_wr_ptr + 1'b1;
       end
-      if (field_merge && (tsq_newest == j[WTS_TX_TSQ_COUNT_W-1:0])) begin
-        for (k = 0; k < WTS_TX_CORR_BYTES; k = k + 1) begin
-          if (field_value_mask[k]) begin
-            tsq_next[j][WTS_TXR_CORR_LSB+8*k+:8] = field_value[8*k+:8];
-          end
-        end
+      if (recq_pop) begin
+        recq_rd_ptr <= recq_rd_ptr + 1'b1;
       end
+      recq_count <= recq_count + {2'b00, rec_push} - {2'b00, recq_pop};
     end
-    if (tsq_pop) begin
-      for (j = 0; j < WTS_TX_TSQ_DEPTH - 1; j = j + 1) begin
-        tsq_next[j] = tsq_next[j+1];
+  end
+
+  // Record of the oldest one-step frame, loaded from the store and turned
+  // into the constant part PORT_TX_LATENCY - R_in, low half first
+  reg [1:0] head_state;
+  reg [WTS_RESID_W-1:0] head_const;
+  reg [WTS_TX_POS_W-1:0] head_pos;
+  reg head_borrow;
+  reg rec_landing;
+  reg drop_owed;
+  reg capture_ptr_valid;
+  reg capture_drop;
+  reg [WTS_TX_REC_ENTRY_W-1:0] capture_ptr;
+  wire head_loaded = (head_state != WTS_TXK_IDLE);
+  wire head_two_step = !head_loaded && !rec_landing && recq_valid && !recq_one_step;
+  wire [32:0] const_lo = {1'b0, tx_latency[15:0], 16'h0000} - {1'b0, head_const[31:0]};
+  wire [31:0] const_hi = {16'h0000, tx_latency[31:16]} - head_const[63:32] -
+      {31'd0, head_borrow};
+
+  // Count the pointers that a port reset has left to release, which may take
+  // longer than the reset itself
+  reg [WTS_TX_TSQ_COUNT_W-1:0] recq_stale;
+  wire recq_stale_any = (recq_stale != {WTS_TX_TSQ_COUNT_W{1'b0}});
+
+  // Ask the store for one read at a time: release an abandoned two-step
+  // record, release the oldest record after a reset or a discard, or load it
+  wire release_head = recq_valid &&
+      (port_reset || recq_stale_any || (drop_owed && !head_loaded && !rec_landing));
+  wire load_head = recq_valid && recq_one_step && !head_loaded && !rec_landing && !port_reset &&
+      !recq_stale_any && !drop_owed;
+  wire head_granted = rec_grant && !capture_drop;
+  wire one_step_pop;
+  wire two_step_start;
+  wire two_step_take = two_step_start && !port_reset;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recq_stale <= {WTS_TX_TSQ_COUNT_W{1'b0}};
+    end else if (port_reset) begin
+      recq_stale <= recq_count + {2'b00, rec_push} - {2'b00, recq_pop};
+    end else if (recq_stale_any && head_granted) begin
+      recq_stale <= recq_stale - 1'b1;
+    end
+  end
+
+  assign rec_req = capture_drop || release_head || load_head;
+  assign rec_ptr = capture_drop ? capture_ptr : recq_ptr;
+  assign recq_pop = head_granted || two_step_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_state  <= WTS_TXK_IDLE;
+      rec_landing <= 1'b0;
+      drop_owed   <= 1'b0;
+    end else begin
+      rec_landing <= head_granted && load_head;
+      if (port_reset || one_step_pop || (drop_owed && head_loaded)) begin
+        head_state <= WTS_TXK_IDLE;
+      end else if (rec_landing) begin
+        head_state <= WTS_TXK_LOW;
+      end else if (head_state == WTS_TXK_LOW) begin
+        head_state <= WTS_TXK_HIGH;
+      end else if (head_state == WTS_TXK_HIGH) begin
+        head_state <= WTS_TXK_READY;
+      end
+      if (port_reset) begin
+        drop_owed <= 1'b0;
+      end else if (discard_held && head_event) begin
+        drop_owed <= head_loaded || rec_landing || recq_valid;
+      end else if (head_loaded || (head_granted && release_head) ||
+                   !(rec_landing || recq_valid)) begin
+        drop_owed <= 1'b0;
       end
     end
   end
 
   always @(posedge clk) begin
-    for (j = 0; j < WTS_TX_TSQ_DEPTH; j = j + 1) begin
-      tsq_slot[j] <= tsq_next[j];
+    if (rec_landing) begin
+      head_const <= rec_data[WTS_TXR_RESID_LSB+:WTS_RESID_W];
+      head_pos   <= rec_data[WTS_TXR_POS_LSB+:WTS_TX_POS_W];
+    end else if (head_state == WTS_TXK_LOW) begin
+      head_const[31:0] <= const_lo[31:0];
+      head_borrow <= const_lo[32];
+    end else if (head_state == WTS_TXK_HIGH) begin
+      head_const[63:32] <= const_hi;
     end
   end
 
-  // A held event frame owns the newest record, because nothing follows it
-  wire tsq_drop = discard_held && head_event && tsq_valid;
-  wire [WTS_TX_TSQ_COUNT_W-1:0] tsq_count_push = tsq_count + {2'b00, ts_push};
+  // Take the correction field of the frame from its first two output beats,
+  // which are both staged before it starts
+  wire [2*WTS_BEAT_DATA_W-1:0] field_window = {
+    stage_entry[!fifo_rd_ptr[0]][WTS_TXQ_DATA_LSB+:WTS_BEAT_DATA_W],
+    stage_entry[fifo_rd_ptr[0]][WTS_TXQ_DATA_LSB+:WTS_BEAT_DATA_W]
+  };
+  reg [WTS_TX_CORR_W-1:0] field_value;
+  reg [WTS_TX_POS_W-1:0] field_index;
+  integer k;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tsq_count <= {WTS_TX_TSQ_COUNT_W{1'b0}};
-    end else if (port_reset) begin
-      tsq_count <= {WTS_TX_TSQ_COUNT_W{1'b0}};
-    end else begin
-      tsq_count <= tsq_count_push - {2'b00, tsq_pop} - {2'b00, tsq_drop};
+  always @(*) begin
+    for (k = 0; k < WTS_TX_CORR_BYTES; k = k + 1) begin
+      field_index = head_pos + k[WTS_TX_POS_W-1:0];
+      field_value[8*(WTS_TX_CORR_BYTES-1-k)+:8] = field_window[8*field_index+:8];
     end
   end
 
-  // Count the cycles the oldest record has stood unchanged
-  wire head_change = tsq_pop || tsq_drop || (ts_push && !tsq_valid) ||
-      (field_merge && (tsq_newest == {WTS_TX_TSQ_COUNT_W{1'b0}}));
+  // Count the cycles the record and the staged beats have stood unchanged
+  wire field_staged = (stage_valid == {WTS_TX_STAGE_DEPTH{1'b1}});
+  wire head_change = (head_state != WTS_TXK_READY) || (stage_set != {WTS_TX_STAGE_DEPTH{1'b0}}) ||
+      (stage_clear != {WTS_TX_STAGE_DEPTH{1'b0}});
   reg [WTS_TX_PRIME_W-1:0] prime_count;
   wire primed = (prime_count == WTS_TX_PRIME_CYCLES[WTS_TX_PRIME_W-1:0]);
 
@@ -517,8 +747,8 @@ module wts_tx_stream (
 
   // Compute the correction of every coming cycle from the residence lead
   // value, so that acceptance of the first word only has to freeze it
-  wire [WTS_RESID_W-1:0] corr_const = tsq_head[WTS_TXR_CONST_LSB+:WTS_RESID_W];
-  wire [WTS_TX_CORR_W-1:0] corr_in = tsq_head[WTS_TXR_CORR_LSB+:WTS_TX_CORR_W];
+  wire [WTS_RESID_W-1:0] corr_const = head_const;
+  wire [WTS_TX_CORR_W-1:0] corr_in = field_value;
   reg [15:0] corr_sum_lo_p1;
   reg corr_sum_carry_p1;
   reg [47:0] corr_resid_p2;
@@ -535,6 +765,21 @@ module wts_tx_stream (
   wire [32:0] corr_lo = {1'b0, corr_in[31:0]} + {1'b0, corr_resid_p2[31:0]};
   wire [31:0] corr_hi = corr_in[63:32] + {16'h0000, corr_resid_hi_p3} + {31'd0, corr_carry_p3};
 
+  // Freeze the correction when the MAC takes the first word, and keep it
+  // until the frame has loaded its last word
+  assign one_step_pop = first_accept && out_event && (head_state == WTS_TXK_READY);
+  reg corr_frozen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_frozen <= 1'b0;
+    end else if (port_reset || gear_end || (gear_load && word_frame_end)) begin
+      corr_frozen <= 1'b0;
+    end else if (one_step_pop) begin
+      corr_frozen <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     corr_sum_lo_p1 <= corr_sum_lo[31:16];
     corr_sum_carry_p1 <= corr_sum_lo[32];
@@ -542,11 +787,12 @@ module wts_tx_stream (
     corr_lo_p3 <= corr_lo[31:0];
     corr_carry_p3 <= corr_lo[32];
     corr_resid_hi_p3 <= corr_resid_p2[47:32];
-    corr_now <= {corr_hi, corr_lo_p3};
+    if (!corr_frozen && !one_step_pop) begin
+      corr_now <= {corr_hi, corr_lo_p3};
+    end
   end
 
-  // Freeze the correction when the MAC takes the first word
-  wire one_step_pop = first_accept && out_event && tsq_valid && tsq_head_one_step;
+  assign patch_value = corr_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -558,8 +804,7 @@ module wts_tx_stream (
 
   always @(posedge clk) begin
     if (one_step_pop) begin
-      patch_value <= corr_now;
-      patch_pos   <= tsq_head[WTS_TXR_POS_LSB+:WTS_TX_POS_W];
+      patch_pos <= head_pos;
     end
   end
 
@@ -567,10 +812,9 @@ module wts_tx_stream (
   reg ts_pending;
   reg ts_pending_event;
   reg ts_captured;
-  reg [WTS_TIME_W-1:0] capture_time;
-  reg [WTS_ADDEND_W-1:0] capture_addend;
+  reg [WTS_TX_STAMP_CYCLE_W-1:0] capture_cycle;
   reg [WTS_SUBCYCLE_W-1:0] capture_offset;
-  wire two_step_start = first_accept && out_event && tsq_valid && !tsq_head_one_step;
+  assign two_step_start = first_accept && out_event && head_two_step;
   wire match_pending = sof && ts_pending;
   wire match_new = sof && !ts_pending && first_accept;
   wire ts_lost = ts_pending && ts_pending_event && first_accept && !sof;
@@ -603,18 +847,37 @@ module wts_tx_stream (
 
   always @(posedge clk) begin
     if (ts_capture) begin
-      capture_time   <= ptp_time;
-      capture_addend <= ptp_addend;
+      capture_cycle  <= stamp_cycle;
       capture_offset <= sof_offset;
     end
   end
 
-  assign tsq_pop = tsq_valid && (one_step_pop || ts_lost || capture_pop);
-  assign ts_ready = tsq_valid && (tsq_head_one_step ? primed : (!ts_pending_event && !ts_captured));
+  // Hold the record of a started two-step frame for the timestamp unit, and
+  // release it when the frame gets no strobe or the port is reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_ptr_valid <= 1'b0;
+      capture_drop <= 1'b0;
+    end else if (capture_pop || (rec_grant && capture_drop)) begin
+      capture_ptr_valid <= 1'b0;
+      capture_drop <= 1'b0;
+    end else if (two_step_take) begin
+      capture_ptr_valid <= 1'b1;
+    end else if (capture_ptr_valid && (port_reset || ts_lost)) begin
+      capture_drop <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (two_step_take) begin
+      capture_ptr <= recq_ptr;
+    end
+  end
+
+  assign ts_ready = !drop_owed && !recq_stale_any && ((head_state == WTS_TXK_READY) ? (primed && field_staged) :
+      (head_two_step && !ts_pending_event && !ts_captured && !capture_ptr_valid));
   assign capture_valid = ts_captured;
-  assign capture = {
-    capture_offset, capture_addend, capture_time, tsq_head[WTS_TXR_TS_LSB+:WTS_TXR_REPORT_W]
-  };
+  assign capture = {capture_ptr, capture_offset, capture_cycle};
 
   assign credit = credit_out;
   assign busy = head_valid || (gear_state != WTS_TXG_IDLE) || out_valid;
