@@ -477,3 +477,50 @@ that covers it. A test named here as not written yet is listed in
        sent and every counter exactly, and passes with no store overflow
        (``a_queue_room``, ``a_no_event_lost``). Checker faults C09 and C10
        drop a merged event and fire ``a_increments_kept``.
+   * - K2
+     - Twelve aligned cut-through express frames reach byte 64 while a 64-byte
+       preemptable frame on every port ends in the same cycle, so all 24
+       streams have a beat to stage. Preemptable first beats counted as urgent
+       as express ones on the receive beat bus, so beats 1 to 4 of the express
+       frames waited behind them and copies left 65 to 69 cycles after byte 64.
+     - high
+     - The beat bus serves express streams with a first beat or four beats
+       waiting first, then preemptable streams with four beats waiting, then
+       the other express and preemptable beats. A stream's next header waits
+       until the end token of its frame before is out.
+     - ``top_ct_aligned_streams`` and ``top_ct_multicast_streams`` pass within
+       64 cycles (62 and 60 with the staging RAM), with the order asserted by
+       the receive checkers. A ``+trace_ct`` run of the whole-switch testbench
+       prints the stages of every copy.
+   * - G1
+     - ``top_gate_list`` failed with seed 1 and passed with seed 2: a 207-byte
+       class 2 frame on port 9 seemed to start 109 ns before its close. With
+       every unreset flop forced to 0 the same frame fails the same way, so
+       the seed acted through the random traffic of the MAC models, not the
+       RTL. The frame was dequeued after the test wrote ``GATE_ENABLE`` = 0,
+       and the guard-band checker judged it against a close of its gate model
+       that the switched-off list never made.
+     - medium
+     - The checker counts a frame as off the model when ``gate_state`` shows
+       its class open in the two cycles after the model's close, and judges a
+       copy once its end has passed. Every whole-switch test draws its own
+       seed from its name (``SIM_SEED`` overrides it), so CI keeps drawing
+       different unreset values. The flops without reset in ``wts_tas``,
+       ``wts_pre`` and ``wts_tx`` were read, and each is written before use or
+       qualified by a valid bit that reset clears.
+     - ``top_gate_list`` passes with seeds 1, 2 and 3. The runs of every
+       whole-switch test under three seeds were started and not finished: 24
+       tests ran with seed 1, 7 with seed 2 and 1 with seed 3, and no result
+       changed with the seed.
+   * - G2
+     - Under a MAC that takes its 8-word burst ahead of the line rate, the
+       waiting express bytes missed what the MAC still holds (the burst and the
+       FCS, preamble and gap of the frame before), so 9 of 139 express frames
+       ended on the line up to 399 ns after their gate closed.
+     - high
+     - Open. A per-port count of the bytes the MAC holds, added to the waiting
+       bytes and the latest start, passed ``top_sched_mac_burst`` but cost
+       ``system_linerate_gcl`` its busy share and ``top_sched_long_cycle`` its
+       margin, so it is not in the tree.
+     - ``top_sched_mac_burst`` judges every express frame on the line of the
+       merge sublayer model and fails (listed in the known issues).

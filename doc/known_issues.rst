@@ -64,12 +64,6 @@ Failing tests and missed targets
   switch is now built once, at ``-O1``, and ``make test`` holds 12 more
   whole-switch tests (about 40 minutes of CPU time), and no cold run on two
   cores has been measured since.
-- ``top_gate_list`` fails with a guard-band violation: on port 9 a 207-byte
-  frame of class 2 starts at 188,360 ns, and its gate closes at 188,469 ns.
-  The same build passes with ``+verilator+seed+2`` instead of
-  ``+verilator+seed+1``, which changes only the random initial values of
-  the state that reset leaves alone, so the start of that frame depends on
-  such state. The cause has not been found.
 - ``top_tx_overrun`` fails. After ``CLASS_MAX_SDU`` is lowered to 200 bytes
   under queued 1,000-byte frames of an express and a preemptable class on
   port 9, the assertion ``a_express_start_entry`` of the start control
@@ -92,13 +86,13 @@ Failing tests and missed targets
   at 1 Gb/s, because the waiting bytes count the words that the MAC has
   accepted and not the bytes it still holds (up to 88 bytes below the bytes
   still to go out). ``LATE_FRAMES`` stays 0 and every frame keeps the guard
-  band at the MAC interface.
-- ``system_counter_flood`` fails. In the phases of 1-byte runts on every port
-  (0.93 receive events per cycle) with ``RX_RUNTS`` of port 8 read back to
-  back, the event FIFO of the ``RX_RUNTS`` engine fills, and
-  ``a_no_event_lost`` of ``wts_csr_counter_chk`` and ``a_no_push_when_full``
-  of ``wts_fifo_chk`` fire from cycle 37,420 on, in the fourth runt phase.
-  The run stops at the assertion limit before its closing counter checks.
+  band at the MAC interface. A count of the bytes the MAC holds, added to the
+  waiting bytes and the latest start, was built and passed this test, but it
+  is not in this tree: with it ``system_linerate_gcl`` fell below 98 % of the
+  busy share without lists on two to five ports, ``top_sched_long_cycle``
+  ended its last frame 2,297 ns before the close against 2,000 ns, and the
+  worst express latency under lists grew from 42,678 to 76,380 cycles, which
+  has not been explained.
 
 Weaknesses
 ----------
