@@ -158,6 +158,7 @@ module wts_tas (
   wire [NUM_PORTS-1:0] tas_push_bounded;
   wire [NUM_PORTS*WTS_TAS_ROOM_W-1:0] tas_push_slack;
   wire [NUM_PORTS*WTS_TAS_PEND_W-1:0] tas_reserve;
+  wire [NUM_PORTS*WTS_TAS_HELD_W-1:0] tas_held_bytes;
   wire [NUM_PORTS-1:0] tas_start_waiting;
   wire [2*NUM_PORTS-1:0] tas_start_full;
   wire [NUM_PORTS*WTS_TAS_COUNT_W-1:0] tas_late_count;
@@ -251,6 +252,16 @@ module wts_tas (
           .overrun_tc(tas_sel_overrun_tc[p*WTS_TC_W+:WTS_TC_W])
       );
 
+      wts_tas_wire u_wire (
+          .clk(clk),
+          .rst_n(rst_n),
+          .time_lin(tas_time_lin),
+          .speed(csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W]),
+          .mac_accept(mac_e_accept[p]),
+          .mac_last(mac_e_last[p]),
+          .held_bytes(tas_held_bytes[p*WTS_TAS_HELD_W+:WTS_TAS_HELD_W])
+      );
+
       wts_tas_start u_start (
           .clk(clk),
           .rst_n(rst_n),
@@ -271,6 +282,7 @@ module wts_tas (
           .frame_start(tx_frame_start[2*p+:2]),
           .mac_accept(mac_e_accept[p]),
           .mac_last(mac_e_last[p]),
+          .held_bytes(tas_held_bytes[p*WTS_TAS_HELD_W+:WTS_TAS_HELD_W]),
           .start_ok(tas_start_ok[2*p+:2]),
           .reserve(tas_reserve[p*WTS_TAS_PEND_W+:WTS_TAS_PEND_W]),
           .waiting(tas_start_waiting[p]),
