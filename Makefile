@@ -10,7 +10,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 BUILD_DIR ?= build
 JOBS ?= $(shell nproc)
-SIM_SEED ?= 1
+SIM_SEED ?=
 SIM_BUILD_JOBS ?= 1
 TESTS ?=
 
@@ -182,10 +182,15 @@ $(SIM_DIR)/$(1)/sim: $(SIM_DIR)/$(1)/command $(call sim_depends,$($(2)_SRCS)) $(
 	       echo "build: $(1) failed, log $(SIM_DIR)/$(1)/build.log"; rm -f $$@; }
 endef
 
+# Seed of the random initial values of one run. SIM_SEED sets it for every
+# test. Without it, each whole-switch test draws its own from its name, and the
+# other tests take 1.
+sim_seed = $(or $(SIM_SEED),$(if $(filter $(TOP_BUILD),$(call test_build,$(1))),name,1))
+
 define SIM_TEST_RULE
 $(RESULT_DIR)/$(1).result: $(SIM_DIR)/$(call test_build,$(1))/sim FORCE
 	@mkdir -p $(RESULT_DIR)
-	@$(if $($(1)_TIME_LIMIT),WTS_TEST_TIME_LIMIT=$($(1)_TIME_LIMIT)) scripts/run_test $(1) $(SIM_DIR)/$(call test_build,$(1))/sim $(RESULT_DIR) $(SIM_SEED) $($(1)_ARGS)
+	@$(if $($(1)_TIME_LIMIT),WTS_TEST_TIME_LIMIT=$($(1)_TIME_LIMIT)) scripts/run_test $(1) $(SIM_DIR)/$(call test_build,$(1))/sim $(RESULT_DIR) $(call sim_seed,$(1)) $($(1)_ARGS)
 endef
 
 # Declare each build once, from the first test that names it and has a top

@@ -15,7 +15,7 @@ linerate: $(SIM_DIR)/$(TOP_BUILD)/sim
 	@mkdir -p $(RESULT_DIR)
 	@status=0; \
 	$(foreach v,$(LINERATE_VARIANTS),\
-	  scripts/run_test $(v) $(SIM_DIR)/$(TOP_BUILD)/sim $(RESULT_DIR) $(SIM_SEED) $(call linerate_args,$(v)); \
+	  scripts/run_test $(v) $(SIM_DIR)/$(TOP_BUILD)/sim $(RESULT_DIR) $(or $(SIM_SEED),name) $(call linerate_args,$(v)); \
 	  sed -n '/^Line-rate figures/,/^$$/p' $(RESULT_DIR)/$(v).log; \
 	  grep -qx PASS $(RESULT_DIR)/$(v).result || status=1;) \
 	exit $$status
