@@ -384,7 +384,11 @@ and ends with the line ``N passed, N failed``. It fails if a test fails or
 if no test was selected. You can set ``JOBS`` (parallel builds and runs, the
 number of cores by default), ``SIM_BUILD_JOBS`` (C++ compile jobs within one
 build, 1 by default), ``BUILD_DIR`` (``build`` by default) and ``SIM_SEED``
-on the command line. Builds go to ``BUILD_DIR/sim/BUILD`` with their
+on the command line. ``SIM_SEED`` is the seed of the random initial values of
+the state that reset leaves alone (``+verilator+seed``) for every test.
+Without it, each whole-switch test draws its own seed from a checksum of its
+name, and the other tests take 1. The seed of a run is the first line of its
+log. Builds go to ``BUILD_DIR/sim/BUILD`` with their
 ``build.log``, and runs to ``BUILD_DIR/test/NAME.log``. Verilator's C++
 compiles go through ``ccache`` when it is installed.
 

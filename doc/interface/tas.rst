@@ -797,6 +797,11 @@ Verification
      - An express frame whose first word is ready after its latest start time
        waits for the next opening of its class, starts there and is counted
        once in ``LATE_FRAMES``
+   * - ``egress_mac_burst``
+     - Express frames of 60 to 300 bytes at 1 Gb/s under a MAC that takes 8
+       words ahead of its line, with class 7 open 6 us of every 10 us. ``H``
+       matches its rule within 1 byte in every cycle, every frame ends on the
+       line before its gate closes, and ``LATE_FRAMES`` stays 0
    * - ``egress_overrun``
      - Stored heads of an express and a preemptable class behind closed
        gates are discarded within 12 cycles of a lower ``CLASS_MAX_SDU``,

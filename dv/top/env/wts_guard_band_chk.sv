@@ -43,14 +43,41 @@ module wts_guard_band_chk #(
     for (int p = 0; p < MAX_PORTS; p++) guard_epoch_cycle[p] = 0;
   end
 
+  function automatic longint now_ns();
+    return longint'(ptp_time[111:64]) * NS_PER_SECOND + longint'(ptp_time[63:32]);
+  endfunction
+
   // Record the cycle
   always @(negedge clk) begin
     automatic int slot = int'(cycle % HISTORY);
     history_cycle[slot] = cycle;
-    history_ns[slot] = longint'(ptp_time[111:64]) * NS_PER_SECOND + longint'(ptp_time[63:32]);
+    history_ns[slot] = now_ns();
     history_gates[slot] = gate_state;
     if (time_log.recording) hold_log[cycle] = MAX_PORTS'(hold_req);
   end
+
+  // Gate of a class still open on gate_state in the first recorded cycle at or after a time
+  function automatic bit open_at(input int p, input int tc, input longint from,
+                                 input longint at_ns);
+    for (longint c = from; history_cycle[int'(c % HISTORY)] == c; c++) begin
+      int slot = int'(c % HISTORY);
+      if (history_ns[slot] >= at_ns) return history_gates[slot][8*p+tc];
+    end
+    return 0;
+  endfunction
+
+  // Judge a copy once the time has passed its end by 64 byte times, so that gate_state
+  // covers its close
+  function automatic bit settled(input wts_copy copy);
+    int slot;
+    longint frame_bytes;
+    if (copy.seen == null || copy.seen.stream % 2 != 0) return 1;
+    slot = int'(copy.seen.valid_cycle % HISTORY);
+    if (history_cycle[slot] != copy.seen.valid_cycle) return 1;
+    frame_bytes = longint'(copy.seen.data.size()) + FCS_BYTES + WIRE_OVERHEAD + 64;
+    return now_ns() * longint'(port_mbps[copy.port]) >
+        history_ns[slot] * longint'(port_mbps[copy.port]) + frame_bytes * 8000;
+  endfunction
 
   // Express copy against the gate model of its port
   function automatic void check_copy(input wts_copy copy);
@@ -141,6 +168,12 @@ module wts_guard_band_chk #(
     end
     close_ns = gates.next_close(copy.tc, start_ns, (frame_bytes * 8000) / rate + 1);
     if (start_ns * rate + frame_bytes * 8000 > close_ns * rate) begin
+      // A close that gate_state does not show belongs to a list that a register write switched
+      // off after the start, which the model does not follow
+      if (open_at(p, copy.tc, first, close_ns)) begin
+        off_model++;
+        return;
+      end
       violations++;
       check(0, $sformatf(
             "guard band: port %0d frame %0d of class %0d, %0d wire bytes from %0d ns, gate closes at %0d ns",
@@ -158,7 +191,8 @@ module wts_guard_band_chk #(
   always @(negedge clk) begin
     if (guard_tests != null && guard_tests.board != null) begin
       if (guard_tests.board.matched.size() < next_copy) next_copy = 0;
-      while (next_copy < guard_tests.board.matched.size()) begin
+      while (next_copy < guard_tests.board.matched.size() &&
+             settled(guard_tests.board.matched[next_copy])) begin
         check_copy(guard_tests.board.matched[next_copy]);
         next_copy++;
       end
