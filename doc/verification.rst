@@ -217,7 +217,14 @@ the checker prints at the end of the run, in these cases:
 - the port has no gate model, or the model runs no list at the start;
 - ``gate_state`` at the start differs from the model, which happens after a
   test switches its list off with ``GATE_ENABLE`` = 0;
+- the frame would end after the close of the model, but ``gate_state`` still
+  shows its class open in the first two cycles at or after that close, because a
+  ``GATE_ENABLE`` = 0 write has switched the list off and the admin gates
+  equal the model's gates at the start;
 - the frame started before a time step that replaced the model.
+
+A copy is judged only once the time has passed its end by 64 byte times, so
+that the recorded ``gate_state`` covers the close.
 
 The invariant exempts preemptable frames. For each of them the checker only
 asks that the gate of its class was open on ``gate_state`` in the cycle in

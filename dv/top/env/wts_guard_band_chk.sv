@@ -56,12 +56,16 @@ module wts_guard_band_chk #(
     if (time_log.recording) hold_log[cycle] = MAX_PORTS'(hold_req);
   end
 
-  // Gate of a class still open on gate_state in the first recorded cycle at or after a time
+  // Gate of a class still open on gate_state in the first two recorded cycles at or after a
+  // time, which a close one cycle late would not give
   function automatic bit open_at(input int p, input int tc, input longint from,
                                  input longint at_ns);
     for (longint c = from; history_cycle[int'(c % HISTORY)] == c; c++) begin
       int slot = int'(c % HISTORY);
-      if (history_ns[slot] >= at_ns) return history_gates[slot][8*p+tc];
+      int next = int'((c + 1) % HISTORY);
+      if (history_ns[slot] >= at_ns)
+        return history_cycle[next] == c + 1 && history_gates[slot][8*p+tc] &&
+            history_gates[next][8*p+tc];
     end
     return 0;
   endfunction
