@@ -361,6 +361,11 @@ tracker and the guard band was a full schedule time of 78 bits.
      - 11,804
      - 6,741
 
+The count of the bytes that the express MAC holds (``wts_tas_wire``) and
+the bytes ahead of the oldest express frame in the start control were added
+after this count. By their declarations they add 141 flops a port, which
+would give about 6,880, but ``make flops-tas`` has not been run on them.
+
 ``make flops-tas`` counts 26,964 flops of ``wts_tas`` in all at layout
 size, against 47,214 before. Most of the saving comes from the widths: a walk position or an end
 is 36 bits instead of 78, a held close 18 bits with a flag, and a report to

@@ -61,12 +61,6 @@ Failing tests and missed targets
   stage a beat at once. Copies leave 65 to 69 cycles after their 64th byte
   against the target of 64 (``top_ct_multicast_streams`` and the tests
   without the preemptable frames pass).
-- ``top_gate_list`` fails with a guard-band violation: on port 9 a 207-byte
-  frame of class 2 starts at 188,360 ns, and its gate closes at 188,469 ns.
-  The same build passes with ``+verilator+seed+2`` instead of
-  ``+verilator+seed+1``, which changes only the random initial values of
-  the state that reset leaves alone, so the start of that frame depends on
-  such state. The cause has not been found.
 - ``top_tx_overrun`` fails. After ``CLASS_MAX_SDU`` is lowered to 200 bytes
   under queued 1,000-byte frames of an express and a preemptable class on
   port 9, the assertion ``a_express_start_entry`` of the start control
@@ -175,20 +169,26 @@ Weaknesses
   so after preemption stops the preemptable classes wait for a suspended
   frame to end. Express classes that stay express go on (``egress_map_change``,
   ``top_sched_map_change``).
-- The waiting express bytes count the words that the MAC has accepted. Under
-  a MAC that takes its 8-word burst ahead of the line rate,
-  ``top_sched_mac_burst`` measures the count up to 88 bytes below the bytes
-  still to go out on the wire (the burst and the FCS, preamble and gap of
-  the frame before). No frame missed its latest start (``LATE_FRAMES`` 0
-  over 151 frames, 109 of them planned behind a frame on the MAC), because
-  the next frame becomes valid when the MAC accepts the last word of the one
-  before. The guard band holds at the MAC interface, but on the wire of a MAC
-  that stays 8 words behind its interface 15 of the 151 frames ended after
-  their gate closed, by up to 423 ns at 1 Gb/s.
+- The bytes that the express MAC holds are counted on the rule of the
+  transmit contract that the MAC starts a frame on the line when it takes
+  its first word or when the frame before ends. A MAC with a longer start
+  latency, or one that pauses inside a frame, can end a frame after its
+  close.
+- The fit behind the waiting bytes takes the room saturated at 4,095 bytes,
+  so a frame with more than about 4,000 wire bytes ahead of it waits even
+  when its close lies farther or its class never closes. The MAC model of ``tas_gcl`` takes each frame
+  as one word every 3 cycles, faster than its line, so there the held bytes
+  run up, and the waiting bytes of its 5 Gb/s port reached 2,000 to 3,000
+  bytes, where this rule holds frames back.
+- ``wts_guard_band_chk`` judges every express frame from its first valid
+  word at the MAC interface, not on the line. Only ``egress_mac_burst`` and
+  ``top_sched_mac_burst`` judge frames on the line of a MAC that takes its
+  burst ahead.
 - ``wts_guard_band_chk`` does not judge an express frame that started before
-  a time step, while the gates are held after one, or while ``gate_state``
-  differs from the test's gate model (a list switched off by a register
-  write). It prints how many frames it skipped for each reason.
+  a time step, while the gates are held after one, while ``gate_state``
+  differs from the test's gate model, or whose close in the model
+  ``gate_state`` does not show (both after a list is switched off by a
+  register write). It prints how many frames it skipped for each reason.
 - ``gate_change`` of the schedule tests writes a base time as
   ``ADMIN_BASE_SEC_LO`` = time / 2,000,000 and ``ADMIN_BASE_NS`` = time mod
   2,000,000, which is right only for base times below 2 ms. The tests that use

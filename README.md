@@ -86,7 +86,7 @@ and the full-size timing of the present RTL.
 | `wts_frer` | Sequence generation, splitting, vector and match recovery with reset timers, latent error detection with separate test and reset periods |
 | `wts_bm` | Cell buffer with free list, links and reference counts, admission with reserved pools and headroom, replication FIFOs, store-and-forward and cut-through, per-port flush, a five-beat prefetch of each port's next express frame, cut-through copies opened together at the commit and one read for every copy that waits for the same beat |
 | `wts_qm` | 96 queues with one enqueue and one dequeue per cycle and a head cache that hands out a descriptor one cycle after its grant |
-| `wts_tas` | Gate control lists with double-buffered banks and copy-back, configuration change at a set time, re-anchoring on every time step, queueMaxSDU guard bands with a latest start time for every guarded frame, classes open in every entry never closing, the next close of every class tracked ahead of time, express frames planned behind the bytes still on the MAC, hold and release at any advance, strict priority, credit-based shapers, a preemptable start decided on the gate of the cycle of its first word, a head above queueMaxSDU discarded at the head of its queue and counted as a transmission overrun, a class map change that drains only the stream that loses a class |
+| `wts_tas` | Gate control lists with double-buffered banks and copy-back, configuration change at a set time, re-anchoring on every time step, queueMaxSDU guard bands with a latest start time for every guarded frame, classes open in every entry never closing, the next close of every class tracked ahead of time, express frames planned behind the bytes that the MAC has yet to put on its line, hold and release at any advance, strict priority, credit-based shapers, a preemptable start decided on the gate of the cycle of its first word, a head above queueMaxSDU discarded at the head of its queue and counted as a transmission overrun, a class map change that drains only the stream that loses a class |
 | `wts_pre` | Preemptable classes on the preemptable stream while preemption is active, changed at frame boundaries, a preemptable frame started only under an open gate |
 | `wts_tx` | Tag push, pop and rewrite, R-TAG insert and strip, one-step correction, two-step timestamp FIFO, error marker, MAC transmit contract, a held express frame for the prefetch, one edit of a shared beat for every stream that takes it |
 | `wts_csr` | AXI4-Lite slave, register map, table engine, 64-bit statistics counters in one RAM per engine, where a read takes the RAM port for a cycle of its own so that every access has a bound, transmission overrun and latent error reset counters, management slots for the header-time tables, interrupts, a generated register header |
