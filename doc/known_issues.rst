@@ -174,6 +174,11 @@ Weaknesses
   its first word or when the frame before ends. A MAC with a longer start
   latency, or one that pauses inside a frame, can end a frame after its
   close.
+- The latest start check converts the bytes ahead of a frame three cycles
+  late. When the frame before had edits of 3 bytes or more, the bytes ahead
+  rise by up to 7 at its last word, so a frame that loads right after it can
+  start up to 7 bytes of line time after its latest start. This is reasoned
+  from the count and not simulated.
 - The fit behind the waiting bytes takes the room saturated at 4,095 bytes,
   so a frame with more than about 4,000 wire bytes ahead of it waits even
   when its close lies farther or its class never closes. The MAC model of ``tas_gcl`` takes each frame
