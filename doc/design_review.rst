@@ -13,7 +13,9 @@ cache line by line against the specification. The cases E1 to E4 were found
 by reasoning about the egress path for faults that would hang a port or
 keep a copy for good. The cases A1 to A5 come from a review of the move of
 the receive staging, the output FIFOs and the held times into RAM and
-offsets. The table keeps every
+offsets. The cases G1 and G2 come from tests of the guard band under a MAC
+that takes its burst ahead of the line and under other initial values. The
+table keeps every
 finding with its failing case, its severity, the fix and the test or run
 that covers it. A test named here as not written yet is listed in
 ``doc/known_issues.rst`` as well.
@@ -443,3 +445,47 @@ that covers it. A test named here as not written yet is listed in
        2,604 ps with 237 ps of slack after buffering. ``make synth`` has not
        been run on the present RTL, and the budgets of ``wts_rx`` and
        ``wts_tx`` are missed (see the known issues).
+   * - G1
+     - A MAC takes its 8-word burst ahead of the line. The start control
+       counts as waiting only the words that the MAC has not taken, so the
+       next express frame is planned up to 88 bytes early (the burst and the
+       FCS, preamble and gap of the frame before). On the line, 15 of 151
+       frames of ``top_sched_mac_burst`` ended after their gate closed, by up
+       to 423 ns at 1 Gb/s.
+     - high
+     - The waiting bytes also count what the MAC holds (``wts_tas_wire``:
+       8 bytes a taken word and 24 more on the first word of a frame,
+       drained at the line rate on the distributed time), and the latest
+       start check adds the line time of the rest of the frame on the MAC
+       and of the held bytes. The transmit contract states that the express
+       MAC starts a frame on the line when it takes its first word or when
+       the frame before ends.
+     - ``egress_mac_burst`` (1 Gb/s, class 7 open 6 us of every 10 us):
+       7 of 87 frames ended on the line after their close, by up to 431 ns,
+       on the RTL before the change, and none of 78 now, with the held count
+       within 1 byte of its rule in every cycle. ``top_sched_mac_burst``
+       on the change: no frame ends on the line after its close,
+       ``LATE_FRAMES`` 0 (121 frames with seed 1). The count costs busy
+       share under gate lists: ``system_linerate_gcl`` and
+       ``top_sched_long_cycle`` fail (see the known issues), so this case is
+       open.
+   * - G2
+     - ``top_gate_list`` failed with ``+verilator+seed+1`` and passed with
+       ``+verilator+seed+2`` in the same build, so a start seemed to depend
+       on state that reset leaves alone.
+     - medium
+     - None in the RTL. The run fails in the same way with seed 1 and all
+       initial values at 0, because the seed also drives ``$urandom`` in the
+       static processes of the testbench and moves the traffic by a few
+       cycles. The flagged frame was dequeued after ``GATE_ENABLE`` = 0,
+       while the admin gates equalled the gates of the list that the test's
+       model still ran, and the guard-band checker judged it against a close
+       that never came. The checker now takes such a close as off the model,
+       and ``make test`` gives each whole-switch test its own seed. A read of
+       the flops without reset in ``wts_tas``, ``wts_pre`` and ``wts_tx``
+       found each one written before its first use or qualified by a valid
+       bit that reset clears.
+     - ``top_gate_list`` with seed 1 and all initial values at 0 failed on
+       the same frame as with seed 1 and random values. With the checker
+       change it passes with seeds 1, 2 and 3. ``make test`` now gives it
+       seed 59,291, drawn from its name.

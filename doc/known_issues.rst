@@ -61,6 +61,18 @@ Failing tests and missed targets
   stage a beat at once. Copies leave 65 to 69 cycles after their 64th byte
   against the target of 64 (``top_ct_multicast_streams`` and the tests
   without the preemptable frames pass).
+- ``system_linerate_gcl`` fails since the guard band counts the bytes that
+  the express MAC holds. With seed 1 the MAC busy share with gate lists is
+  99.26 % against 101.36 % without on port 2 and 98.44 % against 100.86 %
+  on port 5, below the 98 % of the run without that the test asks for, and
+  with seed 2 five ports fall short, by up to 3.5 % (port 4). The worst
+  express latency with the lists grew from 42,678 to 76,380 cycles, so some
+  express frames wait about two list cycles, which was not explained in the
+  time available. ``make linerate`` was not run.
+- ``top_sched_long_cycle`` fails for the same change. The last class 0 to 6
+  frame before the close of the 900 us window ends 2,297 ns before it,
+  against the 2,000 ns that the test allows, while the window still carries
+  1,117,495 of 1,122,500 wire bytes of line rate.
 - ``top_tx_overrun`` fails. After ``CLASS_MAX_SDU`` is lowered to 200 bytes
   under queued 1,000-byte frames of an express and a preemptable class on
   port 9, the assertion ``a_express_start_entry`` of the start control

@@ -418,6 +418,66 @@ installs. To rewrite the input pcaps, you run
 ``python3 dv/scripts/gen_pcaps.py``. ``top_pcap_edits`` regenerates them in
 its output folder and fails when they differ from the committed files.
 
+Initial values
+~~~~~~~~~~~~~~
+
+Every run starts the state that reset leaves alone from random values
+(``+verilator+rand+reset+2``) under the seed ``+verilator+seed``. By default
+each whole-switch test takes its own seed from a checksum of its name, so
+``make test`` draws different values in different tests, and ``SIM_SEED=N``
+runs every test with seed ``N``. Note that the seed also seeds ``$urandom``
+in the static processes of the testbench, such as the sub-cycle offsets of
+the MAC models, so a new seed also moves the traffic by a few cycles. To tell
+the two apart, you run the same seed with ``+verilator+rand+reset+0`` on the
+binary: a result that changes with the seed but not with the initial values
+comes from the testbench.
+
+``top_gate_list`` failed with seed 1 and passed with seed 2. It fails in the
+same way with seed 1 and all initial values at 0, and with the same build
+the write of the first list reaches the unit 2 cycles later under seed 1
+than under seed 2, before any frame is judged. The frame it flagged was
+dequeued after the test had written ``GATE_ENABLE`` = 0 (guard band off),
+while the admin gates were equal to the gates of the list that the gate model
+still ran, so the guard-band checker judged it against a close that never
+came. The checker now excuses such a close (see Guard-band checker), and
+the test passes.
+
+The 78 top-level and system tests of the whole-switch build were to run once
+each with seeds 1, 2 and 3, two runs at a time (``make test SIM_SEED=N
+RESULT_DIR=build/test-seedN``). The machine was shared and loaded, so only
+part of the three sets ran, on the build before the waiting bytes counted the
+FCS, preamble and gap of the frame on the MAC once. The rest were not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Run
+     - Passed
+     - Failed
+   * - 1
+     - 24
+     - 22
+     - ``top_sched_long_cycle``, ``system_linerate_gcl``
+   * - 2
+     - 7
+     - 6
+     - ``system_linerate_gcl``
+   * - 3
+     - 1
+     - 1
+     -
+
+The tests run with seed 1 were ``top_gate_list``, ``top_sched_mac_burst``,
+``top_sched_random``, ``top_sched_steps``, ``top_sched_long_cycle``,
+``top_express_all_ports``, ``top_preemption``, ``system_linerate_gcl`` and
+the first 16 of the list from ``top_smoke`` to ``top_cut_through``. Seed 2
+ran the first eight of these except ``top_sched_long_cycle``, and seed 3 ran
+``top_gate_list``. No result changed with the seed. Both failures come from
+the guard band on the line (see the known issues), not from the seed:
+``system_linerate_gcl`` failed with both seeds that ran it, and
+``top_sched_long_cycle`` ran with seed 1 only.
+
 CI run time
 -----------
 
