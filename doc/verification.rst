@@ -1456,7 +1456,9 @@ closed for 2 us of every 100 us.
 
 The MAC busy share of every port with the lists is at least 98.3% of its
 share without (port 7, 99.24% against 100.93%), against the 98% that the
-test requires.
+test requires. These figures were taken before the guard band counted the
+bytes that the MAC holds. With that count the test fails (ports 2 and 5
+with seed 1, see the known issues).
 
 Results
 ~~~~~~~
@@ -1478,7 +1480,7 @@ The system tests were run on the full build with the seeds in
      - Pass
      - 15,664 frames, none lost or reordered
    * - ``system_linerate_gcl``
-     - Pass
+     - Pass before the held-byte count, fail with it
      - 15,809 frames without and 16,313 with gate lists, none lost or
        reordered, MAC busy share with the lists at least 98.3% of the share
        without on every port
