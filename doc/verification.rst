@@ -476,7 +476,9 @@ ran the first eight of these except ``top_sched_long_cycle``, and seed 3 ran
 ``top_gate_list``. No result changed with the seed. Both failures come from
 the guard band on the line (see the known issues), not from the seed:
 ``system_linerate_gcl`` failed with both seeds that ran it, and
-``top_sched_long_cycle`` ran with seed 1 only.
+``top_sched_long_cycle`` ran with seed 1 only. On the present RTL, with
+seed 1, ``top_gate_list`` and ``top_sched_mac_burst`` pass and
+``top_sched_long_cycle`` and ``system_linerate_gcl`` fail in the same way.
 
 CI run time
 -----------
