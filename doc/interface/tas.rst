@@ -31,29 +31,99 @@ hold:
 
 The candidate with the highest class wins.
 
-A stored head (``qm_head_ct`` = 0) whose length is above a non-zero
-``CLASS_MAX_SDU`` of its class can never be sent, so it is discarded at the
-head of its queue. Such a head is a candidate of its stream whenever it is
-valid, belongs to the stream and is not moving, whatever its gate, its shaper, the guard
-band and the start list, and it is requested with ``tas_deq_drop = 1``. Its
-queue therefore never waits on it, and the frames behind it are selected as
-usual. The buffer manager releases its cells as for a flush and reports a
-``QUEUE_MAX_SDU`` copy drop. This covers a ``CLASS_MAX_SDU`` lowered after the
-frame was enqueued, and you should lower ``CLASS_MAX_SDU`` together with a new
-list whose windows are too short for longer frames of the class.
+A stored head (``qm_head_ct`` = 0) whose length is above the operational
+maximum SDU of its class (``OPER_MAX_SDU``, see below) can never be sent, so
+it is discarded at the head of its queue. Such a head is a candidate of its
+stream whenever it is valid, belongs to the stream and is not moving, whatever
+its gate, its shaper, the guard band and the start list, and it is requested
+with ``tas_deq_drop = 1``. Its queue therefore never waits on it, and the
+frames behind it are selected as usual. The buffer manager releases its cells
+as for a flush and reports a ``QUEUE_MAX_SDU`` copy drop. This covers a
+``CLASS_MAX_SDU`` lowered after the frame was enqueued and a new list whose
+windows are too short for the frame.
 
-A cut-through head has no length at selection and is never discarded here.
-Its frame was cut through because ``CLASS_MAX_SDU`` allowed the longest frame
-of its ingress port, so it can only be above a ``CLASS_MAX_SDU`` that was
-lowered after its decision. The guard band plans it with the present
-``CLASS_MAX_SDU`` (see Guard band), so a lowered value lets it start sooner and
-never holds its queue.
+A cut-through head has no length at selection. The guard band plans it with
+the present ``CLASS_MAX_SDU``, or 1,996 bytes when that is 0 (see Guard band),
+and the selector judges this planned length in the same way. Its frame was
+cut through because ``CLASS_MAX_SDU`` allowed the longest frame of its ingress
+port, so it is discarded only when the window limit of a running list is
+below the planned length. Every cut-through head of such a class is then
+discarded, whatever its real length. To keep the frames of such a class, set
+its ``CLASS_MAX_SDU`` to at most ``OPER_MAX_SDU``, so its frames are stored
+and forwarded and are judged by their own length.
+
+Operational maximum SDU
+^^^^^^^^^^^^^^^^^^^^^^^
+
+An express frame is sent only where it fits before its gate closes, so a head
+that is longer than every window of its class would wait for ever. Each port
+therefore limits the length of every express class to what its longest
+window can carry, and ``OPER_MAX_SDU`` of the class reads the limit in force.
+The value is the smaller of these two limits, and 0 when neither applies:
+
+- ``CLASS_MAX_SDU`` of the class, when it is not 0;
+- the window limit ``M`` of the class.
+
+A class has a window limit while all of these hold: a list runs
+(``STATUS.OPER_VALID``), the class belongs to the express stream in the
+selectors' class map (see Class map changes), and the class is open in some
+but not all running entries of the operational list. A preemptable class has
+no window limit, because the guard band never holds it back, and neither has
+a class that is closed in every running entry, whose frames wait for a list
+that opens it.
+
+The window limit is derived from the window length ``G``, the longest time in
+ns that the gate of the class stays open in one cycle of the list. Entry
+``i`` lasts from ``t_i`` to ``t_(i+1)``, and the last running entry lasts to
+the cycle end ``E = S + OPER_CYCLE_TIME`` (see Gate sequencer), so the 64 ns
+minimum of an interval and the truncation at ``E`` count as they do for the
+gates. Consecutive running entries in which the class is open form one
+window. A window that reaches ``E`` and one that begins with entry 0 join into
+one window, because the gates run on across the cycle end. The extension of
+a configuration change does not count. The window limit in bytes is::
+
+   B = floor((G - 103) * R / 8),  at most 4,095
+   M = B - 34,  at least 1 and at most 2,047
+
+``R`` is 1, 2.5, 5 or 10 after ``PORT_CTRL.SPEED`` of the port, as for the
+guard band. The 103 ns are the start time of the guard band (100 ns) and one
+core cycle rounded up, because the first decision cycle in the window can
+fall up to one cycle after the opening. The 34 bytes are the FCS, preamble and
+gap (24 bytes) and the largest egress edit (10 bytes), which the guard band
+adds to the stored length. A head of length ``M`` therefore fits in the
+window when the MAC has no express bytes waiting at its opening.
+
+The windows of a list are found by the scan of the new list, which already
+reads every running entry before ``STATUS.CHANGE_KNOWN`` is set, and they take
+effect with the list. These rules give the timing:
+
+- At a switchover the new list's window limits apply from the second cycle
+  after ``tas_irq_change``, both at the selectors (the decision cycle) and in
+  ``OPER_MAX_SDU``. Until then the limits of the old list apply. While a
+  change is pending the guard band already plans with the new list, but the
+  discard uses the running list only.
+- A re-anchor after a time step keeps the list and its window limits.
+- A write of ``PORT_CTRL.SPEED`` changes ``M`` from the third cycle after the
+  write reaches the unit, because ``G`` is kept in ns and converted at the
+  present speed.
+- A write of ``CLASS_MAX_SDU`` acts at once, as before.
+- A write of ``GATE_ENABLE`` = 0 ends the running list, and the window
+  limits end with ``STATUS.OPER_VALID``, from the second cycle after it
+  falls. While no list runs only ``CLASS_MAX_SDU`` applies.
+- A class map change moves a class in or out of the window limit when the
+  selectors take the new map.
+
+A late express frame of the start control (see Start control) whose planned
+length is above ``OPER_MAX_SDU`` of its class is discarded too.
 
 Each discard for length is reported once as a transmission overrun of its
 port and class (IEEE 802.1Q, TransmissionOverrun of the queueMaxSDU table),
 two cycles after its grant, unless the port is in reset in the cycle after
 the grant (the buffer manager then counts the drop as ``PORT_FLUSH``). One
-dequeue is granted per cycle, so at most one event leaves in a cycle.
+dequeue is granted per cycle, so at most one such event leaves in a cycle. The
+discard of a late frame by the start control is reported in the first cycle,
+from the second cycle after its ``tx_frame_drop``, in which no discard at the
+head is reported, and the lowest port goes first when several wait.
 
 .. list-table::
    :header-rows: 1
@@ -192,6 +262,15 @@ cycle ``c - 1``.
      - in
      - 2 P
      - One-cycle pulse, stream ``s`` loads the first word of a frame
+   * - ``tas_start_drop``
+     - out
+     - P
+     - Discard the next express frame of port ``p`` instead of loading it
+   * - ``tx_frame_drop``
+     - in
+     - P
+     - One-cycle pulse, the express stream of port ``p`` discards the first
+       word of a frame
    * - ``mac_e_accept``, ``mac_e_last``
      - in
      - P
@@ -219,6 +298,17 @@ nothing before it, so the frame waits for its gate to open again with room.
 The frames behind it on the express stream wait with it, and the selector
 raises no express request while it waits. While the guard band does not
 apply, no express frame is held back.
+
+A waiting frame whose planned length ``L`` is above a non-zero
+``OPER_MAX_SDU`` of its class can never fit again, so it is discarded. The
+start control raises ``tas_start_drop`` of the port in the cycle after it
+finds the frame waiting with such a length, and keeps it high until it sees
+``tx_frame_drop``. ``wts_tx`` then discards the frame instead of loading its
+first word, sends none of its words, and reports the discard on
+``tx_frame_drop``, which removes the oldest entry as a start does. The frame
+is counted once in ``TX_OVERRUN`` of its class (see Selection) and neither in
+``TX_FRAMES`` nor in ``TX_DISCARDS``, and the express frames behind it go on.
+The buffer manager has already read the frame, so no queue drop is reported.
 
 A preemptable frame starts only when the gate of its class is open on
 ``tas_gate_state`` in the cycle in which its first word becomes valid. The
@@ -658,6 +748,13 @@ one cycle after the request. Base and change times are laid out as seconds
      - RO
      - Count of express frames that missed their latest start time and
        waited for their gate to open again (see Start control)
+   * - 0x060 + 4 * tc
+     - ``OPER_MAX_SDU[tc]``
+     - 10:0
+     - 0
+     - RO
+     - Operational maximum SDU of class ``tc`` in bytes without FCS, 0 = no
+       limit (see Operational maximum SDU)
 
 Gate control list table
 ^^^^^^^^^^^^^^^^^^^^^^^

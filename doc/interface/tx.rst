@@ -146,6 +146,12 @@ of the FIFO, ``tas_start_ok`` of the stream is high (the start control of
 The cycle in which the unit loads the first word of a frame, one cycle before
 that word is valid, pulses ``tx_frame_start`` of the stream.
 
+While ``tas_start_drop`` of a port is high and the first output beat of a
+frame is at the head of the express FIFO with no frame on the MAC, the unit
+discards that frame instead of starting it. It pulses ``tx_frame_drop`` of the
+port in that cycle, sends none of the frame's words and removes its later
+beats as they come. The discard counts in no transmit statistic.
+
 A read beat counts as not yet in the FIFO until the entry that holds its last
 byte is written or its credit is returned. The third rule starts a frame up to
 3 cycles before its fourth output beat is written. It asks for one beat more
