@@ -515,9 +515,10 @@ Per-port counters sit at 0x40000 + 0x400 * p:
      - Copy drops of class ``tc`` counted at the egress port
    * - 0x240 + 8 * tc
      - ``TX_OVERRUN[tc]``
-     - Copies of class ``tc`` discarded at the head of their queue because
-       their length exceeds the class's present queueMaxSDU
-       (TransmissionOverrun of IEEE 802.1Q), one per ``tas_overrun`` event
+     - Copies of class ``tc`` discarded because their length exceeds the
+       class's ``OPER_MAX_SDU``, at the head of their queue or as a late
+       express frame (TransmissionOverrun of IEEE 802.1Q), one per
+       ``tas_overrun`` event
 
 An ``rx_stat`` event with several error flags increments each of their
 counters, and one with the ``down`` flag increments ``DROP[PORT_DOWN]`` of its
