@@ -264,6 +264,8 @@ module wts_top (
   wire [2 * NUM_PORTS-1:0] tx_stream_busy;
   wire [2 * NUM_PORTS-1:0] tx_frame_start;
   wire [2 * NUM_PORTS-1:0] tas_start_ok;
+  wire [NUM_PORTS-1:0] tas_start_drop;
+  wire [NUM_PORTS-1:0] tx_frame_drop;
   wire [NUM_PORTS-1:0] tx_port_quiesced;
   wire tx_stat_valid;
   wire [WTS_TXS_W-1:0] tx_stat;
@@ -641,6 +643,7 @@ module wts_top (
       .bm_rd_ctx_free(bm_rd_ctx_free),
       .tx_stream_busy(tx_stream_busy),
       .tx_frame_start(tx_frame_start),
+      .tx_frame_drop(tx_frame_drop),
       .mac_e_accept(tx_e_tvalid & tx_e_tready),
       .mac_e_last(tx_e_tlast),
       .pre_tc_pmac(pre_tc_pmac),
@@ -666,6 +669,7 @@ module wts_top (
       .tas_pf_tc(tas_pf_tc),
       .tas_pf_release(tas_pf_release),
       .tas_start_ok(tas_start_ok),
+      .tas_start_drop(tas_start_drop),
       .tas_overrun_valid(tas_overrun_valid),
       .tas_overrun_port(tas_overrun_port),
       .tas_overrun_class(tas_overrun_class),
@@ -708,6 +712,7 @@ module wts_top (
       .bm_pf_hold(bm_pf_hold),
       .bm_pf_discard(bm_pf_discard),
       .tas_start_ok(tas_start_ok),
+      .tas_start_drop(tas_start_drop),
       .tx_e_tvalid(tx_e_tvalid),
       .tx_e_tready(tx_e_tready),
       .tx_e_tdata(tx_e_tdata),
@@ -742,6 +747,7 @@ module wts_top (
       .tx_stream_busy(tx_stream_busy),
       .tx_port_quiesced(tx_port_quiesced),
       .tx_frame_start(tx_frame_start),
+      .tx_frame_drop(tx_frame_drop),
       .tx_stat_valid(tx_stat_valid),
       .tx_stat(tx_stat),
       .tx_irq_two_step(tx_irq_two_step)

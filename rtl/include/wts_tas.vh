@@ -38,6 +38,8 @@ localparam [11:0] WTS_TAS_REG_CHANGE_TIME_SEC_HI = 12'h044;
 localparam [11:0] WTS_TAS_REG_STATUS = 12'h048;
 localparam [11:0] WTS_TAS_REG_CHANGE_ERRORS = 12'h04C;
 localparam [11:0] WTS_TAS_REG_LATE_FRAMES = 12'h050;
+// OPER_MAX_SDU of class tc at this offset plus 4 * tc
+localparam [11:0] WTS_TAS_REG_OPER_MAX_SDU = 12'h060;
 
 // GATE_CTRL fields
 localparam integer WTS_TAS_GATE_CTRL_ENABLE = 0;
@@ -156,6 +158,13 @@ localparam [19:0] WTS_TAS_NS_SCALE_5G = 20'd104857;
 localparam [19:0] WTS_TAS_NS_SCALE_10G = 20'd52428;
 // Lead of the linear count over the distributed time, in cycles
 localparam integer WTS_TAS_LIN_LEAD = 4;
+
+// Operational maximum SDU: longest window of a class in ns, saturated, and
+// the time and bytes it must leave for the start and the frame overhead
+localparam integer WTS_TAS_WINDOW_W = 16;
+localparam [15:0] WTS_TAS_WINDOW_START_NS = 16'd103;
+localparam [11:0] WTS_TAS_WINDOW_OVERHEAD = 12'd34;
+localparam [10:0] WTS_TAS_WINDOW_SDU_MAX = 11'd2047;
 
 // Divider
 localparam integer WTS_TAS_DIV_W = 81;

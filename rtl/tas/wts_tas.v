@@ -24,6 +24,7 @@ module wts_tas (
     bm_rd_ctx_free,
     tx_stream_busy,
     tx_frame_start,
+    tx_frame_drop,
     mac_e_accept,
     mac_e_last,
     pre_tc_pmac,
@@ -49,6 +50,7 @@ module wts_tas (
     tas_pf_tc,
     tas_pf_release,
     tas_start_ok,
+    tas_start_drop,
     tas_overrun_valid,
     tas_overrun_port,
     tas_overrun_class,
@@ -92,6 +94,7 @@ module wts_tas (
   input wire [2 * NUM_PORTS-1:0] bm_rd_ctx_free;
   input wire [2 * NUM_PORTS-1:0] tx_stream_busy;
   input wire [2 * NUM_PORTS-1:0] tx_frame_start;
+  input wire [NUM_PORTS-1:0] tx_frame_drop;
   input wire [NUM_PORTS-1:0] mac_e_accept;
   input wire [NUM_PORTS-1:0] mac_e_last;
   input wire [NUM_PORTS * WTS_NUM_TC-1:0] pre_tc_pmac;
@@ -117,6 +120,7 @@ module wts_tas (
   output wire [NUM_PORTS * WTS_TC_W-1:0] tas_pf_tc;
   output wire [NUM_PORTS-1:0] tas_pf_release;
   output wire [2 * NUM_PORTS-1:0] tas_start_ok;
+  output wire [NUM_PORTS-1:0] tas_start_drop;
   output reg tas_overrun_valid;
   output reg [WTS_PORT_W-1:0] tas_overrun_port;
   output reg [WTS_TC_W-1:0] tas_overrun_class;
@@ -133,6 +137,11 @@ module wts_tas (
   wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_gate_open;
   wire [NUM_PORTS-1:0] tas_sel_overrun_valid;
   wire [NUM_PORTS*WTS_TC_W-1:0] tas_sel_overrun_tc;
+  wire [NUM_PORTS-1:0] tas_drop_valid;
+  wire [NUM_PORTS*WTS_TC_W-1:0] tas_drop_tc;
+  wire [NUM_PORTS*WTS_NUM_TC*WTS_TAS_WINDOW_W-1:0] tas_oper_window;
+  wire [NUM_PORTS*WTS_NUM_TC*WTS_LEN_W-1:0] tas_window_limit;
+  wire [NUM_PORTS*WTS_NUM_TC*WTS_LEN_W-1:0] tas_oper_max_sdu;
   wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_gate_ahead;
   wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_shaper_ok;
   wire [NUM_PORTS*WTS_NUM_TC-1:0] tas_backlog;
@@ -217,6 +226,7 @@ module wts_tas (
           .gate_open(tas_gate_open[CLASS_LSB+:WTS_NUM_TC]),
           .class_pmac(pre_tc_pmac[CLASS_LSB+:WTS_NUM_TC]),
           .class_max_sdu(csr_class_max_sdu[CLASS_LSB*WTS_LEN_W+:WTS_NUM_TC*WTS_LEN_W]),
+          .window_limit(tas_window_limit[CLASS_LSB*WTS_LEN_W+:WTS_NUM_TC*WTS_LEN_W]),
           .shaper_ok(tas_shaper_ok[CLASS_LSB+:WTS_NUM_TC]),
           .guard_on(tas_guard_active[p]),
           .guard_room_ok(tas_guard_room_ok[CLASS_LSB+:WTS_NUM_TC]),
@@ -248,7 +258,16 @@ module wts_tas (
           .push_bounded(tas_push_bounded[p]),
           .push_slack(tas_push_slack[p*WTS_TAS_ROOM_W+:WTS_TAS_ROOM_W]),
           .overrun_valid(tas_sel_overrun_valid[p]),
-          .overrun_tc(tas_sel_overrun_tc[p*WTS_TC_W+:WTS_TC_W])
+          .overrun_tc(tas_sel_overrun_tc[p*WTS_TC_W+:WTS_TC_W]),
+          .oper_max_sdu(tas_oper_max_sdu[CLASS_LSB*WTS_LEN_W+:WTS_NUM_TC*WTS_LEN_W])
+      );
+
+      wts_tas_sdu u_sdu (
+          .clk(clk),
+          .rst_n(rst_n),
+          .speed(csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W]),
+          .window(tas_oper_window[CLASS_LSB*WTS_TAS_WINDOW_W+:WTS_NUM_TC*WTS_TAS_WINDOW_W]),
+          .limit(tas_window_limit[CLASS_LSB*WTS_LEN_W+:WTS_NUM_TC*WTS_LEN_W])
       );
 
       wts_tas_start u_start (
@@ -263,19 +282,24 @@ module wts_tas (
           .gate_ahead(tas_gate_ahead[CLASS_LSB+:WTS_NUM_TC]),
           .guard_room_ok(tas_guard_room_ok[CLASS_LSB+:WTS_NUM_TC]),
           .guard_limit(tas_guard_limit[CLASS_LSB*WTS_TAS_ROOM_W+:WTS_NUM_TC*WTS_TAS_ROOM_W]),
+          .max_sdu(tas_oper_max_sdu[CLASS_LSB*WTS_LEN_W+:WTS_NUM_TC*WTS_LEN_W]),
           .push_valid(tas_push_valid[2*p+:2]),
           .push_tc(tas_push_tc[2*p*WTS_TC_W+:2*WTS_TC_W]),
           .push_len(tas_push_len[p*WTS_LEN_W+:WTS_LEN_W]),
           .push_bounded(tas_push_bounded[p]),
           .push_slack(tas_push_slack[p*WTS_TAS_ROOM_W+:WTS_TAS_ROOM_W]),
           .frame_start(tx_frame_start[2*p+:2]),
+          .frame_drop(tx_frame_drop[p]),
           .mac_accept(mac_e_accept[p]),
           .mac_last(mac_e_last[p]),
           .start_ok(tas_start_ok[2*p+:2]),
+          .start_drop(tas_start_drop[p]),
           .reserve(tas_reserve[p*WTS_TAS_PEND_W+:WTS_TAS_PEND_W]),
           .waiting(tas_start_waiting[p]),
           .full(tas_start_full[2*p+:2]),
-          .late_count(tas_late_count[p*WTS_TAS_COUNT_W+:WTS_TAS_COUNT_W])
+          .late_count(tas_late_count[p*WTS_TAS_COUNT_W+:WTS_TAS_COUNT_W]),
+          .drop_valid(tas_drop_valid[p]),
+          .drop_tc(tas_drop_tc[p*WTS_TC_W+:WTS_TC_W])
       );
 
       wts_tas_cbs u_cbs (
@@ -296,17 +320,53 @@ module wts_tas (
   endgenerate
 
   // Merge the discards for length of all ports. One dequeue is granted per
-  // cycle, so at most one port reports in a cycle.
+  // cycle, so at most one port reports a discard at the head in a cycle. The
+  // late frames that the start control drops wait for a cycle without one.
+  reg [NUM_PORTS-1:0] drop_pend_q;
+  reg [NUM_PORTS*WTS_TC_W-1:0] drop_pend_tc_q;
+  reg [NUM_PORTS-1:0] drop_serve;
+  wire [NUM_PORTS-1:0] drop_want = drop_pend_q | tas_drop_valid;
   integer overrun_port;
 
   always @(*) begin
     tas_overrun_valid = |tas_sel_overrun_valid;
     tas_overrun_port  = {WTS_PORT_W{1'b0}};
     tas_overrun_class = {WTS_TC_W{1'b0}};
+    drop_serve = {NUM_PORTS{1'b0}};
     for (overrun_port = NUM_PORTS - 1; overrun_port >= 0; overrun_port = overrun_port - 1) begin
       if (tas_sel_overrun_valid[overrun_port]) begin
         tas_overrun_port  = overrun_port[WTS_PORT_W-1:0];
         tas_overrun_class = tas_sel_overrun_tc[overrun_port*WTS_TC_W+:WTS_TC_W];
+      end
+    end
+    if (!(|tas_sel_overrun_valid)) begin
+      for (overrun_port = NUM_PORTS - 1; overrun_port >= 0; overrun_port = overrun_port - 1) begin
+        if (drop_want[overrun_port]) begin
+          tas_overrun_valid = 1'b1;
+          tas_overrun_port  = overrun_port[WTS_PORT_W-1:0];
+          tas_overrun_class = drop_pend_q[overrun_port] ?
+              drop_pend_tc_q[overrun_port*WTS_TC_W+:WTS_TC_W] :
+              tas_drop_tc[overrun_port*WTS_TC_W+:WTS_TC_W];
+          drop_serve = {NUM_PORTS{1'b0}};
+          drop_serve[overrun_port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Keep each drop until it is reported, unless its port enters reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_pend_q <= {NUM_PORTS{1'b0}};
+      drop_pend_tc_q <= {NUM_PORTS * WTS_TC_W{1'b0}};
+    end else begin
+      for (overrun_port = 0; overrun_port < NUM_PORTS; overrun_port = overrun_port + 1) begin
+        drop_pend_q[overrun_port] <= drop_want[overrun_port] && !drop_serve[overrun_port] &&
+            !csr_port_rst[overrun_port];
+        if (tas_drop_valid[overrun_port]) begin
+          drop_pend_tc_q[overrun_port*WTS_TC_W+:WTS_TC_W] <=
+              tas_drop_tc[overrun_port*WTS_TC_W+:WTS_TC_W];
+        end
       end
     end
   end
@@ -498,6 +558,7 @@ module wts_tas (
           .gate_hold(tas_hold[p]),
           .guard_on(tas_guard_on[p]),
           .never_close(tas_never_close[p*WTS_NUM_TC+:WTS_NUM_TC]),
+          .oper_window(tas_oper_window[p*WTS_NUM_TC*WTS_TAS_WINDOW_W+:WTS_NUM_TC*WTS_TAS_WINDOW_W]),
           .close_valid(tas_close_valid[p]),
           .close_report(tas_close_report[p*WTS_NUM_TC*WTS_TAS_REPORT_W+:WTS_NUM_TC*WTS_TAS_REPORT_W]),
           .next_valid(tas_next_valid[p]),
@@ -589,6 +650,7 @@ module wts_tas (
       .port_change_time(port_change_time),
       .port_change_errors(port_change_errors),
       .port_late_frames(tas_late_count),
+      .port_oper_max_sdu(tas_oper_max_sdu),
       .port_init_done(&port_init_done),
       .port_tbl_done(port_tbl_done),
       .port_tbl_rdata(port_tbl_rdata),

@@ -40,6 +40,7 @@ module wts_tas_gcl (
     gate_hold,
     guard_on,
     never_close,
+    oper_window,
     close_valid,
     close_report,
     next_valid,
@@ -115,6 +116,7 @@ module wts_tas_gcl (
   output wire gate_hold;
   output wire guard_on;
   output wire [WTS_NUM_TC-1:0] never_close;
+  output wire [WTS_NUM_TC*WTS_TAS_WINDOW_W-1:0] oper_window;
   output wire close_valid;
   output wire [WTS_NUM_TC*WTS_TAS_REPORT_W-1:0] close_report;
   output wire next_valid;
@@ -256,6 +258,8 @@ module wts_tas_gcl (
   wire [WTS_TAS_RAM_ADDR_W-1:0] scan_rd_addr;
   wire scan_done;
   wire [WTS_NUM_TC-1:0] scan_open;
+  wire [WTS_NUM_TC*WTS_TAS_WINDOW_W-1:0] scan_window;
+  reg [WTS_NUM_TC*WTS_TAS_WINDOW_W-1:0] oper_window_q;
   wire track_rd_req;
   wire [WTS_TAS_RAM_ADDR_W-1:0] track_rd_addr;
   wire track_valid;
@@ -424,7 +428,8 @@ module wts_tas_gcl (
       .ram_rd_req(scan_rd_req),
       .ram_rd_addr(scan_rd_addr),
       .scan_done(scan_done),
-      .scan_open(scan_open)
+      .scan_open(scan_open),
+      .scan_window(scan_window)
   );
 
   wts_tas_track u_track (
@@ -876,6 +881,22 @@ module wts_tas_gcl (
     end
   end
 
+  // Longest window of each class that opens and closes, 0 for no limit
+  integer window_tc;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      oper_window_q <= {WTS_NUM_TC * WTS_TAS_WINDOW_W{1'b0}};
+    end else if (switch_now && pend_swap_q) begin
+      for (window_tc = 0; window_tc < WTS_NUM_TC; window_tc = window_tc + 1) begin
+        oper_window_q[window_tc*WTS_TAS_WINDOW_W+:WTS_TAS_WINDOW_W] <=
+            (scan_done && !scan_open[window_tc]) ?
+            scan_window[window_tc*WTS_TAS_WINDOW_W+:WTS_TAS_WINDOW_W] :
+            {WTS_TAS_WINDOW_W{1'b0}};
+      end
+    end
+  end
+
   // Guard band applies while a list runs or waits for its change time
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -896,6 +917,7 @@ module wts_tas_gcl (
   assign gate_hold = out_hold_req_q;
   assign guard_on = guard_on_q;
   assign never_close = never_close_q;
+  assign oper_window = oper_valid_q ? oper_window_q : {WTS_NUM_TC * WTS_TAS_WINDOW_W{1'b0}};
   assign close_valid = track_valid && !guard_block_q;
   assign next_valid = gen_next_valid && !guard_block_q;
   assign irq_change = switch_now && pend_swap_q;

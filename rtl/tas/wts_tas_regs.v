@@ -22,6 +22,7 @@ module wts_tas_regs (
     port_change_time,
     port_change_errors,
     port_late_frames,
+    port_oper_max_sdu,
     port_init_done,
     port_tbl_done,
     port_tbl_rdata,
@@ -85,6 +86,7 @@ module wts_tas_regs (
   input wire [NUM_PORTS*WTS_TAS_TIME_W-1:0] port_change_time;
   input wire [NUM_PORTS*WTS_TAS_COUNT_W-1:0] port_change_errors;
   input wire [NUM_PORTS*WTS_TAS_COUNT_W-1:0] port_late_frames;
+  input wire [NUM_PORTS*WTS_NUM_TC*WTS_LEN_W-1:0] port_oper_max_sdu;
   input wire port_init_done;
   input wire [NUM_PORTS-1:0] port_tbl_done;
   input wire [NUM_PORTS*WTS_TAS_WORD_W-1:0] port_tbl_rdata;
@@ -153,6 +155,15 @@ module wts_tas_regs (
       port_oper_base[regs_port_index*WTS_TAS_TIME_W+:WTS_TAS_TIME_W];
   wire [WTS_TAS_TIME_W-1:0] change_time_port =
       port_change_time[regs_port_index*WTS_TAS_TIME_W+:WTS_TAS_TIME_W];
+
+  // One OPER_MAX_SDU word per class
+  localparam integer SDU_SPAN_LSB = WTS_TC_W + 2;
+  wire regs_sdu_hit = (regs_offset[WINDOW_OFFSET_W-1:SDU_SPAN_LSB] ==
+      WTS_TAS_REG_OPER_MAX_SDU[WINDOW_OFFSET_W-1:SDU_SPAN_LSB]) && (regs_offset[1:0] == 2'b00);
+  wire [WTS_TC_W-1:0] regs_sdu_tc = regs_offset[2+:WTS_TC_W];
+  wire [WTS_NUM_TC*WTS_LEN_W-1:0] regs_sdu_port =
+      port_oper_max_sdu[regs_port_index*WTS_NUM_TC*WTS_LEN_W+:WTS_NUM_TC*WTS_LEN_W];
+  wire [WTS_LEN_W-1:0] regs_sdu_value = regs_sdu_port[regs_sdu_tc*WTS_LEN_W+:WTS_LEN_W];
 
   // Decode the offset and build the read word
   always @(*) begin
@@ -238,7 +249,8 @@ module wts_tas_regs (
         regs_read_word = port_late_frames[regs_port_index*WTS_TAS_COUNT_W+:WTS_TAS_COUNT_W];
       end
       default: begin
-        regs_mapped = 1'b0;
+        regs_mapped = regs_sdu_hit;
+        regs_read_word[WTS_LEN_W-1:0] = regs_sdu_hit ? regs_sdu_value : {WTS_LEN_W{1'b0}};
       end
     endcase
   end

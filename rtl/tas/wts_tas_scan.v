@@ -12,7 +12,8 @@ module wts_tas_scan (
     ram_rd_req,
     ram_rd_addr,
     scan_done,
-    scan_open
+    scan_open,
+    scan_window
 );
 
   `include "wts_defs.vh"
@@ -21,6 +22,8 @@ module wts_tas_scan (
   localparam integer INDEX_W = WTS_TAS_ENTRY_INDEX_W;
   localparam integer LEN_W = WTS_TAS_LIST_LEN_W;
   localparam integer OFFSET_W = WTS_TAS_INTERVAL_W + 2;
+  localparam integer WINDOW_W = WTS_TAS_WINDOW_W;
+  localparam [WINDOW_W-1:0] WINDOW_MAX = {WINDOW_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -37,6 +40,17 @@ module wts_tas_scan (
   output wire [WTS_TAS_RAM_ADDR_W-1:0] ram_rd_addr;
   output wire scan_done;
   output wire [WTS_NUM_TC-1:0] scan_open;
+  output wire [WTS_NUM_TC*WINDOW_W-1:0] scan_window;
+
+  function [WINDOW_W-1:0] add_sat;
+    input [WINDOW_W-1:0] a;
+    input [WINDOW_W-1:0] b;
+    reg [WINDOW_W:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      add_sat = sum[WINDOW_W] ? WINDOW_MAX : sum[WINDOW_W-1:0];
+    end
+  endfunction
 
   // Read side
   reg scan_busy_q;
@@ -55,6 +69,19 @@ module wts_tas_scan (
   reg [WTS_NUM_TC-1:0] open_q;
   reg done_q;
 
+  // Window side, one entry behind
+  reg span_valid_q;
+  reg [WTS_NUM_TC-1:0] span_gates_q;
+  reg [WINDOW_W-1:0] span_length_q;
+  reg [WTS_NUM_TC-1:0] lead_open_q;
+  reg [WTS_NUM_TC*WINDOW_W-1:0] run_q;
+  reg [WTS_NUM_TC*WINDOW_W-1:0] first_q;
+  reg [WTS_NUM_TC*WINDOW_W-1:0] best_q;
+  reg [WTS_NUM_TC*WINDOW_W-1:0] window;
+  reg [WINDOW_W-1:0] wrap_length;
+  reg window_done_q;
+  integer tc;
+
   wire issue = scan_busy_q && (issue_index_q < scan_len_q);
   wire [WTS_TAS_INTERVAL_W-1:0] data_step = (data_interval_q < WTS_TAS_MIN_INTERVAL) ?
       WTS_TAS_MIN_INTERVAL : data_interval_q;
@@ -63,6 +90,13 @@ module wts_tas_scan (
   wire entry_runs = (offset_q < {2'b00, scan_cycle_q});
   wire entry_last = (entry_index_q + 1'b1 >= scan_len_q);
   wire entry_take = data_valid_q && scan_busy_q;
+
+  // The last running entry lasts to the cycle end, which also truncates
+  wire [OFFSET_W-1:0] entry_left = {2'b00, scan_cycle_q} - offset_q;
+  wire entry_to_end = entry_last || (entry_left <= {2'b00, data_step});
+  wire [OFFSET_W-1:0] entry_span = entry_to_end ? entry_left : {2'b00, data_step};
+  wire [WINDOW_W-1:0] entry_length = (|entry_span[OFFSET_W-1:WINDOW_W]) ? WINDOW_MAX :
+      entry_span[WINDOW_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,9 +151,71 @@ module wts_tas_scan (
     end
   end
 
+  // Hand every running entry to the window side
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_valid_q <= 1'b0;
+    end else if (scan_start) begin
+      span_valid_q <= 1'b0;
+    end else begin
+      span_valid_q <= entry_take && entry_runs;
+    end
+  end
+
+  always @(posedge clk) begin
+    span_gates_q  <= data_gates_q;
+    span_length_q <= entry_length;
+  end
+
+  // Sum the open entries of each class into windows. The run that is open at
+  // the cycle end joins the run that opened the cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_open_q <= {WTS_NUM_TC{1'b0}};
+      run_q <= {WTS_NUM_TC * WINDOW_W{1'b0}};
+      first_q <= {WTS_NUM_TC * WINDOW_W{1'b0}};
+      best_q <= {WTS_NUM_TC * WINDOW_W{1'b0}};
+      window_done_q <= 1'b0;
+    end else if (scan_start) begin
+      lead_open_q <= {WTS_NUM_TC{1'b1}};
+      run_q <= {WTS_NUM_TC * WINDOW_W{1'b0}};
+      first_q <= {WTS_NUM_TC * WINDOW_W{1'b0}};
+      best_q <= {WTS_NUM_TC * WINDOW_W{1'b0}};
+      window_done_q <= 1'b0;
+    end else begin
+      window_done_q <= done_q && !span_valid_q;
+      for (tc = 0; tc < WTS_NUM_TC; tc = tc + 1) begin
+        if (span_valid_q) begin
+          if (span_gates_q[tc]) begin
+            run_q[tc*WINDOW_W+:WINDOW_W] <= add_sat(run_q[tc*WINDOW_W+:WINDOW_W], span_length_q);
+          end else begin
+            run_q[tc*WINDOW_W+:WINDOW_W] <= {WINDOW_W{1'b0}};
+            lead_open_q[tc] <= 1'b0;
+            if (lead_open_q[tc]) begin
+              first_q[tc*WINDOW_W+:WINDOW_W] <= run_q[tc*WINDOW_W+:WINDOW_W];
+            end
+            if (run_q[tc*WINDOW_W+:WINDOW_W] > best_q[tc*WINDOW_W+:WINDOW_W]) begin
+              best_q[tc*WINDOW_W+:WINDOW_W] <= run_q[tc*WINDOW_W+:WINDOW_W];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Take the longer of the best window and the run across the cycle end
+  always @(*) begin
+    for (tc = 0; tc < WTS_NUM_TC; tc = tc + 1) begin
+      wrap_length = add_sat(run_q[tc*WINDOW_W+:WINDOW_W], first_q[tc*WINDOW_W+:WINDOW_W]);
+      window[tc*WINDOW_W+:WINDOW_W] = (wrap_length > best_q[tc*WINDOW_W+:WINDOW_W]) ?
+          wrap_length : best_q[tc*WINDOW_W+:WINDOW_W];
+    end
+  end
+
   assign ram_rd_req  = issue;
   assign ram_rd_addr = {scan_bank_q, issue_index_q[INDEX_W-1:0]};
-  assign scan_done   = done_q;
+  assign scan_done   = window_done_q;
   assign scan_open   = open_q;
+  assign scan_window = window;
 
 endmodule

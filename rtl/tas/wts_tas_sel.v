@@ -9,6 +9,7 @@ module wts_tas_sel (
     gate_open,
     class_pmac,
     class_max_sdu,
+    window_limit,
     shaper_ok,
     guard_on,
     guard_room_ok,
@@ -40,7 +41,8 @@ module wts_tas_sel (
     push_bounded,
     push_slack,
     overrun_valid,
-    overrun_tc
+    overrun_tc,
+    oper_max_sdu
 );
 
   `include "wts_defs.vh"
@@ -56,6 +58,7 @@ module wts_tas_sel (
   input wire [WTS_NUM_TC-1:0] gate_open;
   input wire [WTS_NUM_TC-1:0] class_pmac;
   input wire [WTS_NUM_TC*WTS_LEN_W-1:0] class_max_sdu;
+  input wire [WTS_NUM_TC*WTS_LEN_W-1:0] window_limit;
   input wire [WTS_NUM_TC-1:0] shaper_ok;
   input wire guard_on;
   input wire [WTS_NUM_TC-1:0] guard_room_ok;
@@ -88,6 +91,7 @@ module wts_tas_sel (
   output wire [WTS_TAS_ROOM_W-1:0] push_slack;
   output wire overrun_valid;
   output wire [WTS_TC_W-1:0] overrun_tc;
+  output wire [WTS_NUM_TC*WTS_LEN_W-1:0] oper_max_sdu;
 
   // Class map in use
   reg [WTS_NUM_TC-1:0] sel_map_q;
@@ -109,6 +113,8 @@ module wts_tas_sel (
   reg sel_charge_ct_q;
 
   reg [WTS_NUM_TC-1:0] sel_oversize;
+  reg [WTS_NUM_TC-1:0] sel_window_on;
+  reg [WTS_NUM_TC*WTS_LEN_W-1:0] sel_max_sdu;
   reg [WTS_NUM_TC*WTS_LEN_W-1:0] sel_guard_len;
   reg [WTS_NUM_TC-1:0] sel_fits;
   reg [WTS_NUM_TC-1:0] sel_fits_queued;
@@ -124,12 +130,30 @@ module wts_tas_sel (
   integer tc;
   integer s;
 
-  // Flag stored heads above the class maximum SDU
+  // Flag heads above the class maximum SDU or, on the express stream, above
+  // the longest window of the running list. A cut-through head is judged by
+  // its planned length, which never exceeds the class maximum SDU.
   always @(*) begin
     for (tc = 0; tc < WTS_NUM_TC; tc = tc + 1) begin
-      sel_oversize[tc] = !head_ct[tc] &&
+      sel_window_on[tc] = !sel_map_q[tc] &&
+          (window_limit[tc*WTS_LEN_W+:WTS_LEN_W] != {WTS_LEN_W{1'b0}});
+      sel_oversize[tc] = (!head_ct[tc] &&
           (class_max_sdu[tc*WTS_LEN_W+:WTS_LEN_W] != {WTS_LEN_W{1'b0}}) &&
-          (head_len[tc*WTS_LEN_W+:WTS_LEN_W] > class_max_sdu[tc*WTS_LEN_W+:WTS_LEN_W]);
+          (head_len[tc*WTS_LEN_W+:WTS_LEN_W] > class_max_sdu[tc*WTS_LEN_W+:WTS_LEN_W])) ||
+          (sel_window_on[tc] &&
+          (sel_guard_len[tc*WTS_LEN_W+:WTS_LEN_W] > window_limit[tc*WTS_LEN_W+:WTS_LEN_W]));
+    end
+  end
+
+  // Operational maximum SDU, 0 for no limit
+  always @(*) begin
+    for (tc = 0; tc < WTS_NUM_TC; tc = tc + 1) begin
+      if (sel_window_on[tc] && ((class_max_sdu[tc*WTS_LEN_W+:WTS_LEN_W] == {WTS_LEN_W{1'b0}}) ||
+          (window_limit[tc*WTS_LEN_W+:WTS_LEN_W] < class_max_sdu[tc*WTS_LEN_W+:WTS_LEN_W]))) begin
+        sel_max_sdu[tc*WTS_LEN_W+:WTS_LEN_W] = window_limit[tc*WTS_LEN_W+:WTS_LEN_W];
+      end else begin
+        sel_max_sdu[tc*WTS_LEN_W+:WTS_LEN_W] = class_max_sdu[tc*WTS_LEN_W+:WTS_LEN_W];
+      end
     end
   end
 
@@ -304,6 +328,7 @@ module wts_tas_sel (
   end
 
   assign overrun_valid = sel_overrun_valid_q;
+  assign oper_max_sdu = sel_max_sdu;
   assign overrun_tc = sel_overrun_tc_q;
 
   // Keep a granted class backlogged while its next head loads
@@ -349,7 +374,8 @@ module wts_tas_sel (
       if (pf_ok) begin
         pf_tc_q <= pf_winner_tc;
       end
-      pf_release_q <= sel_start[0] && pf_valid_q && (sel_winner_tc[0+:WTS_TC_W] == pf_tc_q);
+      pf_release_q <= sel_start[0] && pf_valid_q && (sel_winner_tc[0+:WTS_TC_W] == pf_tc_q) &&
+          !sel_oversize[pf_tc_q];
     end
   end
 

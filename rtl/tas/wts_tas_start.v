@@ -12,19 +12,24 @@ module wts_tas_start (
     gate_ahead,
     guard_room_ok,
     guard_limit,
+    max_sdu,
     push_valid,
     push_tc,
     push_len,
     push_bounded,
     push_slack,
     frame_start,
+    frame_drop,
     mac_accept,
     mac_last,
     start_ok,
+    start_drop,
     reserve,
     waiting,
     full,
-    late_count
+    late_count,
+    drop_valid,
+    drop_tc
 );
 
   `include "wts_defs.vh"
@@ -52,19 +57,24 @@ module wts_tas_start (
   input wire [WTS_NUM_TC-1:0] gate_ahead;
   input wire [WTS_NUM_TC-1:0] guard_room_ok;
   input wire [WTS_NUM_TC*ROOM_W-1:0] guard_limit;
+  input wire [WTS_NUM_TC*WTS_LEN_W-1:0] max_sdu;
   input wire [NUM_SEL-1:0] push_valid;
   input wire [NUM_SEL*WTS_TC_W-1:0] push_tc;
   input wire [WTS_LEN_W-1:0] push_len;
   input wire push_bounded;
   input wire [ROOM_W-1:0] push_slack;
   input wire [NUM_SEL-1:0] frame_start;
+  input wire frame_drop;
   input wire mac_accept;
   input wire mac_last;
   output wire [NUM_SEL-1:0] start_ok;
+  output wire start_drop;
   output wire [PEND_W-1:0] reserve;
   output wire waiting;
   output wire [NUM_SEL-1:0] full;
   output wire [WTS_TAS_COUNT_W-1:0] late_count;
+  output wire drop_valid;
+  output wire [WTS_TC_W-1:0] drop_tc;
 
   function [PTR_W-1:0] next_ptr;
     input [PTR_W-1:0] ptr;
@@ -87,16 +97,19 @@ module wts_tas_start (
 
   // Register the transmit side, which sits far away
   reg [NUM_SEL-1:0] start_q;
+  reg drop_q;
   reg accept_q;
   reg last_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_q  <= {NUM_SEL{1'b0}};
+      drop_q   <= 1'b0;
       accept_q <= 1'b0;
       last_q   <= 1'b0;
     end else begin
       start_q  <= frame_start;
+      drop_q   <= frame_drop && !port_rst;
       accept_q <= mac_accept;
       last_q   <= mac_accept && mac_last;
     end
@@ -148,13 +161,13 @@ module wts_tas_start (
   wire [WTS_TC_W-1:0] head_tc = exp_tc[exp_rd_ptr];
   wire [WTS_LEN_W-1:0] head_len = exp_len[exp_rd_ptr];
   wire [LIN_W-1:0] head_lst = exp_lst[exp_rd_ptr];
-  wire exp_pop = start_q[0] && !exp_empty;
+  wire exp_pop = (start_q[0] || drop_q) && !exp_empty;
   wire pre_pop = start_q[1] && !pre_empty;
 
   // A bounded head is late once the lead time has passed its latest start
   wire [LIN_W-1:0] head_margin = head_lst - lead_lin;
   wire head_late = !exp_empty && guard_on && exp_bounded[exp_rd_ptr] &&
-      exp_lst_valid[exp_rd_ptr] && head_margin[LIN_W-1] && !start_q[0];
+      exp_lst_valid[exp_rd_ptr] && head_margin[LIN_W-1] && !start_q[0] && !drop_q;
   reg head_late_q;
 
   // Take a late head again once its class fits from now
@@ -168,7 +181,28 @@ module wts_tas_start (
     if (!rst_n) begin
       head_late_q <= 1'b0;
     end else begin
-      head_late_q <= head_late && !rearm && !frame_start[0] && !port_rst;
+      head_late_q <= head_late && !rearm && !frame_start[0] && !frame_drop && !port_rst;
+    end
+  end
+
+  // Give up a waiting head that is longer than its class now allows, and
+  // ask the transmit side to drop it
+  wire [WTS_LEN_W-1:0] head_max_sdu = max_sdu[head_tc*WTS_LEN_W+:WTS_LEN_W];
+  wire head_too_long = (head_max_sdu != {WTS_LEN_W{1'b0}}) && (head_len > head_max_sdu);
+  reg start_drop_q;
+  reg drop_valid_q;
+  reg [WTS_TC_W-1:0] drop_tc_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_drop_q <= 1'b0;
+      drop_valid_q <= 1'b0;
+      drop_tc_q <= {WTS_TC_W{1'b0}};
+    end else begin
+      start_drop_q <= !port_rst && !frame_drop && !drop_q &&
+          (start_drop_q || (head_late_q && head_late && !rearm && head_too_long));
+      drop_valid_q <= drop_q && !exp_empty && !port_rst;
+      drop_tc_q <= head_tc;
     end
   end
 
@@ -320,6 +354,7 @@ module wts_tas_start (
   wire [PEND_W-1:0] pend_add = push_valid_q[0] ? wire_bytes(push_len_q) : {PEND_W{1'b0}};
   wire [PEND_W-1:0] pend_left = (pend_taken > pend_sum) ? {PEND_W{1'b0}} : pend_sum - pend_taken;
   wire [PEND_W-1:0] pend_sub = last_q ? pend_frame : {PEND_W{1'b0}};
+  wire [PEND_W-1:0] pend_drop = (drop_q && !exp_empty) ? wire_bytes(head_len) : {PEND_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,8 +368,8 @@ module wts_tas_start (
       pend_taken <= {PEND_W{1'b0}};
       reserve_q  <= {PEND_W{1'b0}};
     end else begin
-      pend_sum <= pend_sum + pend_add - pend_sub;
-      if (exp_pop) begin
+      pend_sum <= pend_sum + pend_add - pend_sub - pend_drop;
+      if (start_q[0] && !exp_empty) begin
         pend_frame <= wire_bytes(head_len);
       end
       if (last_q) begin
@@ -347,6 +382,9 @@ module wts_tas_start (
   end
 
   assign start_ok = start_ok_q;
+  assign start_drop = start_drop_q;
+  assign drop_valid = drop_valid_q;
+  assign drop_tc = drop_tc_q;
   assign reserve = reserve_q;
   assign waiting = head_late_q;
   assign full = {pre_count >= FULL_LEVEL, exp_count >= FULL_LEVEL};

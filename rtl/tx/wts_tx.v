@@ -14,6 +14,7 @@ module wts_tx (
     bm_pf_hold,
     bm_pf_discard,
     tas_start_ok,
+    tas_start_drop,
     tx_e_tvalid,
     tx_e_tready,
     tx_e_tdata,
@@ -48,6 +49,7 @@ module wts_tx (
     tx_stream_busy,
     tx_port_quiesced,
     tx_frame_start,
+    tx_frame_drop,
     tx_stat_valid,
     tx_stat,
     tx_irq_two_step
@@ -72,6 +74,7 @@ module wts_tx (
   input wire [2 * NUM_PORTS-1:0] bm_pf_hold;
   input wire [2 * NUM_PORTS-1:0] bm_pf_discard;
   input wire [2 * NUM_PORTS-1:0] tas_start_ok;
+  input wire [NUM_PORTS-1:0] tas_start_drop;
   output wire [NUM_PORTS-1:0] tx_e_tvalid;
   input wire [NUM_PORTS-1:0] tx_e_tready;
   output wire [NUM_PORTS * WTS_WORD_DATA_W-1:0] tx_e_tdata;
@@ -109,6 +112,7 @@ module wts_tx (
   output wire [2 * NUM_PORTS-1:0] tx_stream_busy;
   output wire [NUM_PORTS-1:0] tx_port_quiesced;
   output wire [2 * NUM_PORTS-1:0] tx_frame_start;
+  output wire [NUM_PORTS-1:0] tx_frame_drop;
   output wire tx_stat_valid;
   output wire [WTS_TXS_W-1:0] tx_stat;
   output wire tx_irq_two_step;
@@ -193,6 +197,10 @@ module wts_tx (
   wire [NUM_STREAMS-1:0] stream_hold = bm_pf_hold;
   wire [NUM_STREAMS-1:0] stream_discard = bm_pf_discard;
   wire [NUM_STREAMS-1:0] stream_held;
+  // Only express streams drop late frames
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_STREAMS-1:0] stream_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Mark a stream whose held frame was discarded while its last beat still
   // owes a credit in the edit state. The edit state reads busy until the next
@@ -261,6 +269,7 @@ module wts_tx (
           .hold(stream_hold[g]),
           .start_ok(tas_start_ok[g]),
           .discard(stream_discard[g]),
+          .drop(((g % 2) == WTS_STREAM_EXPRESS) && tas_start_drop[g/2]),
           .push0(edit_push0 && stream_hit),
           .push1(edit_push1 && stream_hit),
           .push_entry0(entry0),
@@ -293,7 +302,8 @@ module wts_tx (
           .busy(stream_busy[g]),
           .quiesced(stream_quiesced[g]),
           .held(stream_held[g]),
-          .frame_start(tx_frame_start[g])
+          .frame_start(tx_frame_start[g]),
+          .frame_drop(stream_drop[g])
       );
 
       assign read_first[g] = bm_rd_valid && bm_rd[WTS_RD_FIRST_LSB] && bm_rd_mask[g];
@@ -330,6 +340,7 @@ module wts_tx (
       assign tx_e_tlast[g] = stream_tlast[EXPRESS];
       assign tx_e_tuser[g] = stream_tuser[EXPRESS];
       assign stream_tready[EXPRESS] = tx_e_tready[g];
+      assign tx_frame_drop[g] = stream_drop[EXPRESS];
 
       assign tx_p_tvalid[g] = stream_tvalid[PREEMPTABLE];
       assign tx_p_tdata[WTS_WORD_DATA_W*g+:WTS_WORD_DATA_W] =

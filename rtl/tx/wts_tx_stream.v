@@ -8,6 +8,7 @@ module wts_tx_stream (
     hold,
     start_ok,
     discard,
+    drop,
     push0,
     push1,
     push_entry0,
@@ -40,7 +41,8 @@ module wts_tx_stream (
     busy,
     quiesced,
     held,
-    frame_start
+    frame_start,
+    frame_drop
 );
 
   `include "wts_defs.vh"
@@ -56,6 +58,7 @@ module wts_tx_stream (
   input wire hold;
   input wire start_ok;
   input wire discard;
+  input wire drop;
   input wire push0;
   input wire push1;
   input wire [WTS_TXQ_W-1:0] push_entry0;
@@ -89,6 +92,7 @@ module wts_tx_stream (
   output wire quiesced;
   output wire held;
   output wire frame_start;
+  output wire frame_drop;
 
   function [WTS_TX_FIFO_PTR_W-1:0] next_slot;
     input [WTS_TX_FIFO_PTR_W-1:0] slot;
@@ -215,6 +219,11 @@ module wts_tx_stream (
   // first entries, so the idle gearbox drops them as they come.
   wire discard_held = discard && hold && (gear_state == WTS_TXG_IDLE) && head_valid && head_first;
 
+  // Drop a late frame that the start control gives up, with its timestamp
+  // record, which is the oldest because the frame heads the stream
+  wire drop_late = drop && !hold && !port_reset && (gear_state == WTS_TXG_IDLE) && head_valid &&
+      head_first && (!head_event || ts_ready);
+
   always @(*) begin
     fifo_pop = 1'b0;
     gear_load = 1'b0;
@@ -222,7 +231,7 @@ module wts_tx_stream (
     gear_state_next = gear_state;
     case (gear_state)
       WTS_TXG_IDLE: begin
-        if (port_reset || discard_held || (head_valid && !head_first)) begin
+        if (port_reset || discard_held || drop_late || (head_valid && !head_first)) begin
           fifo_pop = head_valid;
         end else if (start_ready && out_free) begin
           gear_load = 1'b1;
@@ -609,7 +618,7 @@ module wts_tx_stream (
     end
   end
 
-  assign tsq_pop = tsq_valid && (one_step_pop || ts_lost || capture_pop);
+  assign tsq_pop = tsq_valid && (one_step_pop || ts_lost || capture_pop || (drop_late && head_event));
   assign ts_ready = tsq_valid && (tsq_head_one_step ? primed : (!ts_pending_event && !ts_captured));
   assign capture_valid = ts_captured;
   assign capture = {
@@ -621,5 +630,6 @@ module wts_tx_stream (
   assign quiesced = (gear_state != WTS_TXG_SEND) && !out_valid;
   assign held = hold && (gear_state == WTS_TXG_IDLE) && !out_valid;
   assign frame_start = gear_load && load_first;
+  assign frame_drop = drop_late;
 
 endmodule

@@ -297,6 +297,7 @@
 #define WTS_TAS_REG_STATUS              0x48u
 #define WTS_TAS_REG_CHANGE_ERRORS       0x4Cu
 #define WTS_TAS_REG_LATE_FRAMES         0x50u
+#define WTS_TAS_REG_OPER_MAX_SDU        0x60u
 #define WTS_TAS_GATE_CTRL_ENABLE        0u
 #define WTS_TAS_GATE_CTRL_CONFIG_CHANGE 1u
 #define WTS_TAS_STATUS_CONFIG_PENDING   0u

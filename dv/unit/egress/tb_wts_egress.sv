@@ -103,10 +103,12 @@ module tb_wts_egress;
   wire [NUM_PORTS-1:0] pre_active;
   wire [NUM_PORTS-1:0] mac_hold_req;
   wire [NUM_STREAMS-1:0] tas_start_ok;
+  wire [NUM_PORTS-1:0] tas_start_drop;
   wire tas_overrun_valid;
   wire [WTS_PORT_W-1:0] tas_overrun_port;
   wire [WTS_TC_W-1:0] tas_overrun_class;
   logic [NUM_STREAMS-1:0] tx_frame_start;
+  logic [NUM_PORTS-1:0] tx_frame_drop;
   logic [NUM_PORTS-1:0] mac_e_accept;
   logic [NUM_PORTS-1:0] mac_e_last;
 
@@ -166,6 +168,7 @@ module tb_wts_egress;
       .bm_rd_ctx_free(bm_rd_ctx_free),
       .tx_stream_busy(tx_stream_busy),
       .tx_frame_start(tx_frame_start),
+      .tx_frame_drop(tx_frame_drop),
       .mac_e_accept(mac_e_accept),
       .mac_e_last(mac_e_last),
       .pre_tc_pmac(pre_tc_pmac),
@@ -191,6 +194,7 @@ module tb_wts_egress;
       .tas_pf_tc(tas_pf_tc),
       .tas_pf_release(tas_pf_release),
       .tas_start_ok(tas_start_ok),
+      .tas_start_drop(tas_start_drop),
       .tas_overrun_valid(tas_overrun_valid),
       .tas_overrun_port(tas_overrun_port),
       .tas_overrun_class(tas_overrun_class),
@@ -783,6 +787,7 @@ module tb_wts_egress;
   bit gate0_record;
   bit gate0_hist[int];
   int gap_ready[$];
+  int express_drops;
   int gap_starts[$];
   int gap_start_cycle;
   bit gap_sending;
@@ -811,6 +816,7 @@ module tb_wts_egress;
   always @(negedge clk) begin
     if (gate0_record) gate0_hist[cycle] = tas_gate_state[0];
     tx_frame_start = '0;
+    tx_frame_drop = '0;
     mac_e_accept = '0;
     mac_e_last = '0;
     if (rst_n) begin
@@ -822,7 +828,12 @@ module tb_wts_egress;
             mac_e_last[p]   = 1'b1;
           end
         end
-        if (start_due[2*p] != 0 && tas_start_ok[2*p] && end_due[p] == 0 && !mac_e_accept[p]) begin
+        if (start_due[2*p] != 0 && tas_start_drop[p] && end_due[p] == 0 && !mac_e_accept[p]) begin
+          tx_frame_drop[p] = 1'b1;
+          start_due[2*p]--;
+          express_drops++;
+        end else if (start_due[2*p] != 0 && tas_start_ok[2*p] && end_due[p] == 0 &&
+                     !mac_e_accept[p]) begin
           tx_frame_start[2*p] = 1'b1;
           start_due[2*p]--;
           end_due[p] = 2;

@@ -86,6 +86,8 @@ module tb_wts_gcl;
   wire tas_irq_change;
   wire tas_irq_error;
   wire [NUM_STREAMS-1:0] tas_start_ok;
+  wire [NUM_PORTS-1:0] tas_start_drop;
+  logic [NUM_PORTS-1:0] frame_drop;
   wire tas_overrun_valid;
   wire [WTS_PORT_W-1:0] tas_overrun_port;
   wire [WTS_TC_W-1:0] tas_overrun_class;
@@ -140,6 +142,7 @@ module tb_wts_gcl;
       .bm_rd_ctx_free(~ctx_low),
       .tx_stream_busy(stream_busy),
       .tx_frame_start(frame_start),
+      .tx_frame_drop(frame_drop),
       .mac_e_accept(mac_accept),
       .mac_e_last(mac_last),
       .pre_tc_pmac('0),
@@ -165,6 +168,7 @@ module tb_wts_gcl;
       .tas_pf_tc(tas_pf_tc),
       .tas_pf_release(tas_pf_release),
       .tas_start_ok(tas_start_ok),
+      .tas_start_drop(tas_start_drop),
       .tas_overrun_valid(tas_overrun_valid),
       .tas_overrun_port(tas_overrun_port),
       .tas_overrun_class(tas_overrun_class),
@@ -224,6 +228,7 @@ module tb_wts_gcl;
 
   always @(negedge clk) begin
     frame_start = '0;
+    frame_drop  = '0;
     mac_accept  = '0;
     mac_last    = '0;
     if (rst_n) begin
@@ -235,8 +240,12 @@ module tb_wts_gcl;
             mac_last[p]   = 1'b1;
           end
         end
-        if (start_due[2*p] != 0 && tas_start_ok[2*p] && end_in[p] == 0 && !mac_accept[p] &&
-            !mac_stall[p]) begin
+        if (start_due[2*p] != 0 && tas_start_drop[p] && end_in[p] == 0 && !mac_accept[p]) begin
+          frame_drop[p] = 1'b1;
+          start_due[2*p]--;
+          if (p == 0 && sent_bytes.size() != 0) void'(sent_bytes.pop_front());
+        end else if (start_due[2*p] != 0 && tas_start_ok[2*p] && end_in[p] == 0 &&
+                     !mac_accept[p] && !mac_stall[p]) begin
           frame_start[2*p] = 1'b1;
           start_due[2*p]--;
           end_in[p] = 2;
