@@ -484,6 +484,37 @@ copy-back. After a tracker read in a cycle in which a table request or the
 copy-back waits, the tracker stays off the port until the waiting access
 has been served, so their wait grows by at most one cycle per access.
 
+Window limits
+~~~~~~~~~~~~~
+
+The scan also measures the longest window of every class. It hands each
+running entry to a second stage with its length (the interval with its 64 ns
+minimum, or the rest of the cycle for the last running entry and for one
+that reaches the cycle end), and that stage adds the length to a 16-bit
+saturating run per class while the class is open. When a class closes, the
+run is compared with its best window, and the first run of the cycle is kept
+apart. After the last entry the run that is still open is added to the first
+run, which joins the window across the cycle end. The three registers per
+class cost 384 flops a port, and the result takes 2 cycles more before
+``STATUS.CHANGE_KNOWN`` rises.
+
+At the switchover ``wts_tas_gcl`` keeps the windows of the new list, with 0
+for a class that is open in every entry or in none, and clears them while no
+list runs. ``wts_tas_sdu`` turns each window into bytes at the present port
+speed, with the conversion of the guard band, and registers the limit.
+The selector discards a head above the limit in the same way as a head above
+``CLASS_MAX_SDU``, but only on the express stream, and it compares the
+two limits side by side so that the smaller of them costs no extra stage
+in front of the winner.
+
+A late express frame is already in the output FIFO of ``wts_tx`` when it
+waits. When its length is above the limit of its class, the start control
+raises ``tas_start_drop``, and the express stream pops the frame as it pops
+a discarded held frame, with its timestamp record, and reports it on
+``tx_frame_drop``. The entry then leaves the start list, its bytes leave the
+waiting express bytes, and the overrun event waits for a cycle in which no
+discard at the head is reported.
+
 Schedule offsets
 ~~~~~~~~~~~~~~~~
 

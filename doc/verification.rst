@@ -1876,6 +1876,10 @@ point in the run under Results.
      - ``c_rearm``
      - A late express frame is taken again with a new latest start
      - ``egress_late_start``
+   * - ``wts_tas_start_chk``
+     - ``c_drop``
+     - A late express frame above its operational maximum SDU is dropped
+     - ``egress_window_late``
    * - ``wts_tx_chk``
      - ``c_error_marker``
      - The MAC accepts a last word with the error marker

@@ -78,6 +78,11 @@ module wts_tas_sel_chk (
   assert property (pf_release |-> $rose(deq_req[0]) && deq_tc[2:0] == $past(pf_tc))
   else $error("wts_tas_sel: release without the request of the prefetched class");
 
+  // A prefetched frame is released only to be sent
+  a_release_sends :
+  assert property (pf_release |-> !deq_drop[0])
+  else $error("wts_tas_sel: prefetch released for a discard");
+
   // Every overrun event follows a grant that discards for length, with its class
   logic [1:0] drop_grant_q1;
   logic [1:0] drop_grant_q2;

@@ -8,6 +8,9 @@ module wts_tas_start_chk (
     input logic [1:0] push_valid,
     input logic [1:0] frame_start,
     input logic [1:0] start_q,
+    input logic frame_drop,
+    input logic drop_q,
+    input logic start_drop,
     input logic [3:0] exp_count,
     input logic [3:0] pre_count,
     input logic exp_head_bounded,
@@ -39,6 +42,18 @@ module wts_tas_start_chk (
   assert property (start_q[0] |-> exp_count != 4'd0)
   else $error("wts_tas_start: express frame started without a granted entry");
 
+  a_express_drop_entry :
+  assert property (drop_q |-> exp_count != 4'd0)
+  else $error("wts_tas_start: express frame dropped without a granted entry");
+
+  a_drop_requested :
+  assert property (frame_drop |-> start_drop)
+  else $error("wts_tas_start: express frame dropped without a request");
+
+  a_drop_late :
+  assert property ($rose(start_drop) |-> $past(head_late_q))
+  else $error("wts_tas_start: drop requested for a head that does not wait");
+
   a_preemptable_start_entry :
   assert property (start_q[1] |-> pre_count != 4'd0)
   else $error("wts_tas_start: preemptable frame started without a granted entry");
@@ -67,6 +82,9 @@ module wts_tas_start_chk (
   c_rearm :
   cover property (rearm);
 
+  c_drop :
+  cover property (frame_drop);
+
 endmodule
 
 bind wts_tas_start wts_tas_start_chk u_wts_tas_start_chk (
@@ -77,6 +95,9 @@ bind wts_tas_start wts_tas_start_chk u_wts_tas_start_chk (
     .push_valid(push_valid_q),
     .frame_start(frame_start),
     .start_q(start_q),
+    .frame_drop(frame_drop),
+    .drop_q(drop_q),
+    .start_drop(start_drop_q),
     .exp_count(exp_count),
     .pre_count(pre_count),
     .exp_head_bounded(exp_bounded[exp_rd_ptr]),

@@ -336,8 +336,15 @@ module tb_wts_egress;
     return int'(csr_class_max_sdu[q*WTS_LEN_W+:WTS_LEN_W]);
   endfunction
 
+  // Window limit of each queue under the running list, 0 for none, set by
+  // the tests that install lists with short windows
+  int window_limit[NUM_QUEUES];
+
   function automatic bit oversize(entry_t e, int q);
-    return !e.ct && max_sdu_of(q) != 0 && e.len > max_sdu_of(q);
+    automatic int planned = e.ct ? ((max_sdu_of(q) != 0) ? max_sdu_of(q) : 1996) : e.len;
+    automatic bit express = !sel_map_model[q/WTS_NUM_TC][q%WTS_NUM_TC];
+    return (!e.ct && max_sdu_of(q) != 0 && e.len > max_sdu_of(q)) ||
+        (express && window_limit[q] != 0 && planned > window_limit[q]);
   endfunction
 
   function automatic longint slope_of(int q);
@@ -788,6 +795,8 @@ module tb_wts_egress;
   bit gate0_hist[int];
   int gap_ready[$];
   int express_drops;
+  bit express_block[NUM_PORTS];
+  int express_starts;
   int gap_starts[$];
   int gap_start_cycle;
   bit gap_sending;
@@ -833,10 +842,11 @@ module tb_wts_egress;
           start_due[2*p]--;
           express_drops++;
         end else if (start_due[2*p] != 0 && tas_start_ok[2*p] && end_due[p] == 0 &&
-                     !mac_e_accept[p]) begin
+                     !mac_e_accept[p] && !express_block[p]) begin
           tx_frame_start[2*p] = 1'b1;
           start_due[2*p]--;
           end_due[p] = 2;
+          express_starts++;
         end
         if (start_due[2*p+1] != 0 && tas_start_ok[2*p+1] && !(pmac_suspend && p == 0) &&
             !(p == 0 && cycle < pmac_hold_until)) begin
@@ -1515,8 +1525,10 @@ module tb_wts_egress;
   // the first frame of each queue. That frame must be discarded within
   // OVERRUN_BOUND cycles, whatever its gate, and counted once as an overrun
   // of its class, and the frames behind it must start when their gate opens.
+  // The open window carries a 1,000-byte frame at 2.5 Gb/s, so the long frames
+  // are discarded only for the lowered maximum SDU and not for the window
   localparam int OVERRUN_CLOSED = 20000;
-  localparam int OVERRUN_OPEN = 3000;
+  localparam int OVERRUN_OPEN = 4000;
   localparam int OVERRUN_BOUND = 12;
   localparam int OVERRUN_BEHIND = 2;
 
@@ -1624,6 +1636,324 @@ module tb_wts_egress;
     csr_class_max_sdu = '0;
     csr_port_preempt_en = '0;
     drain("overrun");
+  endtask
+
+  // A prefetched express head of class 5 on port 0 is released when its gate
+  // opens, and its maximum SDU falls below its length at every cycle offset
+  // from 8 before to 8 after its request. The head is either discarded and
+  // counted or sent and started, never both, and the frame behind it is sent.
+  localparam int OFFSET_CLOSED = 4000;
+  localparam int OFFSET_OPEN = 3000;
+  localparam int OFFSET_SPAN = 8;
+
+  task automatic discard_offsets();
+    automatic longint base;
+    automatic longint cycle_time = OFFSET_CLOSED + OFFSET_OPEN;
+    automatic int request_offset = -1;
+    csr_port_speed[0+:WTS_SPEED_W] = WTS_SPEED_2G5;
+    ct_percent = 0;
+    time_on = 1;
+    run(20);
+    base = ((lead_ns + 40000) / cycle_time + 1) * cycle_time;
+    install_list(0, '{8'hDF, 8'hFF}, '{OFFSET_CLOSED, OFFSET_OPEN}, cycle_time, base);
+    while (time_hist[WTS_PTP_LEAD] < base + cycle_time) run(1);
+
+    for (int k = -OFFSET_SPAN - 1; k <= OFFSET_SPAN; k++) begin
+      automatic longint phase;
+      automatic int open_cycle = -1;
+      automatic int request_cycle = -1;
+      automatic int lower_cycle = -1;
+      automatic int released = 0;
+      automatic int dropped[int];
+      automatic int sent[int];
+      automatic int starts_before = express_starts;
+      automatic int waited = 0;
+      overrun_events.delete();
+
+      // Queue behind the closed gate, early in the cycle
+      do begin
+        run(1);
+        phase = (time_hist[WTS_PTP_LEAD] - base) % cycle_time;
+      end while (phase < 500 || phase > 1000);
+      enqueue_now(0, 5, 500);
+      enqueue_now(0, 5, 100);
+
+      // Lower the maximum SDU at the offset from the request that the first
+      // pass measured, then follow both frames
+      while ((outstanding != 0 || start_due[0] != 0) && waited < 4 * int'(cycle_time)) begin
+        @(negedge clk);
+        waited++;
+        if (open_cycle < 0 && tas_gate_state[5]) open_cycle = cycle;
+        if (k >= -OFFSET_SPAN && open_cycle >= 0 && lower_cycle < 0 &&
+            cycle == open_cycle + request_offset + k) begin
+          csr_class_max_sdu[queue_of(0, 5)*WTS_LEN_W+:WTS_LEN_W] = 200;
+          lower_cycle = cycle;
+        end
+        if (tas_deq_req[0] && request_cycle < 0) request_cycle = cycle;
+        if (tas_pf_release[0]) released++;
+        if (qm_deq_valid && qm_deq_stream == 0) begin
+          automatic int len = int'(qm_deq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W]);
+          if (qm_deq_drop) dropped[len] = 1;
+          else sent[len] = 1;
+        end
+      end
+      if (k == -OFFSET_SPAN - 1) begin
+        request_offset = request_cycle - open_cycle;
+        $display("egress: first request %0d cycles after class 5 opens", request_offset);
+        check(released == 1, "the prefetched head is released with its request");
+      end else begin
+        $display("egress: offset %0d: maximum SDU lowered in cycle %0d of the request, %s", k,
+                 lower_cycle - request_cycle, dropped.exists(500) ? "discarded" : "sent");
+      end
+      check(outstanding == 0 && start_due[0] == 0, $sformatf(
+            "offset %0d: %0d descriptors and %0d starts left", k, outstanding, start_due[0]));
+      check(dropped.exists(500) != sent.exists(500), $sformatf(
+            "offset %0d: the long head is either discarded or sent", k));
+      check(sent.exists(100), $sformatf("offset %0d: the frame behind is sent", k));
+      run(10);
+      check(overrun_events.size() == (dropped.exists(500) ? 1 : 0), $sformatf(
+            "offset %0d: %0d overrun events", k, overrun_events.size()));
+      check(express_starts - starts_before == sent.size(), $sformatf(
+            "offset %0d: %0d express starts for %0d frames sent", k,
+            express_starts - starts_before, sent.size()));
+      if (k <= -3) check(dropped.exists(500), $sformatf("offset %0d: lowered early, discarded", k));
+      if (k >= 1) check(sent.exists(500), $sformatf("offset %0d: lowered after the request, sent", k));
+      csr_class_max_sdu = '0;
+    end
+
+    reg_write(0, int'(WTS_TAS_REG_GATE_CTRL), 0);
+    run(20);
+    lists_on = 0;
+    drain("discard offsets");
+  endtask
+
+  // Window limit of a class after the specification: the longest open span
+  // of one cycle, with the span at the cycle end joined to the one at its start
+  function automatic int window_sdu(bit [7:0] gates[$], int intervals[$], longint cycle_time,
+                                    int tc, int mbps);
+    automatic longint starts[$];
+    automatic longint t = 0;
+    automatic longint best = 0;
+    automatic longint run = 0;
+    automatic longint first = 0;
+    automatic bit lead = 1;
+    automatic bit any_open = 0;
+    automatic bit all_open = 1;
+    automatic longint bytes;
+    automatic longint sdu;
+    foreach (gates[i]) begin
+      if (t >= cycle_time) break;
+      starts.push_back(t);
+      t += (intervals[i] < 64) ? 64 : intervals[i];
+    end
+    foreach (starts[i]) begin
+      automatic longint span = (i + 1 < starts.size()) ? starts[i+1] - starts[i] :
+          cycle_time - starts[i];
+      if (gates[i][tc]) begin
+        run += span;
+        any_open = 1;
+      end else begin
+        all_open = 0;
+        if (lead) first = run;
+        lead = 0;
+        if (run > best) best = run;
+        run = 0;
+      end
+    end
+    if (all_open || !any_open) return 0;
+    if (run + first > best) best = run + first;
+    bytes = (best > 103) ? ((best - 103) * mbps) / 8000 : 0;
+    if (bytes > 4095) bytes = 4095;
+    sdu = bytes - 34;
+    if (sdu < 1) sdu = 1;
+    if (sdu > 2047) sdu = 2047;
+    return int'(sdu);
+  endfunction
+
+  task automatic install_list(int port, bit [7:0] gates[$], int intervals[$], longint cycle_time,
+                              longint base);
+    foreach (gates[i]) write_gate_entry(port, i, gates[i], intervals[i]);
+    reg_write(port, int'(WTS_TAS_REG_ADMIN_LIST_LEN), gates.size());
+    reg_write(port, int'(WTS_TAS_REG_ADMIN_CYCLE_TIME), int'(cycle_time));
+    reg_write(port, int'(WTS_TAS_REG_ADMIN_BASE_NS), int'(base % 1000000000));
+    reg_write(port, int'(WTS_TAS_REG_ADMIN_BASE_SEC_LO), int'(base / 1000000000));
+    lists_on = 1;
+    reg_write(port, int'(WTS_TAS_REG_GATE_CTRL), 3);
+  endtask
+
+  task automatic expect_max_sdu(int port, int tc, int expected, string what);
+    automatic int rdata;
+    automatic bit err;
+    reg_access(0, port, int'(WTS_TAS_REG_OPER_MAX_SDU) + 4 * tc, 0, rdata, err);
+    check(!err && rdata == expected, $sformatf("%s: port %0d OPER_MAX_SDU[%0d] %0d, expected %0d",
+                                               what, port, tc, rdata, expected));
+  endtask
+
+  // Follow the dequeues of port 0 until every descriptor has left, counting
+  // the discards and sends of each length
+  task automatic follow_port0(int limit, ref int dropped[int], ref int sent[int]);
+    automatic int waited = 0;
+    while ((outstanding != 0 || start_due[0] != 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+      if (qm_deq_valid && qm_deq_stream == 0) begin
+        automatic int len = int'(qm_deq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W]);
+        if (qm_deq_drop) dropped[len] = dropped.exists(len) ? dropped[len] + 1 : 1;
+        else sent[len] = sent.exists(len) ? sent[len] + 1 : 1;
+      end
+    end
+    check(outstanding == 0 && start_due[0] == 0, $sformatf(
+          "port 0: %0d descriptors and %0d express starts left after %0d cycles", outstanding,
+          start_due[0], waited));
+  endtask
+
+  function automatic int events_of(int port, int tc);
+    automatic int n = 0;
+    foreach (overrun_events[i]) if (overrun_events[i] == queue_of(port, tc)) n++;
+    return n;
+  endfunction
+
+  // Class 6 of port 0 at 10 Gb/s is open in windows shorter than some of its
+  // heads. A head above the window limit is discarded at the head and counted,
+  // the heads at the limit and below and the other classes are sent, a window
+  // that runs across the cycle end counts whole, and a late frame that fits no
+  // window of a list installed after its decision is dropped by the start control.
+  localparam longint WINDOW_CYCLE = 10000;
+  localparam int WINDOW_MBPS = 10000;
+
+  task automatic window_case(int kind);
+    automatic bit [7:0] narrow_gates[$] = '{8'hBF, 8'hFF, 8'hBF};
+    automatic int narrow_intervals[$] = '{9400, 300, 300};
+    automatic bit [7:0] wrap_gates[$] = '{8'hFF, 8'hBF, 8'hFF};
+    automatic int wrap_intervals[$] = '{400, 9200, 400};
+    automatic bit [7:0] open_gates[$] = '{8'hFF, 8'h7F};
+    automatic int open_intervals[$] = '{5000, 5000};
+    automatic int narrow_sdu = window_sdu(narrow_gates, narrow_intervals, WINDOW_CYCLE, 6,
+                                          WINDOW_MBPS);
+    automatic int wrap_sdu = window_sdu(wrap_gates, wrap_intervals, WINDOW_CYCLE, 6, WINDOW_MBPS);
+    automatic int dropped[int];
+    automatic int sent[int];
+    automatic longint base;
+    automatic int rdata;
+    automatic bit err;
+    automatic int late_before;
+    automatic int drops_before;
+    automatic int starts_before;
+    automatic int waited = 0;
+    csr_port_speed[0+:WTS_SPEED_W] = WTS_SPEED_10G;
+    ct_percent = 0;
+    time_on = 1;
+    run(20);
+    overrun_events.delete();
+    overrun_cycles.delete();
+    $display("egress: window limits of class 6, narrow list %0d bytes, wrapping list %0d bytes",
+             narrow_sdu, wrap_sdu);
+    expect_max_sdu(0, 6, 0, "no list");
+    base = ((lead_ns + 40000) / WINDOW_CYCLE + 1) * WINDOW_CYCLE;
+
+    if (kind == 0) begin
+      // Heads above, at and below the window limit, and another class
+      install_list(0, narrow_gates, narrow_intervals, WINDOW_CYCLE, base);
+      while (time_hist[WTS_PTP_LEAD] < base + 100) run(1);
+      run(4);
+      window_limit[queue_of(0, 6)] = narrow_sdu;
+      expect_max_sdu(0, 6, narrow_sdu, "narrow list");
+      expect_max_sdu(0, 5, 0, "class open in every entry");
+      csr_class_max_sdu[queue_of(0, 5)*WTS_LEN_W+:WTS_LEN_W] = 700;
+      csr_class_max_sdu[queue_of(0, 6)*WTS_LEN_W+:WTS_LEN_W] = 150;
+      expect_max_sdu(0, 5, 700, "class maximum SDU alone");
+      expect_max_sdu(0, 6, 150, "class maximum SDU below the window limit");
+      csr_class_max_sdu = '0;
+      expect_max_sdu(0, 6, narrow_sdu, "window limit again");
+      for (int i = 0; i < 3; i++) enqueue_now(0, 5, 500);
+      run(200);
+      enqueue_now(0, 6, 1000);
+      enqueue_now(0, 6, narrow_sdu + 1);
+      enqueue_now(0, 6, narrow_sdu);
+      enqueue_now(0, 6, 100);
+      follow_port0(6 * int'(WINDOW_CYCLE), dropped, sent);
+      check(dropped.size() == 2 && dropped.exists(1000) && dropped.exists(narrow_sdu + 1),
+            $sformatf("%0d lengths discarded, expected 1000 and %0d", dropped.size(),
+                      narrow_sdu + 1));
+      check(sent.exists(narrow_sdu) && sent.exists(100) && sent.exists(500) && sent[500] == 3,
+            $sformatf("heads at and below the limit and class 5 sent (%0d lengths)", sent.size()));
+      run(10);
+      check(events_of(0, 6) == 2 && overrun_events.size() == 2, $sformatf(
+            "%0d overrun events of class 6 and %0d in all, expected 2", events_of(0, 6),
+            overrun_events.size()));
+    end else if (kind == 1) begin
+      // A window across the cycle end carries what neither half does
+      install_list(0, wrap_gates, wrap_intervals, WINDOW_CYCLE, base);
+      while (time_hist[WTS_PTP_LEAD] < base + 100) run(1);
+      run(4);
+      window_limit[queue_of(0, 6)] = wrap_sdu;
+      expect_max_sdu(0, 6, wrap_sdu, "wrapping list");
+      check(wrap_sdu > window_sdu('{8'hFF, 8'hBF}, '{400, 9600}, WINDOW_CYCLE, 6, WINDOW_MBPS),
+            "the joined window is longer than either half");
+      enqueue_now(0, 6, wrap_sdu + 1);
+      enqueue_now(0, 6, wrap_sdu);
+      enqueue_now(0, 6, 600);
+      follow_port0(6 * int'(WINDOW_CYCLE), dropped, sent);
+      check(dropped.size() == 1 && dropped.exists(wrap_sdu + 1), $sformatf(
+            "%0d lengths discarded, expected %0d only", dropped.size(), wrap_sdu + 1));
+      check(sent.exists(wrap_sdu) && sent.exists(600), "heads that fit the joined window sent");
+      run(10);
+      check(events_of(0, 6) == 1 && overrun_events.size() == 1, $sformatf(
+            "%0d overrun events of class 6 and %0d in all, expected 1", events_of(0, 6),
+            overrun_events.size()));
+    end else begin
+      // Frames decided while class 6 never closes wait on a blocked MAC, then
+      // a list with a short class 6 window starts
+      install_list(0, open_gates, open_intervals, WINDOW_CYCLE, base);
+      while (time_hist[WTS_PTP_LEAD] < base + 100) run(1);
+      run(4);
+      expect_max_sdu(0, 6, 0, "class 6 never closes");
+      reg_access(0, 0, int'(WTS_TAS_REG_LATE_FRAMES), 0, rdata, err);
+      late_before = rdata;
+      drops_before = express_drops;
+      starts_before = express_starts;
+      express_block[0] = 1;
+      enqueue_now(0, 6, 60);
+      enqueue_now(0, 6, 1000);
+      enqueue_now(0, 6, 60);
+      while (outstanding != 0 && waited < 4000) begin
+        run(1);
+        waited++;
+      end
+      check(outstanding == 0 && start_due[0] == 3, $sformatf(
+            "three class 6 frames granted on the blocked MAC (%0d)", start_due[0]));
+      run(2000);
+      base = ((lead_ns + 8000) / WINDOW_CYCLE + 1) * WINDOW_CYCLE;
+      install_list(0, narrow_gates, narrow_intervals, WINDOW_CYCLE, base);
+      while (time_hist[WTS_PTP_LEAD] < base + 1000) run(1);
+      expect_max_sdu(0, 6, narrow_sdu, "list installed after the decision");
+      express_block[0] = 0;
+      waited = 0;
+      while ((start_due[0] != 0) && waited < 8 * int'(WINDOW_CYCLE)) begin
+        run(1);
+        waited++;
+      end
+      run(10);
+      check(start_due[0] == 0, $sformatf("%0d class 6 frames still wait", start_due[0]));
+      check(express_drops - drops_before == 1, $sformatf(
+            "%0d late frames dropped by the start control, expected 1",
+            express_drops - drops_before));
+      check(express_starts - starts_before == 2, $sformatf(
+            "%0d short frames started, expected 2", express_starts - starts_before));
+      check(events_of(0, 6) == 1 && overrun_events.size() == 1, $sformatf(
+            "%0d overrun events of class 6 and %0d in all, expected 1", events_of(0, 6),
+            overrun_events.size()));
+      reg_access(0, 0, int'(WTS_TAS_REG_LATE_FRAMES), 0, rdata, err);
+      check(rdata - late_before == 3, $sformatf("%0d late frames counted, expected 3",
+                                                 rdata - late_before));
+    end
+
+    reg_write(0, int'(WTS_TAS_REG_GATE_CTRL), 0);
+    run(20);
+    lists_on = 0;
+    window_limit[queue_of(0, 6)] = 0;
+    expect_max_sdu(0, 6, 0, "list switched off");
+    drain("window limit");
   endtask
 
   // Port 0 sends preemptable frames of class 0 while class 7 waits for its
@@ -1921,6 +2251,18 @@ module tb_wts_egress;
     end else if ($test$plusargs("overrun_test")) begin
       $display("egress: frames above a lowered maximum SDU behind closed gates");
       overrun_case();
+    end else if ($test$plusargs("discard_offset_test")) begin
+      $display("egress: maximum SDU lowered around the release of a prefetched head");
+      discard_offsets();
+    end else if ($test$plusargs("window_short_test")) begin
+      $display("egress: heads longer than every window of their class");
+      window_case(0);
+    end else if ($test$plusargs("window_wrap_test")) begin
+      $display("egress: a window that runs across the cycle end");
+      window_case(1);
+    end else if ($test$plusargs("window_late_test")) begin
+      $display("egress: a late frame that fits no window of a new list");
+      window_case(2);
     end else if ($test$plusargs("late_test")) begin
       $display("egress: express frame ready after its latest start time");
       late_start();

@@ -82,3 +82,33 @@ egress_pmac_close_TOP := tb_wts_egress
 egress_pmac_close_SRCS := $(EGRESS_SRCS)
 egress_pmac_close_BUILD := egress_queues
 egress_pmac_close_ARGS := +seed=10 +pmac_close_test
+
+# Heads longer than every window of their class are discarded and counted
+WTS_TESTS += egress_window_short
+egress_window_short_TOP := tb_wts_egress
+egress_window_short_SRCS := $(EGRESS_SRCS)
+egress_window_short_BUILD := egress_queues
+egress_window_short_ARGS := +seed=11 +window_short_test
+
+# A window across the cycle end carries a head that neither half fits
+WTS_TESTS += egress_window_wrap
+egress_window_wrap_TOP := tb_wts_egress
+egress_window_wrap_SRCS := $(EGRESS_SRCS)
+egress_window_wrap_BUILD := egress_queues
+egress_window_wrap_ARGS := +seed=12 +window_wrap_test
+
+# A late frame that fits no window of a list installed after its decision is
+# dropped by the start control
+WTS_TESTS += egress_window_late
+egress_window_late_TOP := tb_wts_egress
+egress_window_late_SRCS := $(EGRESS_SRCS)
+egress_window_late_BUILD := egress_queues
+egress_window_late_ARGS := +seed=13 +window_late_test
+
+# The maximum SDU falls under a prefetched express head at every cycle offset
+# around its request
+WTS_TESTS += egress_discard_offsets
+egress_discard_offsets_TOP := tb_wts_egress
+egress_discard_offsets_SRCS := $(EGRESS_SRCS)
+egress_discard_offsets_BUILD := egress_queues
+egress_discard_offsets_ARGS := +seed=14 +discard_offset_test

@@ -381,6 +381,7 @@ module tb_wts_gcl;
         if (pend_active[p] && pend_change[p] <= now) begin
           if (pend_swap[p]) begin
             oper[p] = pend[p];
+            window_dirty[p] = 1;
             model_irq_change++;
           end
           oper_valid[p] = 1;
@@ -402,6 +403,7 @@ module tb_wts_gcl;
         if (!entry_left && pend_change[p] > cycle_end[p]) count_extended++;
         if (pend_swap[p]) begin
           oper[p] = pend[p];
+          window_dirty[p] = 1;
           model_irq_change++;
         end
         pend_active[p] = 0;
@@ -422,6 +424,52 @@ module tb_wts_gcl;
       end
     end
   endtask
+
+  // Window limits of the operational lists, worked out again after a switch
+  // or a speed change
+  bit window_dirty[NUM_PORTS];
+  int window_speed[NUM_PORTS];
+  int window_cache[NUM_PORTS][WTS_NUM_TC];
+
+  // Window limit of a class of the operational list, 0 for none
+  function automatic int window_limit_of(int p, int tc);
+    automatic longint t = 0;
+    automatic longint starts[$];
+    automatic longint best = 0;
+    automatic longint run = 0;
+    automatic longint first = 0;
+    automatic bit lead = 1;
+    automatic bit any_open = 0;
+    automatic bit all_open = 1;
+    automatic longint bytes;
+    automatic longint sdu;
+    for (int i = 0; i < oper[p].len && t < oper[p].cycle; i++) begin
+      starts.push_back(t);
+      t += step_of(oper[p].list[i].interval);
+    end
+    foreach (starts[i]) begin
+      automatic longint span = (i + 1 < starts.size()) ? starts[i+1] - starts[i] :
+          oper[p].cycle - starts[i];
+      if (oper[p].list[i].gates[tc]) begin
+        run += span;
+        any_open = 1;
+      end else begin
+        all_open = 0;
+        if (lead) first = run;
+        lead = 0;
+        if (run > best) best = run;
+        run = 0;
+      end
+    end
+    if (all_open || !any_open) return 0;
+    if (run + first > best) best = run + first;
+    bytes = (best > 103) ? ((best - 103) * 1000) / BYTE_PS[port_speed[p*2+:2]] : 0;
+    if (bytes > 4095) bytes = 4095;
+    sdu = bytes - 34;
+    if (sdu < 1) sdu = 1;
+    if (sdu > 2047) sdu = 2047;
+    return int'(sdu);
+  endfunction
 
   function automatic int guard_len(int q);
     automatic int sdu = int'(class_max_sdu[q*WTS_LEN_W+:WTS_LEN_W]);
@@ -601,7 +649,16 @@ module tb_wts_gcl;
       automatic int len = guard_len(q);
       automatic bit fit = fits_model(p, tc, now, len);
       automatic int sdu = int'(class_max_sdu[q*WTS_LEN_W+:WTS_LEN_W]);
-      automatic bit oversize = !head_ct[q] && sdu != 0 && int'(head_len[q*WTS_LEN_W+:WTS_LEN_W]) > sdu;
+      automatic int window;
+      automatic bit oversize;
+      if (window_dirty[p] || window_speed[p] != int'(port_speed[p*2+:2])) begin
+        for (int k = 0; k < WTS_NUM_TC; k++) window_cache[p][k] = window_limit_of(p, k);
+        window_dirty[p] = 0;
+        window_speed[p] = int'(port_speed[p*2+:2]);
+      end
+      window = window_cache[p][tc];
+      oversize = (!head_ct[q] && sdu != 0 && int'(head_len[q*WTS_LEN_W+:WTS_LEN_W]) > sdu) ||
+          (window != 0 && len > window);
       // A head above its maximum SDU is discarded whatever its gate
       if (!gate[p][tc]) begin
         if (head_valid[q] && oversize) best = tc;
