@@ -103,13 +103,14 @@ effect with the list. These rules give the timing:
   change is pending the guard band already plans with the new list, but the
   discard uses the running list only.
 - A re-anchor after a time step keeps the list and its window limits.
-- A write of ``PORT_CTRL.SPEED`` changes ``M`` from the third cycle after the
-  write reaches the unit, because ``G`` is kept in ns and converted at the
-  present speed.
+- A change of ``PORT_CTRL.SPEED`` changes ``M`` from the cycle after the new
+  speed reaches the unit on ``csr_port_speed``, because ``G`` is kept in ns
+  and converted at the present speed.
 - A write of ``CLASS_MAX_SDU`` acts at once, as before.
 - A write of ``GATE_ENABLE`` = 0 ends the running list, and the window
-  limits end with ``STATUS.OPER_VALID``, from the second cycle after it
-  falls. While no list runs only ``CLASS_MAX_SDU`` applies.
+  limits end with it, from the cycle after the first cycle in which
+  ``STATUS.OPER_VALID`` is 0. While no list runs only ``CLASS_MAX_SDU``
+  applies.
 - A class map change moves a class in or out of the window limit when the
   selectors take the new map.
 
@@ -875,6 +876,26 @@ Verification
        gates are discarded within 12 cycles of a lower ``CLASS_MAX_SDU``,
        each gives one overrun event of its class, and the frames behind them
        start when their gates open
+   * - ``egress_discard_offsets``
+     - A prefetched express head whose ``CLASS_MAX_SDU`` falls below its
+       length at every cycle offset from 8 before to 8 after its request is
+       either discarded and counted once or sent and started once, never
+       both, and the frame behind it is sent
+   * - ``egress_window_short``
+     - ``OPER_MAX_SDU`` of a class whose only window is 300 ns at 10 Gb/s,
+       alone and with ``CLASS_MAX_SDU`` above and below it. Heads of 1,000
+       bytes and ``M + 1`` bytes are discarded and counted, heads of ``M``
+       and 100 bytes and another class are sent
+   * - ``egress_window_wrap``
+     - A class 6 window of 400 ns at the cycle end and 400 ns at its start
+       gives ``OPER_MAX_SDU`` of the joined 800 ns. A head of ``M`` bytes,
+       which neither half carries, is sent and one of ``M + 1`` is discarded
+   * - ``egress_window_late``
+     - Three express frames decided while their class never closes wait on a
+       stalled MAC while a list with a 300 ns window of the class starts. The
+       1,000-byte frame is dropped through ``tas_start_drop`` and counted once
+       in ``TX_OVERRUN``, and the frames before and behind it start. Each of
+       the three is counted once in ``LATE_FRAMES``
    * - ``egress_map_change``
      - A class map change through ``PORT_PREEMPT`` and through the verify
        status just before class 7 opens, while a preemptable frame is on the

@@ -46,6 +46,10 @@ module wts_tas_gcl_fv (
   logic gate_hold;
   logic guard_on;
   logic [7:0] never_close;
+  // The window limits are not part of the proof
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [8*16-1:0] oper_window;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic close_valid;
   logic [8*20-1:0] close_report;
   logic next_valid;
@@ -122,6 +126,7 @@ module wts_tas_gcl_fv (
       .gate_hold(gate_hold),
       .guard_on(guard_on),
       .never_close(never_close),
+      .oper_window(oper_window),
       .close_valid(close_valid),
       .close_report(close_report),
       .next_valid(next_valid),

@@ -1734,7 +1734,7 @@ module tb_wts_egress;
     automatic longint starts[$];
     automatic longint t = 0;
     automatic longint best = 0;
-    automatic longint run = 0;
+    automatic longint open_run = 0;
     automatic longint first = 0;
     automatic bit lead = 1;
     automatic bit any_open = 0;
@@ -1750,18 +1750,18 @@ module tb_wts_egress;
       automatic longint span = (i + 1 < starts.size()) ? starts[i+1] - starts[i] :
           cycle_time - starts[i];
       if (gates[i][tc]) begin
-        run += span;
+        open_run += span;
         any_open = 1;
       end else begin
         all_open = 0;
-        if (lead) first = run;
+        if (lead) first = open_run;
         lead = 0;
-        if (run > best) best = run;
-        run = 0;
+        if (open_run > best) best = open_run;
+        open_run = 0;
       end
     end
     if (all_open || !any_open) return 0;
-    if (run + first > best) best = run + first;
+    if (open_run + first > best) best = open_run + first;
     bytes = (best > 103) ? ((best - 103) * mbps) / 8000 : 0;
     if (bytes > 4095) bytes = 4095;
     sdu = bytes - 34;
@@ -1781,12 +1781,12 @@ module tb_wts_egress;
     reg_write(port, int'(WTS_TAS_REG_GATE_CTRL), 3);
   endtask
 
-  task automatic expect_max_sdu(int port, int tc, int expected, string what);
+  task automatic expect_max_sdu(int port, int tc, int value, string what);
     automatic int rdata;
     automatic bit err;
     reg_access(0, port, int'(WTS_TAS_REG_OPER_MAX_SDU) + 4 * tc, 0, rdata, err);
-    check(!err && rdata == expected, $sformatf("%s: port %0d OPER_MAX_SDU[%0d] %0d, expected %0d",
-                                               what, port, tc, rdata, expected));
+    check(!err && rdata == value, $sformatf("%s: port %0d OPER_MAX_SDU[%0d] %0d, expected %0d",
+                                            what, port, tc, rdata, value));
   endtask
 
   // Follow the dequeues of port 0 until every descriptor has left, counting

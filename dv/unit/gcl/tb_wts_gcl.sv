@@ -436,7 +436,7 @@ module tb_wts_gcl;
     automatic longint t = 0;
     automatic longint starts[$];
     automatic longint best = 0;
-    automatic longint run = 0;
+    automatic longint open_run = 0;
     automatic longint first = 0;
     automatic bit lead = 1;
     automatic bit any_open = 0;
@@ -451,18 +451,18 @@ module tb_wts_gcl;
       automatic longint span = (i + 1 < starts.size()) ? starts[i+1] - starts[i] :
           oper[p].cycle - starts[i];
       if (oper[p].list[i].gates[tc]) begin
-        run += span;
+        open_run += span;
         any_open = 1;
       end else begin
         all_open = 0;
-        if (lead) first = run;
+        if (lead) first = open_run;
         lead = 0;
-        if (run > best) best = run;
-        run = 0;
+        if (open_run > best) best = open_run;
+        open_run = 0;
       end
     end
     if (all_open || !any_open) return 0;
-    if (run + first > best) best = run + first;
+    if (open_run + first > best) best = open_run + first;
     bytes = (best > 103) ? ((best - 103) * 1000) / BYTE_PS[port_speed[p*2+:2]] : 0;
     if (bytes > 4095) bytes = 4095;
     sdu = bytes - 34;

@@ -82,6 +82,10 @@ module tb_wts_tx #(
   logic [2*NUM_PORTS-1:0] tx_stream_busy;
   logic [NUM_PORTS-1:0] tx_port_quiesced;
   logic [2 * NUM_PORTS-1:0] tx_frame_start;
+  // The start control is not in this bench, so no frame is dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_PORTS-1:0] tx_frame_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic tx_stat_valid;
   logic [WTS_TXS_W-1:0] tx_stat;
   logic tx_irq_two_step;
@@ -112,6 +116,7 @@ module tb_wts_tx #(
       .bm_pf_hold(pf_hold),
       .bm_pf_discard(pf_discard),
       .tas_start_ok({2 * NUM_PORTS{1'b1}}),
+      .tas_start_drop({NUM_PORTS{1'b0}}),
       .tx_e_tvalid(tx_e_tvalid),
       .tx_e_tready(tx_e_tready),
       .tx_e_tdata(tx_e_tdata),
@@ -146,6 +151,7 @@ module tb_wts_tx #(
       .tx_stream_busy(tx_stream_busy),
       .tx_port_quiesced(tx_port_quiesced),
       .tx_frame_start(tx_frame_start),
+      .tx_frame_drop(tx_frame_drop),
       .tx_stat_valid(tx_stat_valid),
       .tx_stat(tx_stat),
       .tx_irq_two_step(tx_irq_two_step)
