@@ -365,6 +365,36 @@ that covers it. A test named here as not written yet is listed in
        opens, with a 1,500-cycle preemptable frame on the MAC) measured the
        express start 539 cycles after the opening before the fix and 3
        cycles after it now, against a bound of 4.
+   * - E5
+     - ``CLASS_MAX_SDU`` of an express class falls below its prefetched head
+       in the cycle before the selector requests it. The request then
+       discards the head, but the prefetch is released with it, so the
+       buffer manager hands the held frame to ``wts_tx``, which starts a
+       frame that has no entry in the start list.
+     - high
+     - The selector releases a prefetch only for a request that sends. A
+       discard request leaves the prefetch held, and the fall of the choice
+       aborts it.
+     - ``egress_discard_offsets`` (the maximum SDU lowered at every cycle
+       offset from 8 before to 8 after the request of a prefetched head,
+       ``a_release_sends`` of the selection checker on every release) and
+       ``top_tx_overrun``
+   * - E6
+     - A stored express head is not above ``CLASS_MAX_SDU`` but longer than
+       every window of its class, or a late express frame no longer fits any
+       window of a list installed after its decision. Neither ever fits, so
+       the queue, or the whole express stream behind the late frame, waits
+       until ``GATE_ENABLE`` is cleared.
+     - high
+     - The scan of a new list also measures the longest window of every
+       class, joined across the cycle end, and the switchover takes the
+       windows with the list. Converted to bytes at the port speed, they
+       give the operational maximum SDU (``OPER_MAX_SDU``). An express head
+       above it is discarded at the head, and a late frame above it is
+       dropped by ``wts_tx`` on ``tas_start_drop``, both counted in
+       ``TX_OVERRUN``.
+     - ``egress_window_short``, ``egress_window_wrap``,
+       ``egress_window_late`` and part 2 of ``top_tx_overrun``
    * - A1
      - The receive staging moves into a RAM. Waiting for the write grant of
        the byte-64 beat, the write, two header reads and the read register

@@ -333,7 +333,8 @@ module wts_tas_start (
   end
 
   // Allow the next start of each stream. A preemptable start is judged by
-  // its gate in the cycle of its first word, two cycles after this one.
+  // its gate in the cycle of its first word, two cycles after this one. The
+  // express stream waits a cycle after a drop, until the next head is judged.
   reg [NUM_SEL-1:0] start_ok_q;
   wire pre_head_open = gate_ahead[pre_tc[pre_rd_ptr]];
 
@@ -341,7 +342,7 @@ module wts_tas_start (
     if (!rst_n) begin
       start_ok_q <= {NUM_SEL{1'b1}};
     end else begin
-      start_ok_q[0] <= exp_empty || !(head_late || head_late_q);
+      start_ok_q[0] <= (exp_empty || !(head_late || head_late_q)) && !drop_q;
       start_ok_q[1] <= pre_empty || pre_head_open;
     end
   end

@@ -340,10 +340,14 @@ module tb_wts_egress;
   // the tests that install lists with short windows
   int window_limit[NUM_QUEUES];
 
+  // Maximum SDU of the previous cycle, in which the selector decided
+  logic [NUM_QUEUES*WTS_LEN_W-1:0] max_sdu_prev;
+
   function automatic bit oversize(entry_t e, int q);
-    automatic int planned = e.ct ? ((max_sdu_of(q) != 0) ? max_sdu_of(q) : 1996) : e.len;
+    automatic int sdu = int'(max_sdu_prev[q*WTS_LEN_W+:WTS_LEN_W]);
+    automatic int planned = e.ct ? ((sdu != 0) ? sdu : 1996) : e.len;
     automatic bit express = !sel_map_model[q/WTS_NUM_TC][q%WTS_NUM_TC];
-    return (!e.ct && max_sdu_of(q) != 0 && e.len > max_sdu_of(q)) ||
+    return (!e.ct && sdu != 0 && e.len > sdu) ||
         (express && window_limit[q] != 0 && planned > window_limit[q]);
   endfunction
 
@@ -694,6 +698,7 @@ module tb_wts_egress;
       end
       hold_model = active_model & pre_gate_hold & ~csr_port_rst;
       req_prev = tas_deq_req;
+      max_sdu_prev = csr_class_max_sdu;
       ctx_free_prev = bm_rd_ctx_free;
       rst_prev = csr_port_rst;
       tx_en_prev = csr_port_tx_en;
@@ -1638,6 +1643,19 @@ module tb_wts_egress;
     drain("overrun");
   endtask
 
+  // Discards and sends of each length on the express stream of port 0
+  bit mon_on;
+  int mon_dropped[int];
+  int mon_sent[int];
+
+  always @(posedge clk) begin
+    if (mon_on && qm_deq_valid && qm_deq_stream == 0) begin
+      automatic int len = int'(qm_deq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W]);
+      if (qm_deq_drop) mon_dropped[len] = mon_dropped.exists(len) ? mon_dropped[len] + 1 : 1;
+      else mon_sent[len] = mon_sent.exists(len) ? mon_sent[len] + 1 : 1;
+    end
+  end
+
   // A prefetched express head of class 5 on port 0 is released when its gate
   // opens, and its maximum SDU falls below its length at every cycle offset
   // from 8 before to 8 after its request. The head is either discarded and
@@ -1660,64 +1678,67 @@ module tb_wts_egress;
 
     for (int k = -OFFSET_SPAN - 1; k <= OFFSET_SPAN; k++) begin
       automatic longint phase;
-      automatic int open_cycle = -1;
+      automatic longint open_ns;
+      automatic int lead_cycle = -1;
       automatic int request_cycle = -1;
       automatic int lower_cycle = -1;
       automatic int released = 0;
-      automatic int dropped[int];
-      automatic int sent[int];
       automatic int starts_before = express_starts;
       automatic int waited = 0;
       overrun_events.delete();
+      mon_dropped.delete();
+      mon_sent.delete();
+      mon_on = 1;
 
       // Queue behind the closed gate, early in the cycle
       do begin
         run(1);
         phase = (time_hist[WTS_PTP_LEAD] - base) % cycle_time;
       end while (phase < 500 || phase > 1000);
+      open_ns = time_hist[WTS_PTP_LEAD] - phase + OFFSET_CLOSED;
       enqueue_now(0, 5, 500);
       enqueue_now(0, 5, 100);
 
       // Lower the maximum SDU at the offset from the request that the first
-      // pass measured, then follow both frames
+      // pass measured, counted from the cycle in which the lead time reaches
+      // the opening, then follow both frames
       while ((outstanding != 0 || start_due[0] != 0) && waited < 4 * int'(cycle_time)) begin
         @(negedge clk);
         waited++;
-        if (open_cycle < 0 && tas_gate_state[5]) open_cycle = cycle;
-        if (k >= -OFFSET_SPAN && open_cycle >= 0 && lower_cycle < 0 &&
-            cycle == open_cycle + request_offset + k) begin
+        if (lead_cycle < 0 && lead_ns >= open_ns) lead_cycle = cycle;
+        if (k >= -OFFSET_SPAN && lead_cycle >= 0 && lower_cycle < 0 &&
+            cycle == lead_cycle + request_offset + k) begin
           csr_class_max_sdu[queue_of(0, 5)*WTS_LEN_W+:WTS_LEN_W] = 200;
           lower_cycle = cycle;
         end
         if (tas_deq_req[0] && request_cycle < 0) request_cycle = cycle;
         if (tas_pf_release[0]) released++;
-        if (qm_deq_valid && qm_deq_stream == 0) begin
-          automatic int len = int'(qm_deq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W]);
-          if (qm_deq_drop) dropped[len] = 1;
-          else sent[len] = 1;
-        end
       end
+      mon_on = 0;
       if (k == -OFFSET_SPAN - 1) begin
-        request_offset = request_cycle - open_cycle;
-        $display("egress: first request %0d cycles after class 5 opens", request_offset);
+        request_offset = request_cycle - lead_cycle;
+        $display("egress: first request %0d cycles after the lead time reaches the opening",
+                 request_offset);
         check(released == 1, "the prefetched head is released with its request");
       end else begin
         $display("egress: offset %0d: maximum SDU lowered in cycle %0d of the request, %s", k,
-                 lower_cycle - request_cycle, dropped.exists(500) ? "discarded" : "sent");
+                 lower_cycle - (lead_cycle + request_offset),
+                 mon_dropped.exists(500) ? "discarded" : "sent");
       end
       check(outstanding == 0 && start_due[0] == 0, $sformatf(
             "offset %0d: %0d descriptors and %0d starts left", k, outstanding, start_due[0]));
-      check(dropped.exists(500) != sent.exists(500), $sformatf(
+      check(mon_dropped.exists(500) != mon_sent.exists(500), $sformatf(
             "offset %0d: the long head is either discarded or sent", k));
-      check(sent.exists(100), $sformatf("offset %0d: the frame behind is sent", k));
+      check(mon_sent.exists(100), $sformatf("offset %0d: the frame behind is sent", k));
       run(10);
-      check(overrun_events.size() == (dropped.exists(500) ? 1 : 0), $sformatf(
+      check(overrun_events.size() == (mon_dropped.exists(500) ? 1 : 0), $sformatf(
             "offset %0d: %0d overrun events", k, overrun_events.size()));
-      check(express_starts - starts_before == sent.size(), $sformatf(
+      check(express_starts - starts_before == mon_sent.size(), $sformatf(
             "offset %0d: %0d express starts for %0d frames sent", k,
-            express_starts - starts_before, sent.size()));
-      if (k <= -3) check(dropped.exists(500), $sformatf("offset %0d: lowered early, discarded", k));
-      if (k >= 1) check(sent.exists(500), $sformatf("offset %0d: lowered after the request, sent", k));
+            express_starts - starts_before, mon_sent.size()));
+      if (k >= -OFFSET_SPAN && k <= -2)
+        check(mon_dropped.exists(500), $sformatf("offset %0d: lowered early, discarded", k));
+      if (k >= 0) check(mon_sent.exists(500), $sformatf("offset %0d: lowered with the request, sent", k));
       csr_class_max_sdu = '0;
     end
 
@@ -1789,18 +1810,12 @@ module tb_wts_egress;
                                             what, port, tc, rdata, value));
   endtask
 
-  // Follow the dequeues of port 0 until every descriptor has left, counting
-  // the discards and sends of each length
-  task automatic follow_port0(int limit, ref int dropped[int], ref int sent[int]);
+  // Wait until every descriptor of port 0 has left and started
+  task automatic follow_port0(int limit);
     automatic int waited = 0;
     while ((outstanding != 0 || start_due[0] != 0) && waited < limit) begin
       @(posedge clk);
       waited++;
-      if (qm_deq_valid && qm_deq_stream == 0) begin
-        automatic int len = int'(qm_deq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W]);
-        if (qm_deq_drop) dropped[len] = dropped.exists(len) ? dropped[len] + 1 : 1;
-        else sent[len] = sent.exists(len) ? sent[len] + 1 : 1;
-      end
     end
     check(outstanding == 0 && start_due[0] == 0, $sformatf(
           "port 0: %0d descriptors and %0d express starts left after %0d cycles", outstanding,
@@ -1831,8 +1846,6 @@ module tb_wts_egress;
     automatic int narrow_sdu = window_sdu(narrow_gates, narrow_intervals, WINDOW_CYCLE, 6,
                                           WINDOW_MBPS);
     automatic int wrap_sdu = window_sdu(wrap_gates, wrap_intervals, WINDOW_CYCLE, 6, WINDOW_MBPS);
-    automatic int dropped[int];
-    automatic int sent[int];
     automatic longint base;
     automatic int rdata;
     automatic bit err;
@@ -1865,18 +1878,22 @@ module tb_wts_egress;
       expect_max_sdu(0, 6, 150, "class maximum SDU below the window limit");
       csr_class_max_sdu = '0;
       expect_max_sdu(0, 6, narrow_sdu, "window limit again");
+      mon_dropped.delete();
+      mon_sent.delete();
+      mon_on = 1;
       for (int i = 0; i < 3; i++) enqueue_now(0, 5, 500);
       run(200);
       enqueue_now(0, 6, 1000);
       enqueue_now(0, 6, narrow_sdu + 1);
       enqueue_now(0, 6, narrow_sdu);
       enqueue_now(0, 6, 100);
-      follow_port0(6 * int'(WINDOW_CYCLE), dropped, sent);
-      check(dropped.size() == 2 && dropped.exists(1000) && dropped.exists(narrow_sdu + 1),
-            $sformatf("%0d lengths discarded, expected 1000 and %0d", dropped.size(),
+      follow_port0(6 * int'(WINDOW_CYCLE));
+      mon_on = 0;
+      check(mon_dropped.size() == 2 && mon_dropped.exists(1000) && mon_dropped.exists(narrow_sdu + 1),
+            $sformatf("%0d lengths discarded, expected 1000 and %0d", mon_dropped.size(),
                       narrow_sdu + 1));
-      check(sent.exists(narrow_sdu) && sent.exists(100) && sent.exists(500) && sent[500] == 3,
-            $sformatf("heads at and below the limit and class 5 sent (%0d lengths)", sent.size()));
+      check(mon_sent.exists(narrow_sdu) && mon_sent.exists(100) && mon_sent.exists(500) && mon_sent[500] == 3,
+            $sformatf("heads at and below the limit and class 5 sent (%0d lengths)", mon_sent.size()));
       run(10);
       check(events_of(0, 6) == 2 && overrun_events.size() == 2, $sformatf(
             "%0d overrun events of class 6 and %0d in all, expected 2", events_of(0, 6),
@@ -1890,13 +1907,17 @@ module tb_wts_egress;
       expect_max_sdu(0, 6, wrap_sdu, "wrapping list");
       check(wrap_sdu > window_sdu('{8'hFF, 8'hBF}, '{400, 9600}, WINDOW_CYCLE, 6, WINDOW_MBPS),
             "the joined window is longer than either half");
+      mon_dropped.delete();
+      mon_sent.delete();
+      mon_on = 1;
       enqueue_now(0, 6, wrap_sdu + 1);
       enqueue_now(0, 6, wrap_sdu);
       enqueue_now(0, 6, 600);
-      follow_port0(6 * int'(WINDOW_CYCLE), dropped, sent);
-      check(dropped.size() == 1 && dropped.exists(wrap_sdu + 1), $sformatf(
-            "%0d lengths discarded, expected %0d only", dropped.size(), wrap_sdu + 1));
-      check(sent.exists(wrap_sdu) && sent.exists(600), "heads that fit the joined window sent");
+      follow_port0(6 * int'(WINDOW_CYCLE));
+      mon_on = 0;
+      check(mon_dropped.size() == 1 && mon_dropped.exists(wrap_sdu + 1), $sformatf(
+            "%0d lengths discarded, expected %0d only", mon_dropped.size(), wrap_sdu + 1));
+      check(mon_sent.exists(wrap_sdu) && mon_sent.exists(600), "heads that fit the joined window sent");
       run(10);
       check(events_of(0, 6) == 1 && overrun_events.size() == 1, $sformatf(
             "%0d overrun events of class 6 and %0d in all, expected 1", events_of(0, 6),
@@ -1944,8 +1965,10 @@ module tb_wts_egress;
             "%0d overrun events of class 6 and %0d in all, expected 1", events_of(0, 6),
             overrun_events.size()));
       reg_access(0, 0, int'(WTS_TAS_REG_LATE_FRAMES), 0, rdata, err);
-      check(rdata - late_before == 3, $sformatf("%0d late frames counted, expected 3",
-                                                 rdata - late_before));
+      // The first frame may start in time on a latest start renewed just
+      // before the switchover, the two behind it are late whatever the timing
+      check(rdata - late_before >= 2 && rdata - late_before <= 3, $sformatf(
+            "%0d late frames counted, expected 2 or 3", rdata - late_before));
     end
 
     reg_write(0, int'(WTS_TAS_REG_GATE_CTRL), 0);
