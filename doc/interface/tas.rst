@@ -894,8 +894,8 @@ Verification
      - Three express frames decided while their class never closes wait on a
        stalled MAC while a list with a 300 ns window of the class starts. The
        1,000-byte frame is dropped through ``tas_start_drop`` and counted once
-       in ``TX_OVERRUN``, and the frames before and behind it start. Each of
-       the three is counted once in ``LATE_FRAMES``
+       in ``TX_OVERRUN``, and the frames before and behind it start. The
+       dropped frame and the one behind it are counted in ``LATE_FRAMES``
    * - ``egress_map_change``
      - A class map change through ``PORT_PREEMPT`` and through the verify
        status just before class 7 opens, while a preemptable frame is on the
