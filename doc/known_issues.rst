@@ -156,17 +156,26 @@ Weaknesses
   its stream until its class fits again, and the express frames behind it
   and new express requests of the port wait with it, for up to one list
   cycle. A preemptable frame whose gate has closed holds up the preemptable
-  stream in the same way. A late express frame that no longer fits anywhere
-  in a list installed after its decision waits until ``GATE_ENABLE`` is
-  cleared. A head above ``CLASS_MAX_SDU`` is discarded even while such a frame
-  waits (``egress_overrun``), but the waiting frame itself is not.
-- The selection does not know the longest window of a class in the running
-  list. A stored express head that is not above ``CLASS_MAX_SDU`` but longer
-  than every window of its class never fits and holds its queue until
-  ``GATE_ENABLE`` is cleared, so ``CLASS_MAX_SDU`` must be set to what the
-  list allows for the head to be discarded and counted in ``TX_OVERRUN``. A
-  cut-through head with ``CLASS_MAX_SDU`` of 0 is planned at 1,996 bytes and
-  waits in the same way under a list whose windows are all shorter.
+  stream in the same way.
+- A cut-through head has no length at selection, so it is judged by its
+  planned length (``CLASS_MAX_SDU``, or 1,996 bytes). Under a list whose
+  longest window of the class is shorter, every cut-through head of the
+  class is discarded, however short the frame. Only a ``CLASS_MAX_SDU`` at or
+  below ``OPER_MAX_SDU`` keeps such frames, which are then stored and
+  forwarded.
+- A class that is open in some entries but whose windows are all taken up
+  at their opening by express frames of higher classes never finds the MAC
+  idle at an opening, so a head at ``OPER_MAX_SDU`` can still wait for good.
+  The window limit covers the schedule, not the traffic of other classes.
+- The discard of a late frame by the start control waits for a cycle in
+  which no discard at the head is reported, and the port drops no further
+  late frame meanwhile. A discard at the head on some port in every cycle
+  would hold it off for as long. This is reasoned from the merge logic and
+  not simulated.
+- The window limits add about 600 flops a port to ``wts_tas`` (three 16-bit
+  registers per class in the scan, the operational windows and the limits in
+  bytes), which puts the estimate above the budget of 7,000 flops a port.
+  ``make flops-tas`` has not been run on this RTL.
 - The latest start time bounds the cycle in which the first word becomes
   valid. A MAC that then keeps ``tready`` low delays the frame further,
   because a valid word cannot be withdrawn.

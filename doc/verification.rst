@@ -805,8 +805,8 @@ Test plan
        class 6 frames decided under a list in which the class never closes
        wait on a stopped MAC while a list is installed whose class 6 window
        of 300 ns is too short for the 1,000-byte frame. The long frames are
-       discarded at the head, counted in ``TX_OVERRUN[tc]``, and the frames
-       behind them leave
+       discarded at the head or, the late one, by the start control, each
+       counted in ``TX_OVERRUN[tc]``, and the frames behind them leave
      - Frames that can never leave
    * - ``top_sched_long_cycle``
      - A 10 Gb/s port with a 1 ms cycle, classes 0 to 6 open for 900 us and

@@ -303,7 +303,9 @@ apply, no express frame is held back.
 A waiting frame whose planned length ``L`` is above a non-zero
 ``OPER_MAX_SDU`` of its class can never fit again, so it is discarded. The
 start control raises ``tas_start_drop`` of the port in the cycle after it
-finds the frame waiting with such a length, and keeps it high until it sees
+finds the frame waiting with such a length, once the previous drop of the
+port has been reported, and keeps it high until it sees ``tx_frame_drop``.
+The express stream starts no frame in the two cycles after
 ``tx_frame_drop``. ``wts_tx`` then discards the frame instead of loading its
 first word, sends none of its words, and reports the discard on
 ``tx_frame_drop``, which removes the oldest entry as a start does. The frame

@@ -138,6 +138,7 @@ module wts_tas (
   wire [NUM_PORTS-1:0] tas_sel_overrun_valid;
   wire [NUM_PORTS*WTS_TC_W-1:0] tas_sel_overrun_tc;
   wire [NUM_PORTS-1:0] tas_drop_valid;
+  reg [NUM_PORTS-1:0] drop_pend_q;
   wire [NUM_PORTS*WTS_TC_W-1:0] tas_drop_tc;
   wire [NUM_PORTS*WTS_NUM_TC*WTS_TAS_WINDOW_W-1:0] tas_oper_window;
   wire [NUM_PORTS*WTS_NUM_TC*WTS_LEN_W-1:0] tas_window_limit;
@@ -290,6 +291,7 @@ module wts_tas (
           .push_slack(tas_push_slack[p*WTS_TAS_ROOM_W+:WTS_TAS_ROOM_W]),
           .frame_start(tx_frame_start[2*p+:2]),
           .frame_drop(tx_frame_drop[p]),
+          .drop_busy(drop_pend_q[p] || tas_drop_valid[p]),
           .mac_accept(mac_e_accept[p]),
           .mac_last(mac_e_last[p]),
           .start_ok(tas_start_ok[2*p+:2]),
@@ -322,7 +324,6 @@ module wts_tas (
   // Merge the discards for length of all ports. One dequeue is granted per
   // cycle, so at most one port reports a discard at the head in a cycle. The
   // late frames that the start control drops wait for a cycle without one.
-  reg [NUM_PORTS-1:0] drop_pend_q;
   reg [NUM_PORTS*WTS_TC_W-1:0] drop_pend_tc_q;
   reg [NUM_PORTS-1:0] drop_serve;
   wire [NUM_PORTS-1:0] drop_want = drop_pend_q | tas_drop_valid;

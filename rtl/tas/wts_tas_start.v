@@ -20,6 +20,7 @@ module wts_tas_start (
     push_slack,
     frame_start,
     frame_drop,
+    drop_busy,
     mac_accept,
     mac_last,
     start_ok,
@@ -65,6 +66,7 @@ module wts_tas_start (
   input wire [ROOM_W-1:0] push_slack;
   input wire [NUM_SEL-1:0] frame_start;
   input wire frame_drop;
+  input wire drop_busy;
   input wire mac_accept;
   input wire mac_last;
   output wire [NUM_SEL-1:0] start_ok;
@@ -186,7 +188,7 @@ module wts_tas_start (
   end
 
   // Give up a waiting head that is longer than its class now allows, and
-  // ask the transmit side to drop it
+  // ask the transmit side to drop it once the last drop has been reported
   wire [WTS_LEN_W-1:0] head_max_sdu = max_sdu[head_tc*WTS_LEN_W+:WTS_LEN_W];
   wire head_too_long = (head_max_sdu != {WTS_LEN_W{1'b0}}) && (head_len > head_max_sdu);
   reg start_drop_q;
@@ -200,7 +202,7 @@ module wts_tas_start (
       drop_tc_q <= {WTS_TC_W{1'b0}};
     end else begin
       start_drop_q <= !port_rst && !frame_drop && !drop_q &&
-          (start_drop_q || (head_late_q && head_late && !rearm && head_too_long));
+          (start_drop_q || (head_late_q && head_late && !rearm && head_too_long && !drop_busy));
       drop_valid_q <= drop_q && !exp_empty && !port_rst;
       drop_tc_q <= head_tc;
     end
