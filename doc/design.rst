@@ -429,7 +429,10 @@ FIFO without starting the frame.
 
 In cycle ``g`` the express selector sees the gate open and chooses the
 class. In cycle ``g + 1`` its request rises together with
-``tas_pf_release``. ``wts_bm`` lowers the hold in cycle ``g + 2``, and
+``tas_pf_release``, unless the request discards the head for its length.
+Such a request must not release the held frame, because ``wts_tx`` would
+start it without an entry in the start list. The choice falls instead and
+the prefetch is aborted. ``wts_bm`` lowers the hold in cycle ``g + 2``, and
 ``wts_tx`` has the first word valid in cycle ``g + 3`` because the held
 beats meet its start rule. The request then takes its turn among the other
 streams, and when its dequeue reaches ``wts_bm`` with the prefetched head

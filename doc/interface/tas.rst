@@ -393,7 +393,8 @@ makes the head invalid for two cycles and thus also drops the choice.
 
 ``tas_pf_release`` is set in cycle ``c + 1`` when in cycle ``c``
 ``tas_pf_valid`` is high and the express selector raises a request for the
-class in ``tas_pf_tc``. It therefore comes in the same cycle as that
+class in ``tas_pf_tc`` that sends its head (drop flag 0). A request that
+discards the head releases nothing, and the choice falls with it. It therefore comes in the same cycle as that
 request, one cycle after the gate of the class opens on ``tas_gate_state``.
 
 Hold and release
