@@ -467,8 +467,10 @@ that covers it. A test named here as not written yet is listed in
      - medium
      - ``wts_tas`` at most 7,000 flops a port, the full build at most 320,000,
        and an itemised flop count per unit in the implementation document.
-     - ``make flops-tas`` itemises ``wts_tas`` at 6,741 flops a port at
+     - ``make flops-tas`` itemised ``wts_tas`` at 6,741 flops a port at
        layout size (11,804 with full schedule times), within its budget, and
+       counts 7,434 a port since the window limits were added, above it
+       (see the known issues), and
        ``make synth-tas`` maps 25,133 flops for four ports and meets
        2,604 ps with 237 ps of slack after buffering. ``make synth`` has not
        been run on the present RTL, and the budgets of ``wts_rx`` and

@@ -361,8 +361,15 @@ tracker and the guard band was a full schedule time of 78 bits.
      - 11,804
      - 6,741
 
-``make flops-tas`` counts 26,964 flops of ``wts_tas`` in all at layout
-size, against 47,214 before. Most of the saving comes from the widths: a walk position or an end
+The window limits of the operational maximum SDU came after this table.
+With them ``make flops-tas`` counts 29,736 flops at layout size, 7,434 a
+port, which misses the budget by 434 a port. The scan grows from 146 to 613
+flops, the gate list control with ``wts_tas_offset`` from 995 to 1,123 (the
+operational windows), the start control from 719 to 725, and
+``wts_tas_sdu`` adds 88 a port and the shared parts 12.
+
+Before the window limits ``make flops-tas`` counted 26,964 flops of
+``wts_tas`` in all at layout size, against 47,214 before the offsets. Most of the saving comes from the widths: a walk position or an end
 is 36 bits instead of 78, a held close 18 bits with a flag, and a report to
 the guard band 20 bits. The lookahead slots keep no cycle end and the
 generators no separate sums, and the nine tracker contexts share the length

@@ -45,9 +45,13 @@ Failing tests and missed targets
 --------------------------------
 
 - ``wts_rx`` and ``wts_tx`` miss their flop budgets (50,000 each).
-  ``wts_tas`` meets its budget of 7,000 flops a port at layout size
-  (``make flops-tas``, 6,741), but the full build has not been synthesized,
-  so its 84,000 at full size is not measured.
+  ``wts_tas`` misses its budget of 7,000 flops a port at layout size since
+  the window limits of the operational maximum SDU were added (``make
+  flops-tas``, 7,434, against 6,741 before). Most of the increase is the
+  three 16-bit window registers per class in the scan and the operational
+  windows. The full build has not been synthesized, so its 84,000 at full
+  size is not measured, and ``make synth-tas`` has not been run on the
+  window limits, so their timing is not known.
 - ``.ci/run`` is not shown to meet its budget of 60 minutes on two cores
   with a cold compiler cache. The last cold run, before the two whole-switch
   benches were folded into one, took 85 minutes and 161 minutes of CPU time
@@ -172,10 +176,6 @@ Weaknesses
   late frame meanwhile. A discard at the head on some port in every cycle
   would hold it off for as long. This is reasoned from the merge logic and
   not simulated.
-- The window limits add about 600 flops a port to ``wts_tas`` (three 16-bit
-  registers per class in the scan, the operational windows and the limits in
-  bytes), which puts the estimate above the budget of 7,000 flops a port.
-  ``make flops-tas`` has not been run on this RTL.
 - The latest start time bounds the cycle in which the first word becomes
   valid. A MAC that then keeps ``tready`` low delays the frame further,
   because a valid word cannot be withdrawn.
