@@ -331,7 +331,7 @@ module wts_tas (
 
   always @(*) begin
     tas_overrun_valid = |tas_sel_overrun_valid;
-    tas_overrun_port  = {WTS_PORT_W{1'b0}};
+    tas_overrun_port = {WTS_PORT_W{1'b0}};
     tas_overrun_class = {WTS_TC_W{1'b0}};
     drop_serve = {NUM_PORTS{1'b0}};
     for (overrun_port = NUM_PORTS - 1; overrun_port >= 0; overrun_port = overrun_port - 1) begin
@@ -344,7 +344,7 @@ module wts_tas (
       for (overrun_port = NUM_PORTS - 1; overrun_port >= 0; overrun_port = overrun_port - 1) begin
         if (drop_want[overrun_port]) begin
           tas_overrun_valid = 1'b1;
-          tas_overrun_port  = overrun_port[WTS_PORT_W-1:0];
+          tas_overrun_port = overrun_port[WTS_PORT_W-1:0];
           tas_overrun_class = drop_pend_q[overrun_port] ?
               drop_pend_tc_q[overrun_port*WTS_TC_W+:WTS_TC_W] :
               tas_drop_tc[overrun_port*WTS_TC_W+:WTS_TC_W];
