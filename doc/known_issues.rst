@@ -154,8 +154,8 @@ Weaknesses
 - The scan of a new list for the classes open in all its entries ends
   inside the setup time only while the time base increment stays near its
   nominal 2.6 ns. With a much larger increment the new list starts before
-  its scan ends, no class of it counts as open in every entry, and the bound
-  checker's ``a_scan_done_at_switch`` fires.
+  its scan ends, no class of it counts as open in every entry, no class has
+  a window limit, and the bound checker's ``a_scan_done_at_switch`` fires.
 - An express frame that misses its latest start time waits at the head of
   its stream until its class fits again, and the express frames behind it
   and new express requests of the port wait with it, for up to one list
