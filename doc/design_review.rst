@@ -377,8 +377,9 @@ that covers it. A test named here as not written yet is listed in
        aborts it.
      - ``egress_discard_offsets`` (the maximum SDU lowered at every cycle
        offset from 8 before to 8 after the request of a prefetched head,
-       ``a_release_sends`` of the selection checker on every release) and
-       ``top_tx_overrun``
+       ``a_release_sends`` of the selection checker on every release) passes,
+       and fails with ``a_release_sends`` on a copy of the RTL with the old
+       release rule. ``top_tx_overrun`` passes.
    * - E6
      - A stored express head is not above ``CLASS_MAX_SDU`` but longer than
        every window of its class, or a late express frame no longer fits any
@@ -393,8 +394,11 @@ that covers it. A test named here as not written yet is listed in
        above it is discarded at the head, and a late frame above it is
        dropped by ``wts_tx`` on ``tas_start_drop``, both counted in
        ``TX_OVERRUN``.
-     - ``egress_window_short``, ``egress_window_wrap``,
-       ``egress_window_late`` and part 2 of ``top_tx_overrun``
+     - ``egress_window_short`` (heads of ``M`` and ``M + 1`` bytes under a
+       300 ns window), ``egress_window_wrap`` (a head that only the window
+       joined across the cycle end carries) and ``egress_window_late`` (a late
+       frame under a list installed after its decision) pass, and so does
+       part 2 of ``top_tx_overrun``.
    * - A1
      - The receive staging moves into a RAM. Waiting for the write grant of
        the byte-64 beat, the write, two header reads and the read register
