@@ -71,15 +71,6 @@ Failing tests and missed targets
   ``+verilator+seed+1``, which changes only the random initial values of
   the state that reset leaves alone, so the start of that frame depends on
   such state. The cause has not been found.
-- ``top_tx_overrun`` fails. After ``CLASS_MAX_SDU`` is lowered to 200 bytes
-  under queued 1,000-byte frames of an express and a preemptable class on
-  port 9, the assertion ``a_express_start_entry`` of the start control
-  checker fires (an express frame started without a granted entry). The
-  test's second part, a late express frame that fits no window of a list
-  installed after its decision, is not reached. That frame waits at the
-  head of its stream until ``GATE_ENABLE`` is cleared instead of being
-  discarded and counted in ``TX_OVERRUN``, which the earlier run of the test
-  showed.
 
 Weaknesses
 ----------
