@@ -106,7 +106,8 @@ effect with the list. These rules give the timing:
 - A change of ``PORT_CTRL.SPEED`` changes ``M`` from the cycle after the new
   speed reaches the unit on ``csr_port_speed``, because ``G`` is kept in ns
   and converted at the present speed.
-- A write of ``CLASS_MAX_SDU`` acts at once, as before.
+- A change of ``CLASS_MAX_SDU`` acts from the cycle in which it reaches the
+  unit on ``csr_class_max_sdu``.
 - A write of ``GATE_ENABLE`` = 0 ends the running list, and the window
   limits end with it, from the cycle after the first cycle in which
   ``STATUS.OPER_VALID`` is 0. While no list runs only ``CLASS_MAX_SDU``
