@@ -78,6 +78,7 @@ module wts_tas_scan (
   reg [WTS_NUM_TC*WINDOW_W-1:0] first_q;
   reg [WTS_NUM_TC*WINDOW_W-1:0] best_q;
   reg [WTS_NUM_TC*WINDOW_W-1:0] window;
+  reg [WTS_NUM_TC*WINDOW_W-1:0] run_sum;
   reg [WINDOW_W-1:0] wrap_length;
   reg window_done_q;
   integer tc;
@@ -187,7 +188,7 @@ module wts_tas_scan (
       for (tc = 0; tc < WTS_NUM_TC; tc = tc + 1) begin
         if (span_valid_q) begin
           if (span_gates_q[tc]) begin
-            run_q[tc*WINDOW_W+:WINDOW_W] <= add_sat(run_q[tc*WINDOW_W+:WINDOW_W], span_length_q);
+            run_q[tc*WINDOW_W+:WINDOW_W] <= run_sum[tc*WINDOW_W+:WINDOW_W];
           end else begin
             run_q[tc*WINDOW_W+:WINDOW_W] <= {WINDOW_W{1'b0}};
             lead_open_q[tc] <= 1'b0;
@@ -203,9 +204,11 @@ module wts_tas_scan (
     end
   end
 
-  // Take the longer of the best window and the run across the cycle end
+  // Lengthen each open run, and take the longer of the best window and the
+  // run across the cycle end
   always @(*) begin
     for (tc = 0; tc < WTS_NUM_TC; tc = tc + 1) begin
+      run_sum[tc*WINDOW_W+:WINDOW_W] = add_sat(run_q[tc*WINDOW_W+:WINDOW_W], span_length_q);
       wrap_length = add_sat(run_q[tc*WINDOW_W+:WINDOW_W], first_q[tc*WINDOW_W+:WINDOW_W]);
       window[tc*WINDOW_W+:WINDOW_W] = (wrap_length > best_q[tc*WINDOW_W+:WINDOW_W]) ?
           wrap_length : best_q[tc*WINDOW_W+:WINDOW_W];
