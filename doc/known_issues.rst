@@ -72,6 +72,18 @@ Failing tests and missed targets
   the state that reset leaves alone, so the start of that frame depends on
   such state. The cause has not been found.
 
+- ``top_sched_random`` fails since the operational maximum SDU was added.
+  Its random lists give some express classes windows shorter than the
+  frames that the test offers them (up to 1,514 bytes), and its model
+  expects such a frame to wait at the head of its queue until a later list
+  or the final write of ``GATE_ENABLE`` = 0 lets it go. The switch now
+  discards it at the head (``QUEUE_DROP`` and ``TX_OVERRUN``), as the
+  specification asks, so with seed 46 23 expected frames never leave, later
+  frames of their streams are reported as leaving before them, and the
+  transmit and queue-drop counters differ from the model. The test's model
+  has to learn the window limit of each of its lists, which has not been
+  done.
+
 Weaknesses
 ----------
 
