@@ -398,7 +398,9 @@ that covers it. A test named here as not written yet is listed in
        300 ns window), ``egress_window_wrap`` (a head that only the window
        joined across the cycle end carries) and ``egress_window_late`` (a late
        frame under a list installed after its decision) pass, and so does
-       part 2 of ``top_tx_overrun``.
+       part 2 of ``top_tx_overrun``. ``top_sched_random`` fails, because its
+       model still expects such frames to wait for a later list (see the
+       known issues).
    * - A1
      - The receive staging moves into a RAM. Waiting for the write grant of
        the byte-64 beat, the write, two header reads and the read register
