@@ -125,7 +125,8 @@ the grant (the buffer manager then counts the drop as ``PORT_FLUSH``). One
 dequeue is granted per cycle, so at most one such event leaves in a cycle. The
 discard of a late frame by the start control is reported in the first cycle,
 from the second cycle after its ``tx_frame_drop``, in which no discard at the
-head is reported, and the lowest port goes first when several wait.
+head is reported, and the lowest port goes first when several wait. A port
+reset before that cycle cancels the report.
 
 .. list-table::
    :header-rows: 1
