@@ -54,9 +54,13 @@ Failing tests and missed targets
   designed. ``wts_tx`` meets its own budget by a Yosys count before
   mapping (see the flops of ``wts_tx`` in the implementation document),
   but it has not been synthesized since its output queues moved into RAM.
-  ``wts_tas`` meets its budget of 7,000 flops a port at layout size
-  (``make flops-tas``, 6,741), but the full build has not been synthesized,
-  so its 84,000 at full size is not measured.
+  ``wts_tas`` misses its budget of 7,000 flops a port at layout size since
+  the window limits of the operational maximum SDU were added (``make
+  flops-tas``, 7,434, against 6,741 before). Most of the increase is the
+  three 16-bit window registers per class in the scan and the operational
+  windows. The full build has not been synthesized, so its 84,000 at full
+  size is not measured, and ``make synth-tas`` has not been run on the
+  window limits, so their timing is not known.
 - ``.ci/run`` is not shown to meet its budget of 60 minutes on two cores
   with a cold compiler cache. The last cold run, before the two whole-switch
   benches were folded into one, took 85 minutes and 161 minutes of CPU time
@@ -64,15 +68,17 @@ Failing tests and missed targets
   switch is now built once, at ``-O1``, and ``make test`` holds 12 more
   whole-switch tests (about 40 minutes of CPU time), and no cold run on two
   cores has been measured since.
-- ``top_tx_overrun`` fails. After ``CLASS_MAX_SDU`` is lowered to 200 bytes
-  under queued 1,000-byte frames of an express and a preemptable class on
-  port 9, the assertion ``a_express_start_entry`` of the start control
-  checker fires (an express frame started without a granted entry). The
-  test's second part, a late express frame that fits no window of a list
-  installed after its decision, is not reached. That frame waits at the
-  head of its stream until ``GATE_ENABLE`` is cleared instead of being
-  discarded and counted in ``TX_OVERRUN``, which the earlier run of the test
-  showed.
+- ``top_sched_random`` fails since the operational maximum SDU was added.
+  Its random lists give some express classes windows shorter than the
+  frames that the test offers them (up to 1,514 bytes), and its model
+  expects such a frame to wait at the head of its queue until a later list
+  or the final write of ``GATE_ENABLE`` = 0 lets it go. The switch now
+  discards it at the head (``QUEUE_DROP`` and ``TX_OVERRUN``), as the
+  specification asks, so with seed 46 23 expected frames never leave, later
+  frames of their streams are reported as leaving before them, and the
+  transmit and queue-drop counters differ from the model. The test's model
+  has to learn the window limit of each of its lists, which has not been
+  done.
 
 - ``top_sched_window_sdu`` fails. ``OPER_MAX_SDU`` (0x060 + 4 * tc of the
   port window of ``wts_tas``) answers SLVERR. A 600-byte head of class 5,
@@ -167,23 +173,28 @@ Weaknesses
 - The scan of a new list for the classes open in all its entries ends
   inside the setup time only while the time base increment stays near its
   nominal 2.6 ns. With a much larger increment the new list starts before
-  its scan ends, no class of it counts as open in every entry, and the bound
-  checker's ``a_scan_done_at_switch`` fires.
+  its scan ends, no class of it counts as open in every entry, no class has
+  a window limit, and the bound checker's ``a_scan_done_at_switch`` fires.
 - An express frame that misses its latest start time waits at the head of
   its stream until its class fits again, and the express frames behind it
   and new express requests of the port wait with it, for up to one list
   cycle. A preemptable frame whose gate has closed holds up the preemptable
-  stream in the same way. A late express frame that no longer fits anywhere
-  in a list installed after its decision waits until ``GATE_ENABLE`` is
-  cleared. A head above ``CLASS_MAX_SDU`` is discarded even while such a frame
-  waits (``egress_overrun``), but the waiting frame itself is not.
-- The selection does not know the longest window of a class in the running
-  list. A stored express head that is not above ``CLASS_MAX_SDU`` but longer
-  than every window of its class never fits and holds its queue until
-  ``GATE_ENABLE`` is cleared, so ``CLASS_MAX_SDU`` must be set to what the
-  list allows for the head to be discarded and counted in ``TX_OVERRUN``. A
-  cut-through head with ``CLASS_MAX_SDU`` of 0 is planned at 1,996 bytes and
-  waits in the same way under a list whose windows are all shorter.
+  stream in the same way.
+- A cut-through head has no length at selection, so it is judged by its
+  planned length (``CLASS_MAX_SDU``, or 1,996 bytes). Under a list whose
+  longest window of the class is shorter, every cut-through head of the
+  class is discarded, however short the frame. Only a ``CLASS_MAX_SDU`` at or
+  below ``OPER_MAX_SDU`` keeps such frames, which are then stored and
+  forwarded.
+- A class that is open in some entries but whose windows are all taken up
+  at their opening by express frames of higher classes never finds the MAC
+  idle at an opening, so a head at ``OPER_MAX_SDU`` can still wait for good.
+  The window limit covers the schedule, not the traffic of other classes.
+- The discard of a late frame by the start control waits for a cycle in
+  which no discard at the head is reported, and the port drops no further
+  late frame meanwhile. A discard at the head on some port in every cycle
+  would hold it off for as long. This is reasoned from the merge logic and
+  not simulated.
 - The latest start time bounds the cycle in which the first word becomes
   valid. A MAC that then keeps ``tready`` low delays the frame further,
   because a valid word cannot be withdrawn.

@@ -836,8 +836,8 @@ Test plan
        class 6 frames decided under a list in which the class never closes
        wait on a stopped MAC while a list is installed whose class 6 window
        of 300 ns is too short for the 1,000-byte frame. The long frames are
-       discarded at the head, counted in ``TX_OVERRUN[tc]``, and the frames
-       behind them leave
+       discarded at the head or, the late one, by the start control, each
+       counted in ``TX_OVERRUN[tc]``, and the frames behind them leave
      - Frames that can never leave
    * - ``top_sched_window_sdu``
      - A 1 Gb/s port with preemption on class 0 runs a 20 us list in which
@@ -2281,6 +2281,10 @@ point in the run under Results.
      - ``c_rearm``
      - A late express frame is taken again with a new latest start
      - ``egress_late_start``
+   * - ``wts_tas_start_chk``
+     - ``c_drop``
+     - A late express frame above its operational maximum SDU is dropped
+     - ``egress_window_late``
    * - ``wts_tx_chk``
      - ``c_error_marker``
      - The MAC accepts a last word with the error marker

@@ -8,6 +8,7 @@ module wts_tx_stream (
     hold,
     start_ok,
     discard,
+    drop,
     push0,
     push1,
     push_entry0,
@@ -56,7 +57,8 @@ module wts_tx_stream (
     busy,
     quiesced,
     held,
-    frame_start
+    frame_start,
+    frame_drop
 );
 
   `include "wts_defs.vh"
@@ -72,6 +74,7 @@ module wts_tx_stream (
   input wire hold;
   input wire start_ok;
   input wire discard;
+  input wire drop;
   input wire push0;
   input wire push1;
   input wire [WTS_TXQ_W-1:0] push_entry0;
@@ -124,6 +127,7 @@ module wts_tx_stream (
   output wire quiesced;
   output wire held;
   output wire frame_start;
+  output wire frame_drop;
 
   function [WTS_TX_FIFO_PTR_W-1:0] next_slot;
     input [WTS_TX_FIFO_PTR_W-1:0] slot;
@@ -366,6 +370,11 @@ module wts_tx_stream (
   // first entries, so the idle gearbox drops them as they come.
   wire discard_held = discard && hold && (gear_state == WTS_TXG_IDLE) && head_ready && head_first;
 
+  // Drop a late frame that the start control gives up. Its timestamp record
+  // is released like that of a discarded held frame.
+  wire drop_late = drop && !hold && !port_reset && (gear_state == WTS_TXG_IDLE) && head_ready &&
+      head_first;
+
   // Drop an entry that was never fetched when the store grants its read,
   // which releases it without landing a beat
   always @(*) begin
@@ -376,7 +385,7 @@ module wts_tx_stream (
     gear_state_next = gear_state;
     case (gear_state)
       WTS_TXG_IDLE: begin
-        if (port_reset || discard_held || (head_known && !head_first)) begin
+        if (port_reset || discard_held || drop_late || (head_known && !head_first)) begin
           drop_want = 1'b1;
         end else if (start_ready && out_free) begin
           gear_load = 1'b1;
@@ -690,7 +699,7 @@ module wts_tx_stream (
       end
       if (port_reset) begin
         drop_owed <= 1'b0;
-      end else if (discard_held && head_event) begin
+      end else if ((discard_held || drop_late) && head_event) begin
         drop_owed <= head_loaded || rec_landing || recq_valid;
       end else if (head_loaded || (head_granted && release_head) ||
                    !(rec_landing || recq_valid)) begin
@@ -884,5 +893,6 @@ module wts_tx_stream (
   assign quiesced = (gear_state != WTS_TXG_SEND) && !out_valid;
   assign held = hold && (gear_state == WTS_TXG_IDLE) && !out_valid;
   assign frame_start = gear_load && load_first;
+  assign frame_drop = drop_late;
 
 endmodule
