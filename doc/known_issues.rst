@@ -17,17 +17,16 @@ Not built
   builds both, but the Icarus compile of the netlist needed more than
   5.5 GB and the Verilator build more than 6.5 GB, beyond what one run may
   take on the shared build machine, so neither simulation finished.
-- The synthesis of a 2-port build (``NUM_PORTS 2 NUM_CELLS 512``, with
-  ``FAST_PORT_BASE`` 0 or 1) fails an internal Yosys assertion in the check
-  pass, with and without ``syn/share.tcl``. The cause has not been looked for.
-  The full and layout builds synthesize.
-- The present RTL has not been synthesized at full size. ``make synth``
-  met 2,604 ps after buffering (191.4 ps of worst slack) on the RTL before
-  the close tracker of ``wts_tas``, the read-side fixes and the split of
-  ``wts_bm_read``, and the units met it at layout size
-  (``make synth-units``) before the changes of the csr counters, the
-  selection and the start control. The flop budget of the full build
-  (320,000) is therefore not measured on the present RTL.
+- ``make synth`` stops on the present RTL. After 84 minutes Yosys fails an
+  internal assertion in the check pass of the flow's hierarchical synthesis
+  (a name without its ``$`` or ``\\`` prefix, ``kernel/rtlil.cc``). A 2-port
+  build (``NUM_PORTS 2 NUM_CELLS 512``) fails the same way in about 15
+  minutes, with and without ``syn/share.tcl`` sharing the modules of
+  ``wts_tas``, while the layout build (4 ports) and ``wts_tas`` alone at
+  2 ports pass. The cause has not been found. The last full-size figure,
+  191.4 ps of worst slack after buffering, belongs to the RTL before the
+  close tracker of ``wts_tas``, and the flop budget of the full build
+  (320,000) is not measured on the present RTL.
 - ``make coverage`` is not part of ``make ci``. A run of 115 tests in the
   single whole-switch build and the unit benches (see the coverage section
   of the verification document) reached 95.5 % of the lines and 95.6 % of
