@@ -19,7 +19,7 @@ Not built
   take on the shared build machine, so neither simulation finished.
 - ``make synth`` stops on the present RTL. After 84 minutes Yosys fails an
   internal assertion in the check pass of the flow's hierarchical synthesis
-  (a name without its ``$`` or ``\\`` prefix, ``kernel/rtlil.cc``). A 2-port
+  (a name without its ``$`` or ``\`` prefix, ``kernel/rtlil.cc``). A 2-port
   build (``NUM_PORTS 2 NUM_CELLS 512``) fails the same way in about 15
   minutes, with and without ``syn/share.tcl`` sharing the modules of
   ``wts_tas``, while the layout build (4 ports) and ``wts_tas`` alone at
