@@ -21,6 +21,15 @@
     int random_offered[MAX_PORTS];
     int random_dropped[MAX_PORTS];
     int random_list_count[MAX_PORTS];
+    longint random_gates_off[MAX_PORTS];
+
+    // Express copies discarded above OPER_MAX_SDU, and those whose grant may fall under a list
+    // that keeps them or under one that discards them
+    int random_discarded[MAX_PORTS][8];
+    int random_either[MAX_PORTS];
+    // A new list's window limits apply a few cycles after its change time
+    localparam longint LIMIT_SWITCH_NS = 20;
+    localparam int PLANNED_CUT_THROUGH = 1996;
 
     // Times in ns from which the guard band is judged, the cycles from each change request
     // until its change time is known, and the times of the tracker restarts
@@ -527,6 +536,110 @@
       end
     endtask
 
+    // OPER_MAX_SDU of a class under list k of a port's model, or under no list for k < 0
+    function int list_max_sdu(input int p, input int tc, input int k);
+      bit [7:0] gates[$];
+      longint intervals[$];
+      wts_gate_list list;
+      if (k < 0) return model.oper_max_sdu(p, tc, 0, gates, intervals, 0);
+      list = gate_models[p].lists[k];
+      foreach (list.entries[i]) begin
+        gates.push_back(list.entries[i].gates);
+        intervals.push_back(list.entries[i].interval);
+      end
+      return model.oper_max_sdu(p, tc, 1, gates, intervals, list.cycle_time);
+    endfunction
+
+    // Decide every express copy against OPER_MAX_SDU of the lists that run between its ingress
+    // and its grant. The grant lies before the copy's first egress word, or for a copy that
+    // never left, before the first word of the next copy of its queue that left, and before
+    // GATE_ENABLE = 0. A copy that only one outcome fits must have had it. One that both fit
+    // (a switchover while it heads its queue) may have either and is counted.
+    task random_max_sdu(input int ports[$]);
+      int total_either = 0;
+      int total_discarded = 0;
+      foreach (ports[i]) random_either[ports[i]] = 0;
+      foreach (random_copies[i]) begin
+        wts_copy copy = random_copies[i];
+        int p = copy.port;
+        int tc = copy.tc;
+        int length = sent[copy.frame_id].data.size();
+        longint from;
+        longint to = -1;
+        bit keep = 0;
+        bit discard = 0;
+        if (copy.stream % 2 != 0 || gate_models[p] == null) continue;
+        if (copy.cut_through)
+          length = (model.class_max_sdu[p][tc] != 0) ? model.class_max_sdu[p][tc] :
+                   PLANNED_CUT_THROUGH;
+        from = time_log.nanoseconds(sent[copy.frame_id].first_cycle) - LIMIT_SWITCH_NS;
+
+        // Latest grant
+        if (copy.seen != null) begin
+          to = time_log.nanoseconds(copy.seen.valid_cycle);
+        end else begin
+          for (int j = i + 1; j < random_copies.size() && to < 0; j++)
+            if (random_copies[j].port == p && random_copies[j].stream == copy.stream &&
+                random_copies[j].tc == tc && random_copies[j].seen != null)
+              to = time_log.nanoseconds(random_copies[j].seen.valid_cycle);
+          if (to < 0 || to >= random_gates_off[p]) to = random_gates_off[p] - 1;
+        end
+
+        // Limits of every list in force meanwhile
+        for (int k = gate_models[p].running(from); k <= gate_models[p].running(to); k++) begin
+          int limit = list_max_sdu(p, tc, k);
+          if (limit != 0 && length > limit) discard = 1;
+          else keep = 1;
+        end
+        if (keep && discard) begin
+          random_either[p]++;
+          total_either++;
+        end
+        if (!keep && copy.seen != null)
+          check(0, $sformatf(
+                "port %0d class %0d frame %0d of %0d bytes left, above OPER_MAX_SDU of every list from %0d to %0d ns",
+                p, tc, copy.frame_id, length, from, to));
+        if (discard && copy.seen == null) begin
+          expect_discard(copy, 1);
+          random_discarded[p][tc]++;
+          total_discarded++;
+        end
+      end
+
+      // Express copies of one queue that left did so in order
+      foreach (random_copies[i]) begin
+        wts_copy copy = random_copies[i];
+        if (copy.stream % 2 != 0 || copy.seen == null) continue;
+        for (int j = i + 1; j < random_copies.size(); j++) begin
+          wts_copy later = random_copies[j];
+          if (later.port != copy.port || later.stream != copy.stream || later.tc != copy.tc ||
+              later.seen == null)
+            continue;
+          check(later.seen.valid_cycle > copy.seen.valid_cycle, $sformatf(
+                "tx stream %0d: frame %0d left before frame %0d of class %0d", copy.stream,
+                later.frame_id, copy.frame_id, copy.tc));
+          break;
+        end
+      end
+      foreach (ports[i]) begin
+        string text = "";
+        for (int tc = 0; tc < 8; tc++)
+          text = {text, $sformatf(" %0d", random_discarded[ports[i]][tc])};
+        note($sformatf(
+             "port %0d: express copies discarded above OPER_MAX_SDU in classes 0 to 7:%s, %0d with a switchover before their grant that allows either outcome",
+             ports[i], text, random_either[ports[i]]));
+      end
+      note($sformatf("%0d express copies discarded above OPER_MAX_SDU, %0d allowed either outcome",
+                     total_discarded, total_either));
+    endtask
+
+    // TX_OVERRUN of every port and class against the discards
+    task random_check_overruns();
+      for (int p = 0; p < num_ports; p++)
+        for (int tc = 0; tc < 8; tc++)
+          expect_overrun(p, tc, longint'(random_discarded[p][tc]), "random lists");
+    endtask
+
     // Random lists on four ports, one port without a list, random express and preemptable
     // traffic, switchovers while the traffic runs
     task test_sched_random();
@@ -543,6 +656,11 @@
       time_log.clear();
       time_log.recording = 1;
       wait_init();
+      foreach (random_discarded[p, tc]) random_discarded[p][tc] = 0;
+
+      // Express copies above OPER_MAX_SDU are decided after the run, so the frames that pass
+      // them are judged then
+      board.defer_order = 1;
       checked_from = cycle;
       cycle_base = cycle;
       ports = gated;
@@ -641,6 +759,7 @@
         reg_read(tas_reg(p, WTS_TAS_REG_LATE_FRAMES), late);
         check(late == 0, $sformatf("port %0d: LATE_FRAMES %0d, expected 0", p, late));
         written = latest_ns();
+        random_gates_off[p] = written;
         reg_write(tas_reg(p, WTS_TAS_REG_GATE_CTRL), 0);
 
         // The gates follow ADMIN_GATE_STATES from the write on, which the model gets as a list
@@ -653,7 +772,11 @@
         gate_models[p].lists.push_back(list);
       end
       drain(3000, 400000);
+      note("express copies against OPER_MAX_SDU");
+      random_max_sdu(ports);
+      board.settle_order();
       expect_delivered("random lists");
+      random_check_overruns();
       foreach (ports[i])
         note($sformatf("port %0d: %0d frames offered, %0d dropped for their maximum SDU",
                        ports[i], random_offered[ports[i]], random_dropped[ports[i]]));
