@@ -27,6 +27,8 @@
     // that keeps them or under one that discards them
     int random_discarded[MAX_PORTS][8];
     int random_either[MAX_PORTS];
+    // Earliest time in ns at which each discarded copy can have left its queue
+    longint random_gone_ns[longint];
     // A new list's window limits apply a few cycles after its change time
     localparam longint LIMIT_SWITCH_NS = 20;
     localparam int PLANNED_CUT_THROUGH = 1996;
@@ -381,6 +383,22 @@
           (MAC_LEAD_BYTES * 8000 + rate - 1) / rate;
     endfunction
 
+    function longint copy_key(input wts_copy copy);
+      return longint'(copy.frame_id) * MAX_PORTS + copy.port;
+    endfunction
+
+    // First recorded cycle at or after a time
+    function longint cycle_at(input longint at);
+      int low = 0;
+      int high = cycle_times.size();
+      while (low < high) begin
+        int middle = (low + high) / 2;
+        if (cycle_times[middle] < at) low = middle + 1;
+        else high = middle;
+      end
+      return cycle_base + low;
+    endfunction
+
     // First express start of a port after a cycle
     function longint next_start(input int p, input longint c);
       int low = 0;
@@ -470,7 +488,16 @@
         longint last;
         int span = 0;
         bit fitted = 0;
-        if (copy.stream % 2 != 0 || copy.seen == null || express_busy[p].size() == 0) continue;
+        if (copy.stream % 2 != 0 || express_busy[p].size() == 0) continue;
+
+        // Hold the next copy of the queue back until a discarded copy can have gone
+        if (copy.seen == null) begin
+          if (random_gone_ns.exists(copy_key(copy))) begin
+            longint gone = cycle_at(random_gone_ns[copy_key(copy)]);
+            if (!previous.exists(key) || previous[key] < gone) previous[key] = gone;
+          end
+          continue;
+        end
         head = sent[copy.frame_id].last_cycle + ENQUEUE_CYCLES;
         if (previous.exists(key) && previous[key] > head) head = previous[key];
         previous[key] = copy.seen.valid_cycle;
@@ -568,6 +595,7 @@
         longint to = -1;
         bit keep = 0;
         bit discard = 0;
+        longint discard_from = -1;
         if (copy.stream % 2 != 0 || gate_models[p] == null) continue;
         if (copy.cut_through)
           length = (model.class_max_sdu[p][tc] != 0) ? model.class_max_sdu[p][tc] :
@@ -588,8 +616,14 @@
         // Limits of every list in force meanwhile
         for (int k = gate_models[p].running(from); k <= gate_models[p].running(to); k++) begin
           int limit = list_max_sdu(p, tc, k);
-          if (limit != 0 && length > limit) discard = 1;
-          else keep = 1;
+          if (limit != 0 && length > limit) begin
+            if (!discard)
+              discard_from = (gate_models[p].lists[k].start > from) ?
+                  gate_models[p].lists[k].start : from;
+            discard = 1;
+          end else begin
+            keep = 1;
+          end
         end
         if (keep && discard) begin
           random_either[p]++;
@@ -601,6 +635,7 @@
                 p, tc, copy.frame_id, length, from, to));
         if (discard && copy.seen == null) begin
           expect_discard(copy, 1);
+          random_gone_ns[copy_key(copy)] = discard_from;
           random_discarded[p][tc]++;
           total_discarded++;
         end
@@ -657,6 +692,7 @@
       time_log.recording = 1;
       wait_init();
       foreach (random_discarded[p, tc]) random_discarded[p][tc] = 0;
+      random_gone_ns.delete();
 
       // Express copies above OPER_MAX_SDU are decided after the run, so the frames that pass
       // them are judged then
