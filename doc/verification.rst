@@ -295,6 +295,26 @@ does not fit behind the frames already granted may let a lower class pass,
 which the specification allows, and the testbench does not see the grants.
 Preemptable copies are not judged for liveness.
 
+Before the liveness check the test decides every express copy against the
+operational maximum SDU. The grant of a copy lies after its first ingress
+word and before its first valid egress word. For a copy that never left, it
+lies before the first valid word of the next copy of its queue that left, and
+before the write of ``GATE_ENABLE`` = 0. The model computes ``OPER_MAX_SDU``
+of the class under every list that runs in that span (no list gives no window
+limit), and a cut-through copy is judged by its planned length. The outcome
+follows from the limits:
+
+- A copy above the limit of every such list must not leave. It is expected
+  in ``QUEUE_DROP`` and ``TX_OVERRUN`` of its port and class.
+- A copy within the limit of every such list must leave.
+- A copy with both outcomes in its span (a switchover while it waits) may
+  have either, and the test prints how many such copies each port had.
+
+``TX_OVERRUN`` of every port and class must equal the discards of the model.
+The express copies of one queue that left must have left in order. A
+discarded copy is not judged for liveness, and the next copy of its queue is
+judged only from the change time of the first list that discards it.
+
 The receive model can place the word with byte 64 of a stream's next frame in
 a given cycle, which the aligned cut-through tests use on all twelve express
 streams at once.
@@ -784,8 +804,10 @@ Test plan
        random extension while the traffic runs. Frames of 64 to 1,518 bytes in
        random classes keep up to six copies per class queued, with a maximum
        SDU on one class of each port. ``gate_state`` against the model in every
-       cycle, the guard band, every frame delivered once and in order or
-       dropped for its maximum SDU, the express liveness check at every free
+       cycle, the guard band, every frame delivered once and in order,
+       dropped for its maximum SDU or discarded above ``OPER_MAX_SDU`` of its
+       lists, ``TX_OVERRUN`` of every port and class, the express liveness
+       check at every free
        point of the express stream, across switchovers, and ``LATE_FRAMES``
        at 0. Each test runs its own seed
      - Guard band and gate target under random lists, express liveness

@@ -26,6 +26,8 @@
     // Express copies discarded above OPER_MAX_SDU, and those whose grant may fall under a list
     // that keeps them or under one that discards them
     int random_discarded[MAX_PORTS][8];
+    // Stored copies above CLASS_MAX_SDU, which the switch discards at the head as well
+    int random_sdu_drops[MAX_PORTS][8];
     int random_either[MAX_PORTS];
     // Earliest time in ns at which each discarded copy can have left its queue
     longint random_gone_ns[longint];
@@ -259,6 +261,7 @@
             foreach (verdict.copies[i]) random_copies.push_back(verdict.copies[i]);
             random_offered[p]++;
             random_dropped[p] += verdict.queue_drops;
+            random_sdu_drops[p][tc] += verdict.queue_drops;
           end
         end
         @(tick);
@@ -672,7 +675,8 @@
     task random_check_overruns();
       for (int p = 0; p < num_ports; p++)
         for (int tc = 0; tc < 8; tc++)
-          expect_overrun(p, tc, longint'(random_discarded[p][tc]), "random lists");
+          expect_overrun(p, tc, longint'(random_discarded[p][tc] + random_sdu_drops[p][tc]),
+                         "random lists");
     endtask
 
     // Random lists on four ports, one port without a list, random express and preemptable
@@ -691,7 +695,10 @@
       time_log.clear();
       time_log.recording = 1;
       wait_init();
-      foreach (random_discarded[p, tc]) random_discarded[p][tc] = 0;
+      foreach (random_discarded[p, tc]) begin
+        random_discarded[p][tc] = 0;
+        random_sdu_drops[p][tc] = 0;
+      end
       random_gone_ns.delete();
 
       // Express copies above OPER_MAX_SDU are decided after the run, so the frames that pass
