@@ -68,18 +68,6 @@ Failing tests and missed targets
   switch is now built once, at ``-O1``, and ``make test`` holds 12 more
   whole-switch tests (about 40 minutes of CPU time), and no cold run on two
   cores has been measured since.
-- ``top_sched_random`` fails since the operational maximum SDU was added.
-  Its random lists give some express classes windows shorter than the
-  frames that the test offers them (up to 1,514 bytes), and its model
-  expects such a frame to wait at the head of its queue until a later list
-  or the final write of ``GATE_ENABLE`` = 0 lets it go. The switch now
-  discards it at the head (``QUEUE_DROP`` and ``TX_OVERRUN``), as the
-  specification asks, so with seed 46 23 expected frames never leave, later
-  frames of their streams are reported as leaving before them, and the
-  transmit and queue-drop counters differ from the model. The test's model
-  has to learn the window limit of each of its lists, which has not been
-  done.
-
 - ``top_sched_window_sdu`` fails. ``OPER_MAX_SDU`` (0x060 + 4 * tc of the
   port window of ``wts_tas``) answers SLVERR. A 600-byte head of class 5,
   whose windows of 2 and 3 us at 1 Gb/s are all too short for it, is not
@@ -286,6 +274,12 @@ Weaknesses
   reads ``CHANGE_KNOWN``. A copy is only checked where it fits with the
   margin, which 12 to 89 % of the express copies of a port did at some free
   point in the seeds run so far.
+- ``top_sched_random`` does not see the grants, so it decides each express
+  copy against ``OPER_MAX_SDU`` of every list that runs between its first
+  ingress word and its first egress word (or the next copy of its queue that
+  left). A copy whose lists disagree, because of a switchover in that span,
+  is accepted whether it leaves or is discarded, and the test only counts
+  it. The three seeds of ``make test`` had 4 to 8 such copies.
 - The prefetch descriptor ``qm_pf_desc`` of ``wts_qm`` still passes a
   96-to-1 multiplexer indexed by the prefetch grant. It has about 1.3 ns of
   margin at layout size (``make synth-qm``) and is not timed at full size.

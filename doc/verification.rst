@@ -310,10 +310,12 @@ follows from the limits:
 - A copy with both outcomes in its span (a switchover while it waits) may
   have either, and the test prints how many such copies each port had.
 
-``TX_OVERRUN`` of every port and class must equal the discards of the model.
-The express copies of one queue that left must have left in order. A
-discarded copy is not judged for liveness, and the next copy of its queue is
-judged only from the change time of the first list that discards it.
+``TX_OVERRUN`` of every port and class must equal these discards plus the
+stored copies above ``CLASS_MAX_SDU``, which the switch also discards at the
+head of their queue. The express copies of one queue that left must have
+left in order. A discarded copy is not judged for liveness, and the next copy
+of its queue is judged only from the change time of the first list that
+discards it.
 
 The receive model can place the word with byte 64 of a stream's next frame in
 a given cycle, which the aligned cut-through tests use on all twelve express
