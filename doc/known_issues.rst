@@ -67,13 +67,6 @@ Failing tests and missed targets
   switch is now built once, at ``-O1``, and ``make test`` holds 12 more
   whole-switch tests (about 40 minutes of CPU time), and no cold run on two
   cores has been measured since.
-- ``top_sched_window_sdu`` fails. ``OPER_MAX_SDU`` (0x060 + 4 * tc of the
-  port window of ``wts_tas``) answers SLVERR. A 600-byte head of class 5,
-  whose windows of 2 and 3 us at 1 Gb/s are all too short for it, is not
-  discarded and holds the class 5 queue, so ``TX_OVERRUN[5]`` stays 0 and the
-  two 200-byte frames behind it leave only after ``GATE_ENABLE`` is cleared.
-  The 700-byte class 6 frame, which fits only the window joined across the
-  cycle end, is sent 7 ns after that window opens, as expected.
 - ``top_sched_mac_burst`` fails. Judged on the line of the merge sublayer
   model, 9 of 139 express frames end after their gate closes, by up to 399 ns
   at 1 Gb/s, because the waiting bytes count the words that the MAC has
