@@ -59,5 +59,12 @@ foreach base $shared_modules {
   puts "share: $shared copies of $base use one netlist"
 }
 
+# Keep copy_current of the stream gate out of FSM extraction
+# The flow runs the coarse script twice, so the FSM pass recodes this
+# register a second time. In the full design the second pass left a flop and
+# a multiplexer on a deleted wire, and the check pass then failed an internal
+# Yosys assertion on its name. The register holds a gate index, not a state.
+setattr -set fsm_encoding {"none"} {wts_psfp_gate$*/w:copy_current}
+
 # Drop the copies that no instance uses
 hierarchy -top $::env(DESIGN_NAME)
