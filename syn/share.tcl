@@ -7,7 +7,8 @@
 # alone and reported. A module that gains a parameter must leave this list.
 # wts_tas_start and wts_tas_track stay off the list. With wts_tas_start on
 # it, the check pass of the flattening synthesis failed an internal Yosys
-# assertion, and wts_tas_track holds register arrays of the same kind.
+# assertion on an earlier RTL, and wts_tas_track holds register arrays of the
+# same kind.
 set shared_modules {
   wts_ptp_time_add
   wts_rx_stamp
@@ -59,11 +60,10 @@ foreach base $shared_modules {
   puts "share: $shared copies of $base use one netlist"
 }
 
-# Keep copy_current of the stream gate out of FSM extraction
-# The flow runs the coarse script twice, so the FSM pass recodes this
-# register a second time. In the full design the second pass left a flop and
-# a multiplexer on a deleted wire, and the check pass then failed an internal
-# Yosys assertion on its name. The register holds a gate index, not a state.
+# Keep the gate copy index out of FSM extraction
+# The flow runs the coarse script twice and the FSM pass extracts this
+# register both times. The second extraction deletes a wire that a flop and a
+# multiplexer still read, and the check pass then fails on its name.
 setattr -set fsm_encoding {"none"} {wts_psfp_gate$*/w:copy_current}
 
 # Drop the copies that no instance uses
