@@ -58,8 +58,7 @@ modules at one copy, which is then mapped once:
 
 - ``wts_rx_stream``, ``wts_rx_stamp`` and ``wts_ptp_time_add``
 - ``wts_tx_stream``
-- ``wts_tas_sel``, ``wts_tas_guard``, ``wts_tas_gen``, ``wts_tas_track``,
-  ``wts_tas_cbs`` and ``wts_tas_start``
+- ``wts_tas_sel``, ``wts_tas_guard``, ``wts_tas_gen`` and ``wts_tas_cbs``
 
 These modules take no parameters, so all their copies are equal. A module
 that gains a parameter must leave the list. The script also compares the
@@ -503,12 +502,29 @@ Buffering brings the design to 4,007,838 cells. The worst slack is then
 The admission stage of ``wts_bm`` failed by 95 ps at the first full-size
 run and by 10.8 ps at the second, on the path into the used count. The move
 of cells from in flight to used now comes one cycle after the enqueue or
-commit, from a register, so the counter adders are off that path. Two
-modules stay off the shared netlist list of ``syn/share.tcl``
-(``wts_tas_start``, ``wts_tas_track``), because pointing the copies of
-``wts_tas_start`` at one netlist made the check pass of the flattening
-synthesis fail an internal Yosys assertion. The present RTL, with the close
-tracker, has not been synthesized at full size.
+commit, from a register, so the counter adders are off that path.
+
+The check pass of the hierarchical synthesis failed an internal Yosys
+assertion (``rtlil.cc:88``) at full size and at 2 ports, while the layout
+build passed. The flow runs the coarse synthesis script twice, and the FSM
+pass extracted ``copy_current`` of ``wts_psfp_gate`` both times. The first
+extraction kept the old register, whose output
+``$fsm$oldstate\copy_current`` still feeds the multiplexer of
+``copy_gate``. The second one removed that wire from the module while the
+register and the multiplexer still used it, and the check pass then failed
+on the name of the removed wire. ``syn/share.tcl`` therefore sets
+``fsm_encoding`` to ``none`` on ``copy_current``, which holds a gate index
+and not a state, so the register is mapped as written.
+
+With this setting the 2-port build (``NUM_PORTS 2 NUM_CELLS 512
+FAST_PORT_BASE 0``) passes the flow's synthesis step, in 31 minutes of Yosys
+with a peak of 1.7 GB and 756,591 cells. A full-size run of the present RTL
+had not finished when this section was written.
+
+Two modules stay off the shared netlist list (``wts_tas_start``,
+``wts_tas_track``), because pointing the copies of ``wts_tas_start`` at one
+netlist made the same check pass fail on an earlier RTL. That failure has
+not been traced, so it is not known whether it had the same cause.
 
 Layout
 ------
@@ -721,3 +737,6 @@ as a smaller netlist of the same RTL. Its synthesis failed after 11 minutes
 with ``FAST_PORT_BASE 1``, so no reduced netlist exists either. The bench
 itself passes on the RTL of that build (``make netlist-rtl`` with the same
 ``NETLIST_PARAMS``, 19,239 cycles, 2,287 checks).
+The synthesis failure was later traced to the FSM pass and removed, as
+described under the full design, but no reduced netlist has been simulated
+since.
