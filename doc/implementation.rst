@@ -518,8 +518,10 @@ and not a state, so the register is mapped as written.
 
 With this setting the 2-port build (``NUM_PORTS 2 NUM_CELLS 512
 FAST_PORT_BASE 0``) passes the flow's synthesis step, in 31 minutes of Yosys
-with a peak of 1.7 GB and 756,591 cells. A full-size run of the present RTL
-had not finished when this section was written.
+with a peak of 1.7 GB and 756,591 cells. The layout build still passes, in
+40 minutes with a peak of 2.3 GB and 1,141,911 cells. A full-size run of the
+present RTL passed the check pass after 26 minutes but had not finished
+when this section was written.
 
 Two modules stay off the shared netlist list (``wts_tas_start``,
 ``wts_tas_track``), because pointing the copies of ``wts_tas_start`` at one
