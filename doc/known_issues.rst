@@ -67,6 +67,15 @@ Failing tests and missed targets
   switch is now built once, at ``-O1``, and ``make test`` holds 12 more
   whole-switch tests (about 40 minutes of CPU time), and no cold run on two
   cores has been measured since.
+- ``system_linerate_gcl`` fails with some seeds. Each whole-switch test now
+  draws its own seed of the random initial values, which also drives the
+  random patterns of the MAC models. With that seed (42041) and with seed 2,
+  the MAC busy share with gate lists falls more than 2 points below the run
+  without lists on two ports (98.89 % against 101.50 % on port 1 at 42041,
+  98.28 % against 101.07 % on port 5 at seed 2), while no frame is lost or
+  reordered. With seed 1 it passes. Whether the RTL before the shared output
+  beat store, the receive staging RAM and the window limits passed with
+  these seeds has not been run.
 - ``top_sched_mac_burst`` fails. Judged on the line of the merge sublayer
   model, 9 of 139 express frames end after their gate closes, by up to 399 ns
   at 1 Gb/s, because the waiting bytes count the words that the MAC has
