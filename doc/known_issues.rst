@@ -11,19 +11,21 @@ Not built
 ---------
 
 - ``make pnr`` runs every unit through the layout flow, but only the units
-  named in the implementation document have been laid out.
+  named in the implementation document have been laid out. Runs of
+  ``make pnr-ptp``, ``make pnr-frer`` and ``make pnr-qm`` on a shared machine
+  reached detailed routing after about three hours and were stopped
+  unfinished, with ``wts_ptp`` at 40 % of its first routing iteration.
 - The synthesized netlist of the layout build has neither passed the reset
   check from unknown state nor the test ``netlist_gates``. ``make netlist``
   builds both, but the Icarus compile of the netlist needed more than
   5.5 GB and the Verilator build more than 6.5 GB, beyond what one run may
   take on the shared build machine, so neither simulation finished.
-- ``make synth`` stops on the present RTL. After 84 minutes Yosys fails an
-  internal assertion in the check pass of the flow's hierarchical synthesis
-  (a name without its ``$`` or ``\`` prefix, ``kernel/rtlil.cc``). A 2-port
-  build (``NUM_PORTS 2 NUM_CELLS 512``) fails the same way in about 15
-  minutes, with and without ``syn/share.tcl`` sharing the modules of
-  ``wts_tas``, while the layout build (4 ports) and ``wts_tas`` alone at
-  2 ports pass. The cause has not been found. The last full-size figure,
+- The present RTL has not been synthesized at full size to the end. Until
+  ``syn/share.tcl`` kept the gate copy index of ``wts_psfp_gate`` out of FSM
+  extraction, ``make synth`` stopped after 84 minutes on an internal Yosys
+  assertion in the check pass. With that change the 2-port and layout builds
+  synthesize, and a full-size run passed the check pass but had not finished
+  its mapping and timing when the work stopped. The last full-size figure,
   191.4 ps of worst slack after buffering, belongs to the RTL before the
   close tracker of ``wts_tas``, and the flop budget of the full build
   (320,000) is not measured on the present RTL.
