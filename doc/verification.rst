@@ -525,6 +525,13 @@ still to come, suggest that the tests with coverage alone need more than an
 hour of CPU time, which two cores cannot fit into 60 minutes together with
 the builds, the mutants and the proofs.
 
+The last whole run of ``.ci/run`` was made on a clean clone with an empty
+``HOME`` and an empty compiler cache, with all eight cores of a machine
+that was running other builds and layout runs at a load of 13 to 20. It
+took 62 minutes: 42 minutes for lint and the 199 tests (``top_full`` built
+in 23 minutes), then elaboration, the proofs, 11 minutes of mutants and
+the checker faults. A run on two cores has not been measured.
+
 ``make test-long`` holds the runs that repeat a covered check at length
 (aging over two periods), and ``make linerate`` the line-rate runs at twice
 the traffic of ``make test``, so neither is part of CI.
