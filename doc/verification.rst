@@ -528,7 +528,7 @@ the builds, the mutants and the proofs.
 The last whole run of ``.ci/run`` was made on a clean clone with an empty
 ``HOME`` and an empty compiler cache, with all eight cores of a machine
 that was running other builds and layout runs at a load of 13 to 20. It
-took 62 minutes: 42 minutes for lint and the 199 tests (``top_full`` built
+took 62 minutes: about 44 minutes for lint and the 199 tests (``top_full`` built
 in 23 minutes), then elaboration, the proofs, 11 minutes of mutants and
 the checker faults. A run on two cores has not been measured.
 
