@@ -123,7 +123,7 @@ module wts_rx_arb (
   genvar m;
   generate
     for (m = 0; m < NUM_STREAMS; m = m + 1) begin : g_express_mask
-      assign express_mask[m] = (m % 2) == 0;
+      assign express_mask[m] = (m % 2) == WTS_STREAM_EXPRESS;
     end
   endgenerate
 
