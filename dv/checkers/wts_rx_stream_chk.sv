@@ -8,7 +8,12 @@ module wts_rx_stream_chk (
     input logic in_last_s1,
     input logic overflow_now,
     input logic commit_now,
-    input logic [5:0] stamp_pending,
+    input logic stamp_launch,
+    input logic stamp_clash,
+    input logic stamp_accept,
+    input logic stamp_grant,
+    input logic stamp_req,
+    input logic hdr_stamp_wait,
     input logic bq_push,
     input logic [3:0] bq_count,
     input logic [3:0] bq_rewind,
@@ -24,9 +29,7 @@ module wts_rx_stream_chk (
     input logic [1:0] hold_count,
     input logic wr_grant,
     input logic wr_req,
-    input logic [3:0] bq_uncommitted,
-    input logic stamp_valid,
-    input logic stamp_clash
+    input logic [3:0] bq_uncommitted
 );
 
   bit allow_overflow;
@@ -34,8 +37,25 @@ module wts_rx_stream_chk (
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || allow_overflow) !overflow_now);
-  a_stamp_ready_at_commit :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_now |-> stamp_pending == '0);
+  // Cycles that the request has waited, below the ring depth less the strobe
+  // cycle and the cycle that registers the request
+  int stamp_age;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stamp_age <= 0;
+    else if (stamp_accept) stamp_age <= 0;
+    else if (stamp_req) stamp_age <= stamp_age + 1;
+  end
+
+  a_stamp_ring_age :
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_grant |-> stamp_age < 30);
+  a_stamp_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n || allow_overflow) !stamp_clash);
+  a_stamp_launch_between_frames :
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_launch |-> !commit_now);
+  a_stamp_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_grant |-> stamp_req);
+  a_stamp_before_header :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_pop |-> !hdr_stamp_wait);
   a_beat_room :
   assert property (@(posedge clk) disable iff (!rst_n) bq_push |-> bq_count < 4'd8 || beat_pop);
   a_beat_count :
@@ -63,8 +83,6 @@ module wts_rx_stream_chk (
   assert property (@(posedge clk) disable iff (!rst_n) wr_grant |-> wr_req);
   a_one_uncommitted :
   assert property (@(posedge clk) disable iff (!rst_n) bq_uncommitted <= 4'd1);
-  a_stamp_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) stamp_valid |-> !stamp_clash);
   a_keep_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid_s1 |-> ((in_keep_s1 + 8'd1) & in_keep_s1) == 8'h00);
@@ -79,7 +97,12 @@ bind wts_rx_stream wts_rx_stream_chk u_wts_rx_stream_chk (
     .in_last_s1(in_last_s1),
     .overflow_now(overflow_now),
     .commit_now(commit_now),
-    .stamp_pending(u_stamp.stamp_valid_pipe),
+    .stamp_launch(stamp_launch),
+    .stamp_clash(stamp_clash),
+    .stamp_accept(stamp_accept),
+    .stamp_grant(stamp_grant),
+    .stamp_req(stamp_req),
+    .hdr_stamp_wait(stamp_owed[hq_rd] != '0),
     .bq_push(bq_push),
     .bq_count(bq_count),
     .bq_rewind(bq_rewind),
@@ -95,11 +118,5 @@ bind wts_rx_stream wts_rx_stream_chk u_wts_rx_stream_chk (
     .hold_count(hold_count),
     .wr_grant(wr_grant),
     .wr_req(wr_req),
-    .bq_uncommitted(bq_uncommitted),
-    .stamp_valid(stamp_valid || stamp_resid_valid),
-    .stamp_clash((hold_valid[0] && hold_hdr[0] && hold_hdr_row[0][1:0] == {hq_wr[0], 1'b1})
-        || (hold_valid[1] && hold_hdr[1] && hold_hdr_row[1][1:0] == {hq_wr[0], 1'b1})
-        || (hold_valid[2] && hold_hdr[2] && hold_hdr_row[2][1:0] == {hq_wr[0], 1'b1})
-        || (frm_active && frm_committed && !frm_discard && frm_stored == 11'd32
-            && frm_pack_words == 2'd3 && frm_hdr_slot[0] == hq_wr[0]))
+    .bq_uncommitted(bq_uncommitted)
 );

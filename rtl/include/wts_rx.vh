@@ -16,7 +16,15 @@ localparam integer WTS_RX_HDR_SLOT_W = 2;
 localparam integer WTS_RX_HDR_ROW_W = WTS_RX_HDR_SLOT_W + 1;
 localparam integer WTS_RX_HDR_ROWS = 2 * WTS_RX_HDR_DEPTH;
 localparam integer WTS_RX_STAMP_W = WTS_TIME_W + WTS_RESID_W;
-localparam integer WTS_RX_HDR_RAM_W = WTS_BEAT_DATA_W + WTS_RX_STAMP_W;
+localparam integer WTS_RX_HDR_RAM_W = WTS_BEAT_DATA_W;
+
+// Time history ring: time, residence value and addend of each cycle
+localparam integer WTS_RX_RING_DEPTH = 32;
+localparam integer WTS_RX_RING_W = 5;
+localparam integer WTS_RX_RING_DATA_W = WTS_TIME_W + WTS_RESID_W + WTS_ADDEND_W;
+
+// Timestamp requests outstanding per header slot
+localparam integer WTS_RX_OWED_W = 2;
 
 // Words of 8 bytes in a beat and in the header
 localparam integer WTS_RX_BEAT_WORDS = 4;

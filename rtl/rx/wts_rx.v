@@ -86,6 +86,9 @@ module wts_rx (
   localparam integer STREAM_INDEX_W = $clog2(NUM_STREAMS);
   localparam integer BEAT_ADDR_W = STREAM_INDEX_W + WTS_RX_BEAT_SLOT_W;
   localparam integer HDR_ADDR_W = STREAM_INDEX_W + WTS_RX_HDR_ROW_W;
+  localparam integer STAMP_ADDR_W = STREAM_INDEX_W + WTS_RX_HDR_SLOT_W;
+  localparam integer PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam integer TAG_W = STREAM_INDEX_W + WTS_RX_HDR_SLOT_W;
   localparam [WTS_LEN_W-1:0] LEN_MIN = WTS_MIN_FRAME[WTS_LEN_W-1:0];
   localparam [WTS_LEN_W-1:0] LEN_LIMIT = WTS_MAX_FRAME_LIMIT[WTS_LEN_W-1:0];
 
@@ -130,23 +133,18 @@ module wts_rx (
   assign rx_e_tready = rx_tready;
   assign rx_p_tready = rx_tready;
 
-  // Delay time values to the timestamp pipeline stages
-  reg [WTS_ADDEND_W-1:0] rx_addend_d1;
-  reg [  WTS_TIME_W-1:0] rx_time_d1;
-  reg [  WTS_TIME_W-1:0] rx_time_d2;
-  reg [  WTS_TIME_W-1:0] rx_time_d3;
-  reg [ WTS_RESID_W-1:0] rx_resid_d1;
-  reg [ WTS_RESID_W-1:0] rx_resid_d2;
-  reg [ WTS_RESID_W-1:0] rx_resid_d3;
+  // Keep the time values of the last cycles in a ring
+  reg [WTS_RX_RING_W-1:0] ring_wr;
+  reg [WTS_RX_RING_W-1:0] ring_last;
 
-  always @(posedge clk) begin
-    rx_addend_d1 <= ptp_addend;
-    rx_time_d1   <= ptp_time;
-    rx_time_d2   <= rx_time_d1;
-    rx_time_d3   <= rx_time_d2;
-    rx_resid_d1  <= ptp_resid;
-    rx_resid_d2  <= rx_resid_d1;
-    rx_resid_d3  <= rx_resid_d2;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_wr   <= {WTS_RX_RING_W{1'b0}};
+      ring_last <= {WTS_RX_RING_W{1'b0}};
+    end else begin
+      ring_wr   <= ring_wr + 1'b1;
+      ring_last <= ring_wr;
+    end
   end
 
   // Stream front ends
@@ -167,7 +165,13 @@ module wts_rx (
   wire [NUM_STREAMS*WTS_RX_BEAT_SLOT_W-1:0] wr_slot;
   wire [NUM_STREAMS-1:0] wr_hdr;
   wire [NUM_STREAMS*WTS_RX_HDR_ROW_W-1:0] wr_hdr_row;
-  wire [NUM_STREAMS*WTS_RX_STAMP_W-1:0] wr_stamp;
+  wire [NUM_STREAMS-1:0] stamp_req;
+  wire [NUM_STREAMS*WTS_RX_RING_W-1:0] stamp_req_ring;
+  wire [NUM_STREAMS*WTS_SUBCYCLE_W-1:0] stamp_req_offset;
+  wire [NUM_STREAMS*WTS_RX_HDR_SLOT_W-1:0] stamp_req_slot;
+  wire [NUM_STREAMS-1:0] stamp_grant;
+  wire [NUM_STREAMS-1:0] stamp_done;
+  wire [WTS_RX_HDR_SLOT_W-1:0] stamp_done_slot;
   wire [NUM_STREAMS-1:0] hdr_ready;
   wire [NUM_STREAMS-1:0] end_owed;
   wire [NUM_STREAMS*WTS_RX_HDR_SLOT_W-1:0] hdr_slot;
@@ -175,7 +179,6 @@ module wts_rx (
   wire [NUM_STREAMS*WTS_BEAT_DATA_W-1:0] hdr_beat0;
   wire [NUM_STREAMS-1:0] hdr_beat1_held;
   wire [NUM_STREAMS*WTS_BEAT_DATA_W-1:0] hdr_beat1;
-  wire [NUM_STREAMS*WTS_RX_STAMP_W-1:0] hdr_stamp;
   wire [NUM_STREAMS-1:0] end_req;
   wire [NUM_STREAMS*WTS_LEN_W-1:0] end_len;
   wire [NUM_STREAMS*WTS_RX_FLAG_W-1:0] end_flags;
@@ -206,10 +209,10 @@ module wts_rx (
           .port_enable(rx_port_enable_q[PORT]),
           .port_reset(rx_port_reset_q[PORT]),
           .max_len(rx_max_len_q[PORT*WTS_LEN_W+:WTS_LEN_W]),
-          .rx_latency(rx_latency_q[PORT*32+:32]),
-          .ptp_addend_d1(rx_addend_d1),
-          .ptp_time_d3(rx_time_d3),
-          .ptp_resid_d3(rx_resid_d3),
+          .stamp_ring_now(ring_last),
+          .stamp_grant(stamp_grant[s]),
+          .stamp_done(stamp_done[s]),
+          .stamp_done_slot(stamp_done_slot),
           .beat_pop(beat_pop[s]),
           .hdr_pop(hdr_pop[s]),
           .end_pop(end_pop[s]),
@@ -227,7 +230,10 @@ module wts_rx (
           .wr_slot(wr_slot[s*WTS_RX_BEAT_SLOT_W+:WTS_RX_BEAT_SLOT_W]),
           .wr_hdr(wr_hdr[s]),
           .wr_hdr_row(wr_hdr_row[s*WTS_RX_HDR_ROW_W+:WTS_RX_HDR_ROW_W]),
-          .wr_stamp(wr_stamp[s*WTS_RX_STAMP_W+:WTS_RX_STAMP_W]),
+          .stamp_req(stamp_req[s]),
+          .stamp_req_ring(stamp_req_ring[s*WTS_RX_RING_W+:WTS_RX_RING_W]),
+          .stamp_req_offset(stamp_req_offset[s*WTS_SUBCYCLE_W+:WTS_SUBCYCLE_W]),
+          .stamp_req_slot(stamp_req_slot[s*WTS_RX_HDR_SLOT_W+:WTS_RX_HDR_SLOT_W]),
           .hdr_ready(hdr_ready[s]),
           .end_owed(end_owed[s]),
           .hdr_slot(hdr_slot[s*WTS_RX_HDR_SLOT_W+:WTS_RX_HDR_SLOT_W]),
@@ -235,7 +241,6 @@ module wts_rx (
           .hdr_beat0(hdr_beat0[s*WTS_BEAT_DATA_W+:WTS_BEAT_DATA_W]),
           .hdr_beat1_held(hdr_beat1_held[s]),
           .hdr_beat1(hdr_beat1[s*WTS_BEAT_DATA_W+:WTS_BEAT_DATA_W]),
-          .hdr_stamp(hdr_stamp[s*WTS_RX_STAMP_W+:WTS_RX_STAMP_W]),
           .end_req(end_req[s]),
           .end_len(end_len[s*WTS_LEN_W+:WTS_LEN_W]),
           .end_flags(end_flags[s*WTS_RX_FLAG_W+:WTS_RX_FLAG_W]),
@@ -270,7 +275,6 @@ module wts_rx (
       .wr_slot(wr_slot),
       .wr_hdr(wr_hdr),
       .wr_hdr_row(wr_hdr_row),
-      .wr_stamp(wr_stamp),
       .wr_grant(wr_grant),
       .beat_ram_wr_en(beat_ram_wr_en),
       .beat_ram_wr_addr(beat_ram_wr_addr),
@@ -306,6 +310,156 @@ module wts_rx (
       .wr_data(hdr_ram_wr_data)
   );
 
+  // Serve timestamp requests one a cycle, express streams first and the
+  // highest port first in each group, so the fast ports wait least
+  reg [STREAM_INDEX_W-1:0] stamp_index;
+  reg stamp_any;
+  integer q;
+  always @(*) begin
+    stamp_index = {STREAM_INDEX_W{1'b0}};
+    stamp_any   = 1'b0;
+    for (q = 0; q < NUM_STREAMS; q = q + 1) begin
+      if (stamp_req[q] && (q % 2) != WTS_STREAM_EXPRESS) begin
+        stamp_index = q[STREAM_INDEX_W-1:0];
+        stamp_any   = 1'b1;
+      end
+    end
+    for (q = 0; q < NUM_STREAMS; q = q + 1) begin
+      if (stamp_req[q] && (q % 2) == WTS_STREAM_EXPRESS) begin
+        stamp_index = q[STREAM_INDEX_W-1:0];
+        stamp_any   = 1'b1;
+      end
+    end
+  end
+
+  genvar t;
+  generate
+    for (t = 0; t < NUM_STREAMS; t = t + 1) begin : g_stamp_grant
+      assign stamp_grant[t] = stamp_any && (stamp_index == t);
+    end
+  endgenerate
+
+  wire [PORT_INDEX_W-1:0] stamp_port = stamp_index[STREAM_INDEX_W-1:1];
+
+  // Read the time values of the request's strobe cycle
+  wire [WTS_RX_RING_DATA_W-1:0] ring_rd_data;
+
+  wts_ram_1r1w #(
+      .WIDTH(WTS_RX_RING_DATA_W),
+      .DEPTH(WTS_RX_RING_DEPTH)
+  ) u_ring_ram (
+      .clk(clk),
+      .rd_en(stamp_any),
+      .rd_addr(stamp_req_ring[stamp_index*WTS_RX_RING_W+:WTS_RX_RING_W]),
+      .rd_data(ring_rd_data),
+      .wr_en(1'b1),
+      .wr_addr(ring_wr),
+      .wr_data({ptp_addend, ptp_resid, ptp_time})
+  );
+
+  // Launch the shared pipeline with the ring word
+  reg stamp_launch_q;
+  reg [WTS_SUBCYCLE_W-1:0] stamp_offset_q;
+  reg [31:0] stamp_latency_q;
+  reg [TAG_W-1:0] stamp_tag_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_launch_q <= 1'b0;
+    end else begin
+      stamp_launch_q <= stamp_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    stamp_offset_q <= stamp_req_offset[stamp_index*WTS_SUBCYCLE_W+:WTS_SUBCYCLE_W];
+    stamp_latency_q <= rx_latency_q[stamp_port*32+:32];
+    stamp_tag_q <= {stamp_index, stamp_req_slot[stamp_index*WTS_RX_HDR_SLOT_W+:WTS_RX_HDR_SLOT_W]};
+  end
+
+  // Delay the time and residence value to the stage that adds the amount
+  wire [  WTS_TIME_W-1:0] ring_time = ring_rd_data[WTS_TIME_W-1:0];
+  wire [ WTS_RESID_W-1:0] ring_resid = ring_rd_data[WTS_TIME_W+:WTS_RESID_W];
+  wire [WTS_ADDEND_W-1:0] ring_addend = ring_rd_data[WTS_TIME_W+WTS_RESID_W+:WTS_ADDEND_W];
+  reg  [  WTS_TIME_W-1:0] stamp_time_d1;
+  reg  [  WTS_TIME_W-1:0] stamp_time_d2;
+  reg  [ WTS_RESID_W-1:0] stamp_resid_d1;
+  reg  [ WTS_RESID_W-1:0] stamp_resid_d2;
+
+  always @(posedge clk) begin
+    stamp_time_d1  <= ring_time;
+    stamp_time_d2  <= stamp_time_d1;
+    stamp_resid_d1 <= ring_resid;
+    stamp_resid_d2 <= stamp_resid_d1;
+  end
+
+  // The residence value is taken from its delay stage, so its valid is unused
+  wire stamp_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire stamp_resid_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [WTS_TIME_W-1:0] stamp_ts;
+  wire [WTS_RESID_W-1:0] stamp_ts_resid;
+
+  wts_rx_stamp u_stamp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stamp_launch(stamp_launch_q),
+      .stamp_offset(stamp_offset_q),
+      .stamp_addend(ring_addend),
+      .stamp_latency(stamp_latency_q),
+      .stamp_time(stamp_time_d2),
+      .stamp_resid(stamp_resid_d2),
+      .stamp_valid(stamp_valid),
+      .stamp_resid_valid(stamp_resid_valid),
+      .stamp_ts(stamp_ts),
+      .stamp_ts_resid(stamp_ts_resid)
+  );
+
+  // Carry the stream and header slot beside the pipeline, and hold the
+  // residence value until the time is ready
+  reg [TAG_W-1:0] stamp_tag[0:WTS_RX_STAMP_LATENCY-1];
+  reg [WTS_RESID_W-1:0] stamp_ts_resid_d1;
+  reg [WTS_RESID_W-1:0] stamp_ts_resid_d2;
+  integer d;
+
+  always @(posedge clk) begin
+    stamp_tag[0] <= stamp_tag_q;
+    for (d = 1; d < WTS_RX_STAMP_LATENCY; d = d + 1) begin
+      stamp_tag[d] <= stamp_tag[d-1];
+    end
+    stamp_ts_resid_d1 <= stamp_ts_resid;
+    stamp_ts_resid_d2 <= stamp_ts_resid_d1;
+  end
+
+  wire [TAG_W-1:0] stamp_tag_out = stamp_tag[WTS_RX_STAMP_LATENCY-1];
+  wire [STREAM_INDEX_W-1:0] stamp_done_stream = stamp_tag_out[TAG_W-1:WTS_RX_HDR_SLOT_W];
+  assign stamp_done_slot = stamp_tag_out[WTS_RX_HDR_SLOT_W-1:0];
+
+  generate
+    for (t = 0; t < NUM_STREAMS; t = t + 1) begin : g_stamp_done
+      assign stamp_done[t] = stamp_valid && (stamp_done_stream == t);
+    end
+  endgenerate
+
+  // Keep each frame's timestamp by stream and header slot
+  wire stamp_ram_rd_en;
+  wire [STAMP_ADDR_W-1:0] stamp_ram_rd_addr;
+  wire [WTS_RX_STAMP_W-1:0] stamp_ram_rd_data;
+
+  wts_ram_1r1w #(
+      .WIDTH(WTS_RX_STAMP_W),
+      .DEPTH(NUM_STREAMS * WTS_RX_HDR_DEPTH)
+  ) u_stamp_ram (
+      .clk(clk),
+      .rd_en(stamp_ram_rd_en),
+      .rd_addr(stamp_ram_rd_addr),
+      .rd_data(stamp_ram_rd_data),
+      .wr_en(stamp_valid),
+      .wr_addr(stamp_tag_out),
+      .wr_data({stamp_ts_resid_d2, stamp_ts})
+  );
+
   wts_rx_arb #(
       .NUM_STREAMS(NUM_STREAMS)
   ) u_arb (
@@ -324,7 +478,6 @@ module wts_rx (
       .hdr_beat0(hdr_beat0),
       .hdr_beat1_held(hdr_beat1_held),
       .hdr_beat1(hdr_beat1),
-      .hdr_stamp(hdr_stamp),
       .end_req(end_req),
       .end_len(end_len),
       .end_flags(end_flags),
@@ -341,6 +494,9 @@ module wts_rx (
       .hdr_ram_rd_en(hdr_ram_rd_en),
       .hdr_ram_rd_addr(hdr_ram_rd_addr),
       .hdr_ram_rd_data(hdr_ram_rd_data),
+      .stamp_ram_rd_en(stamp_ram_rd_en),
+      .stamp_ram_rd_addr(stamp_ram_rd_addr),
+      .stamp_ram_rd_data(stamp_ram_rd_data),
       .rx_beat_valid(rx_beat_valid),
       .rx_beat(rx_beat),
       .rx_hdr_valid(rx_hdr_valid),

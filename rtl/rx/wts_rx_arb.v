@@ -16,7 +16,6 @@ module wts_rx_arb (
     hdr_beat0,
     hdr_beat1_held,
     hdr_beat1,
-    hdr_stamp,
     end_req,
     end_len,
     end_flags,
@@ -33,6 +32,9 @@ module wts_rx_arb (
     hdr_ram_rd_en,
     hdr_ram_rd_addr,
     hdr_ram_rd_data,
+    stamp_ram_rd_en,
+    stamp_ram_rd_addr,
+    stamp_ram_rd_data,
     rx_beat_valid,
     rx_beat,
     rx_hdr_valid,
@@ -54,6 +56,7 @@ module wts_rx_arb (
   localparam integer PORT_INDEX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam integer BEAT_ADDR_W = STREAM_INDEX_W + WTS_RX_BEAT_SLOT_W;
   localparam integer HDR_ADDR_W = STREAM_INDEX_W + WTS_RX_HDR_ROW_W;
+  localparam integer STAMP_ADDR_W = STREAM_INDEX_W + WTS_RX_HDR_SLOT_W;
 
   input wire clk;
   input wire rst_n;
@@ -70,7 +73,6 @@ module wts_rx_arb (
   input wire [NUM_STREAMS*WTS_BEAT_DATA_W-1:0] hdr_beat0;
   input wire [NUM_STREAMS-1:0] hdr_beat1_held;
   input wire [NUM_STREAMS*WTS_BEAT_DATA_W-1:0] hdr_beat1;
-  input wire [NUM_STREAMS*WTS_RX_STAMP_W-1:0] hdr_stamp;
   input wire [NUM_STREAMS-1:0] end_req;
   input wire [NUM_STREAMS*WTS_LEN_W-1:0] end_len;
   input wire [NUM_STREAMS*WTS_RX_FLAG_W-1:0] end_flags;
@@ -87,6 +89,9 @@ module wts_rx_arb (
   output wire hdr_ram_rd_en;
   output wire [HDR_ADDR_W-1:0] hdr_ram_rd_addr;
   input wire [WTS_RX_HDR_RAM_W-1:0] hdr_ram_rd_data;
+  output wire stamp_ram_rd_en;
+  output wire [STAMP_ADDR_W-1:0] stamp_ram_rd_addr;
+  input wire [WTS_RX_STAMP_W-1:0] stamp_ram_rd_data;
   output wire rx_beat_valid;
   output wire [WTS_BEAT_W-1:0] rx_beat;
   output wire rx_hdr_valid;
@@ -165,10 +170,11 @@ module wts_rx_arb (
 
   // Headers take two cycles of the header RAM. A header is chosen in the first
   // cycle of a slot, express streams first, and its beat 0 row is read. In the
-  // second cycle its beat 1 row is read and the choice is confirmed, unless the
-  // slot is a management slot. While a table command of the parser or the
-  // forwarding unit waits, the first slot of every management period carries
-  // no header, so the command gets a free slot within a known time.
+  // second cycle its beat 1 row and its timestamp are read and the choice is
+  // confirmed, unless the slot is a management slot. While a table command of
+  // the parser or the forwarding unit waits, the first slot of every
+  // management period carries no header, so the command gets a free slot
+  // within a known time.
   reg hsel_valid;
   reg hsel_express;
   reg [STREAM_INDEX_W-1:0] hsel_stream;
@@ -178,7 +184,6 @@ module wts_rx_arb (
   reg [WTS_BEAT_DATA_W-1:0] hsel_beat0;
   reg hsel_beat1_held;
   reg [WTS_BEAT_DATA_W-1:0] hsel_beat1;
-  reg [WTS_RX_STAMP_W-1:0] hsel_stamp;
 
   wire mgmt_slot = (arb_slot_count == {WTS_MGMT_SLOT_W{1'b0}}) && csr_tbl_slot_req;
   wire hdr_choose = arb_slot_first;
@@ -278,7 +283,6 @@ module wts_rx_arb (
   reg [WTS_BEAT_DATA_W-1:0] hdr_beat0_sel;
   reg hdr_beat1_held_sel;
   reg [WTS_BEAT_DATA_W-1:0] hdr_beat1_sel;
-  reg [WTS_RX_STAMP_W-1:0] hdr_stamp_sel;
   reg [WTS_FRAME_TAG_W-1:0] hdr_tag_sel;
   reg [WTS_LEN_W-1:0] end_len_sel;
   reg [WTS_RX_FLAG_W-1:0] end_flags_sel;
@@ -294,7 +298,6 @@ module wts_rx_arb (
     hdr_beat0_sel = {WTS_BEAT_DATA_W{1'b0}};
     hdr_beat1_held_sel = 1'b0;
     hdr_beat1_sel = {WTS_BEAT_DATA_W{1'b0}};
-    hdr_stamp_sel = {WTS_RX_STAMP_W{1'b0}};
     hdr_tag_sel = {WTS_FRAME_TAG_W{1'b0}};
     end_len_sel = {WTS_LEN_W{1'b0}};
     end_flags_sel = {WTS_RX_FLAG_W{1'b0}};
@@ -313,8 +316,6 @@ module wts_rx_arb (
       hdr_beat1_held_sel = hdr_beat1_held_sel | (hdr_grant[i] & hdr_beat1_held[i]);
       hdr_beat1_sel = hdr_beat1_sel
           | ({WTS_BEAT_DATA_W{hdr_grant[i]}} & hdr_beat1[i*WTS_BEAT_DATA_W+:WTS_BEAT_DATA_W]);
-      hdr_stamp_sel = hdr_stamp_sel
-          | ({WTS_RX_STAMP_W{hdr_grant[i]}} & hdr_stamp[i*WTS_RX_STAMP_W+:WTS_RX_STAMP_W]);
       hdr_tag_sel = hdr_tag_sel
           | ({WTS_FRAME_TAG_W{hdr_pop[i]}} & arb_hdr_tag[i*WTS_FRAME_TAG_W+:WTS_FRAME_TAG_W]);
       end_len_sel = end_len_sel | ({WTS_LEN_W{end_pop[i]}} & end_len[i*WTS_LEN_W+:WTS_LEN_W]);
@@ -376,7 +377,6 @@ module wts_rx_arb (
       hsel_beat0 <= hdr_beat0_sel;
       hsel_beat1_held <= hdr_beat1_held_sel;
       hsel_beat1 <= hdr_beat1_sel;
-      hsel_stamp <= hdr_stamp_sel;
     end else begin
       arb_hdr_beat0_ram <= hdr_ram_rd_data[WTS_BEAT_DATA_W-1:0];
       arb_hdr_stream <= hsel_stream;
@@ -423,6 +423,8 @@ module wts_rx_arb (
   assign beat_ram_rd_addr = {beat_index, beat_slot_sel};
   assign hdr_ram_rd_en = hdr_choose ? |hdr_grant : hsel_valid;
   assign hdr_ram_rd_addr = hdr_choose ? {hdr_index, hdr_slot_sel, 1'b0} : {hsel_stream, hsel_slot, 1'b1};
+  assign stamp_ram_rd_en = !hdr_choose && hsel_valid;
+  assign stamp_ram_rd_addr = {hsel_stream, hsel_slot};
 
   // Beat bus from the RAM read register or the held beat
   reg [WTS_BEAT_W-1:0] beat_out;
@@ -444,10 +446,8 @@ module wts_rx_arb (
       {(WTS_STREAM_W - STREAM_INDEX_W) {1'b0}}, arb_hdr_stream
     };
     hdr_out[WTS_HDR_TAG_LSB+:WTS_FRAME_TAG_W] = arb_hdr_tag_out;
-    hdr_out[WTS_HDR_TS_LSB+:WTS_TIME_W] = hsel_beat1_held ? hsel_stamp[WTS_TIME_W-1:0]
-        : hdr_ram_rd_data[WTS_BEAT_DATA_W+:WTS_TIME_W];
-    hdr_out[WTS_HDR_RESID_LSB+:WTS_RESID_W] = hsel_beat1_held ? hsel_stamp[WTS_TIME_W+:WTS_RESID_W]
-        : hdr_ram_rd_data[WTS_BEAT_DATA_W+WTS_TIME_W+:WTS_RESID_W];
+    hdr_out[WTS_HDR_TS_LSB+:WTS_TIME_W] = stamp_ram_rd_data[WTS_TIME_W-1:0];
+    hdr_out[WTS_HDR_RESID_LSB+:WTS_RESID_W] = stamp_ram_rd_data[WTS_TIME_W+:WTS_RESID_W];
   end
 
   assign rx_slot_first = arb_slot_first;

@@ -13,10 +13,10 @@ module wts_rx_stream (
     port_enable,
     port_reset,
     max_len,
-    rx_latency,
-    ptp_addend_d1,
-    ptp_time_d3,
-    ptp_resid_d3,
+    stamp_ring_now,
+    stamp_grant,
+    stamp_done,
+    stamp_done_slot,
     beat_pop,
     hdr_pop,
     end_pop,
@@ -34,7 +34,10 @@ module wts_rx_stream (
     wr_slot,
     wr_hdr,
     wr_hdr_row,
-    wr_stamp,
+    stamp_req,
+    stamp_req_ring,
+    stamp_req_offset,
+    stamp_req_slot,
     hdr_ready,
     end_owed,
     hdr_slot,
@@ -42,7 +45,6 @@ module wts_rx_stream (
     hdr_beat0,
     hdr_beat1_held,
     hdr_beat1,
-    hdr_stamp,
     end_req,
     end_len,
     end_flags,
@@ -84,10 +86,10 @@ module wts_rx_stream (
   input wire port_enable;
   input wire port_reset;
   input wire [WTS_LEN_W-1:0] max_len;
-  input wire [31:0] rx_latency;
-  input wire [WTS_ADDEND_W-1:0] ptp_addend_d1;
-  input wire [WTS_TIME_W-1:0] ptp_time_d3;
-  input wire [WTS_RESID_W-1:0] ptp_resid_d3;
+  input wire [WTS_RX_RING_W-1:0] stamp_ring_now;
+  input wire stamp_grant;
+  input wire stamp_done;
+  input wire [WTS_RX_HDR_SLOT_W-1:0] stamp_done_slot;
   input wire beat_pop;
   input wire hdr_pop;
   input wire end_pop;
@@ -105,7 +107,10 @@ module wts_rx_stream (
   output wire [WTS_RX_BEAT_SLOT_W-1:0] wr_slot;
   output wire wr_hdr;
   output wire [WTS_RX_HDR_ROW_W-1:0] wr_hdr_row;
-  output wire [WTS_RX_STAMP_W-1:0] wr_stamp;
+  output wire stamp_req;
+  output wire [WTS_RX_RING_W-1:0] stamp_req_ring;
+  output wire [WTS_SUBCYCLE_W-1:0] stamp_req_offset;
+  output wire [WTS_RX_HDR_SLOT_W-1:0] stamp_req_slot;
   output wire hdr_ready;
   output wire end_owed;
   output wire [WTS_RX_HDR_SLOT_W-1:0] hdr_slot;
@@ -113,7 +118,6 @@ module wts_rx_stream (
   output wire [WTS_BEAT_DATA_W-1:0] hdr_beat0;
   output wire hdr_beat1_held;
   output wire [WTS_BEAT_DATA_W-1:0] hdr_beat1;
-  output wire [WTS_RX_STAMP_W-1:0] hdr_stamp;
   output wire end_req;
   output wire [WTS_LEN_W-1:0] end_len;
   output wire [WTS_RX_FLAG_W-1:0] end_flags;
@@ -186,9 +190,12 @@ module wts_rx_stream (
   reg [HDR_PTR_W-1:0] frm_hdr_slot;
   reg strobe_seen;
 
-  // Timestamps by header slot parity
-  reg [WTS_TIME_W-1:0] stamp_hold_ts[0:1];
-  reg [WTS_RESID_W-1:0] stamp_hold_resid[0:1];
+  // Timestamp request and the requests owed to each header slot
+  reg stamp_req_q;
+  reg [WTS_RX_RING_W-1:0] stamp_ring_q;
+  reg [WTS_SUBCYCLE_W-1:0] stamp_offset_q;
+  reg [HDR_PTR_W-1:0] stamp_slot_q;
+  reg [WTS_RX_OWED_W-1:0] stamp_owed[0:WTS_RX_HDR_DEPTH-1];
 
   // Header entries
   reg [HDR_PTR_W-1:0] hq_wr;
@@ -212,7 +219,7 @@ module wts_rx_stream (
   reg [BEAT_COUNT_W-1:0] bq_uncommitted;
 
   // Beats waiting for the write port
-  reg [WTS_BEAT_W-1:0] hold_beat[0:WTS_RX_HOLD_DEPTH-1];
+  reg [WTS_RX_HOLD_DEPTH*WTS_BEAT_W-1:0] hold_beats;
   reg [BEAT_PTR_W-1:0] hold_slot[0:WTS_RX_HOLD_DEPTH-1];
   reg [WTS_RX_HOLD_DEPTH-1:0] hold_hdr;
   reg [WTS_RX_HOLD_DEPTH-1:0] hold_ready;
@@ -427,38 +434,54 @@ module wts_rx_stream (
   wire stamp_launch = (in_sof_s1 && !strobe_seen && !port_reset)
       || (word_first && !strobe_seen && !in_sof_s1);
   wire [WTS_SUBCYCLE_W-1:0] stamp_offset = in_sof_s1 ? in_offset_s1 : {WTS_SUBCYCLE_W{1'b0}};
-  wire stamp_valid;
-  wire stamp_resid_valid;
-  wire [WTS_TIME_W-1:0] stamp_ts;
-  wire [WTS_RESID_W-1:0] stamp_ts_resid;
 
-  wts_rx_stamp u_stamp (
-      .clk(clk),
-      .rst_n(rst_n),
-      .stamp_launch(stamp_launch),
-      .stamp_offset(stamp_offset),
-      .stamp_addend(ptp_addend_d1),
-      .stamp_latency(rx_latency),
-      .stamp_time(ptp_time_d3),
-      .stamp_resid(ptp_resid_d3),
-      .stamp_valid(stamp_valid),
-      .stamp_resid_valid(stamp_resid_valid),
-      .stamp_ts(stamp_ts),
-      .stamp_ts_resid(stamp_ts_resid)
-  );
+  // A frame takes the header slot that is next when its timestamp starts,
+  // because it commits after its own strobe and the frame before it commits
+  // before that strobe. A request still waiting for the shared pipeline
+  // belongs to a frame that ended, so a new start replaces it when that frame
+  // took no slot. If it did, or if every header slot is taken, the new start
+  // is dropped and its frame keeps a stale timestamp, which only traffic
+  // beyond line rate can cause.
+  wire stamp_waiting = stamp_req_q && !stamp_grant;
+  wire stamp_replace = stamp_launch && stamp_waiting && (stamp_slot_q == hq_wr);
+  wire stamp_clash = stamp_launch && ((stamp_waiting && (stamp_slot_q != hq_wr)) || hq_full);
+  wire stamp_accept = stamp_launch && !stamp_clash;
+  wire stamp_owe = stamp_accept && !stamp_replace;
 
-  // Keep the timestamp by the parity of the header slot that its frame will
-  // take. A frame commits before the next frame's strobe, so the slot is known
-  // when the stamp completes, and the other parity still serves the previous
-  // frame until its beat 1 is written.
   always @(posedge clk) begin
-    if (stamp_resid_valid) begin
-      stamp_hold_resid[hq_wr[0]] <= stamp_ts_resid;
-    end
-    if (stamp_valid) begin
-      stamp_hold_ts[hq_wr[0]] <= stamp_ts;
+    if (stamp_accept) begin
+      stamp_ring_q   <= stamp_ring_now;
+      stamp_offset_q <= stamp_offset;
+      stamp_slot_q   <= hq_wr;
     end
   end
+
+  // Count the timestamps owed to each header slot
+  integer o;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_req_q <= 1'b0;
+      for (o = 0; o < WTS_RX_HDR_DEPTH; o = o + 1) begin
+        stamp_owed[o] <= {WTS_RX_OWED_W{1'b0}};
+      end
+    end else begin
+      if (stamp_accept) begin
+        stamp_req_q <= 1'b1;
+      end else if (stamp_grant) begin
+        stamp_req_q <= 1'b0;
+      end
+      for (o = 0; o < WTS_RX_HDR_DEPTH; o = o + 1) begin
+        stamp_owed[o] <= stamp_owed[o]
+            + {{(WTS_RX_OWED_W - 1) {1'b0}}, stamp_owe && (hq_wr == o[HDR_PTR_W-1:0])}
+            - {{(WTS_RX_OWED_W - 1) {1'b0}}, stamp_done && (stamp_done_slot == o[HDR_PTR_W-1:0])};
+      end
+    end
+  end
+
+  assign stamp_req = stamp_req_q;
+  assign stamp_req_ring = stamp_ring_q;
+  assign stamp_req_offset = stamp_offset_q;
+  assign stamp_req_slot = stamp_slot_q;
 
   // Header and end bookkeeping
   wire first_popped = beat_pop && bq_first[bq_rd];
@@ -628,9 +651,16 @@ module wts_rx_stream (
   wire [HOLD_PTR_W-1:0] hold_wr_prev = (hold_wr == {HOLD_PTR_W{1'b0}}) ? HOLD_LAST : hold_wr - 1'b1;
   wire [HOLD_PTR_W-1:0] hold_rd_next = (hold_rd == HOLD_LAST) ? {HOLD_PTR_W{1'b0}} : hold_rd + 1'b1;
 
+  // Keep the held beats in a vector, because an array of three is mapped
+  // to four words
+  integer w;
   always @(posedge clk) begin
+    for (w = 0; w < WTS_RX_HOLD_DEPTH; w = w + 1) begin
+      if (bq_push && hold_wr == w[HOLD_PTR_W-1:0]) begin
+        hold_beats[w*WTS_BEAT_W+:WTS_BEAT_W] <= push_beat;
+      end
+    end
     if (bq_push) begin
-      hold_beat[hold_wr] <= push_beat;
       hold_slot[hold_wr] <= bq_wr;
       hold_hdr_row[hold_wr] <= push_hdr_row;
     end
@@ -746,18 +776,21 @@ module wts_rx_stream (
   assign wr_slot = hold_slot[hold_rd];
   assign wr_hdr = hold_hdr[hold_rd];
   assign wr_hdr_row = hold_hdr_row[hold_rd];
-  assign wr_stamp = {
-    stamp_hold_resid[hold_hdr_row[hold_rd][1]], stamp_hold_ts[hold_hdr_row[hold_rd][1]]
-  };
 
   // Beat requests; a head beat not yet written comes from its held entry
   wire [BEAT_COUNT_W-1:0] bq_issuable = bq_count - bq_uncommitted;
   wire [HOLD_COUNT_W-1:0] held_offset = hold_count - bq_count[HOLD_COUNT_W-1:0];
-  wire [HOLD_PTR_W:0] held_sum = {1'b0, hold_rd} + {1'b0, held_offset};
-  wire [HOLD_PTR_W-1:0] held_index = (held_sum > {1'b0, HOLD_LAST})
+  wire [HOLD_COUNT_W:0] held_sum = {{(HOLD_COUNT_W + 1 - HOLD_PTR_W) {1'b0}}, hold_rd}
+      + {1'b0, held_offset};
+  wire [HOLD_PTR_W-1:0] held_index = (held_sum > {{(HOLD_COUNT_W + 1 - HOLD_PTR_W) {1'b0}}, HOLD_LAST})
       ? held_sum[HOLD_PTR_W-1:0] - WTS_RX_HOLD_DEPTH[HOLD_PTR_W-1:0] : held_sum[HOLD_PTR_W-1:0];
   wire head_waits = beat_head_held && !hold_ready[held_index];
-  assign beat_req = (bq_issuable != {BEAT_COUNT_W{1'b0}}) && !head_waits;
+
+  // Hold a first beat until its frame's timestamp is written, so that a
+  // header is never eligible without its timestamp
+  wire [HDR_PTR_W-1:0] first_slot = hq_rd + hq_first_done[HDR_PTR_W-1:0];
+  wire first_waits = bq_first[bq_rd] && (stamp_owed[first_slot] != {WTS_RX_OWED_W{1'b0}});
+  assign beat_req = (bq_issuable != {BEAT_COUNT_W{1'b0}}) && !head_waits && !first_waits;
   assign beat_backlog = beat_req && (bq_count >= BEAT_URGENT);
   assign beat_head_first = bq_first[bq_rd];
   assign beat_head_slot = bq_rd;
@@ -766,9 +799,9 @@ module wts_rx_stream (
 
   // Add the error flag that the FCS check sets after the push
   always @(*) begin
-    wr_beat_entry = hold_beat[hold_rd];
+    wr_beat_entry = hold_beats[hold_rd*WTS_BEAT_W+:WTS_BEAT_W];
     wr_beat_entry[WTS_BEAT_ERR_LSB] = hold_err[hold_rd];
-    held_beat_entry = hold_beat[held_index];
+    held_beat_entry = hold_beats[held_index*WTS_BEAT_W+:WTS_BEAT_W];
     held_beat_entry[WTS_BEAT_ERR_LSB] = hold_err[held_index];
   end
 
@@ -785,11 +818,11 @@ module wts_rx_stream (
     for (h = 0; h < WTS_RX_HOLD_DEPTH; h = h + 1) begin
       if (hold_valid[h] && hold_hdr[h] && hold_hdr_row[h] == {hq_rd, 1'b0}) begin
         beat0_in_hold   = 1'b1;
-        beat0_hold_data = hold_beat[h][WTS_BEAT_DATA_LSB+:WTS_BEAT_DATA_W];
+        beat0_hold_data = hold_beats[h*WTS_BEAT_W+WTS_BEAT_DATA_LSB+:WTS_BEAT_DATA_W];
       end
       if (hold_valid[h] && hold_hdr[h] && hold_hdr_row[h] == {hq_rd, 1'b1}) begin
         beat1_in_hold   = 1'b1;
-        beat1_hold_data = hold_beat[h][WTS_BEAT_DATA_LSB+:WTS_BEAT_DATA_W];
+        beat1_hold_data = hold_beats[h*WTS_BEAT_W+WTS_BEAT_DATA_LSB+:WTS_BEAT_DATA_W];
       end
     end
   end
@@ -806,7 +839,6 @@ module wts_rx_stream (
   assign hdr_beat0 = beat0_hold_data;
   assign hdr_beat1_held = beat1_in_hold || beat1_in_pack;
   assign hdr_beat1 = beat1_in_hold ? beat1_hold_data : {frm_prev, frm_pack[3*WORD_W-1:0]};
-  assign hdr_stamp = {stamp_hold_resid[hq_rd[0]], stamp_hold_ts[hq_rd[0]]};
 
   assign end_req = (ea_count > {{(END_COUNT_W - HDR_COUNT_W) {1'b0}}, hq_count}) && ea_done[ea_rd];
   assign end_len = ea_len[ea_rd];

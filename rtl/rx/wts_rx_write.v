@@ -9,7 +9,6 @@ module wts_rx_write (
     wr_slot,
     wr_hdr,
     wr_hdr_row,
-    wr_stamp,
     wr_grant,
     beat_ram_wr_en,
     beat_ram_wr_addr,
@@ -38,7 +37,6 @@ module wts_rx_write (
   input wire [NUM_STREAMS*WTS_RX_BEAT_SLOT_W-1:0] wr_slot;
   input wire [NUM_STREAMS-1:0] wr_hdr;
   input wire [NUM_STREAMS*WTS_RX_HDR_ROW_W-1:0] wr_hdr_row;
-  input wire [NUM_STREAMS*WTS_RX_STAMP_W-1:0] wr_stamp;
   output wire [NUM_STREAMS-1:0] wr_grant;
   output wire beat_ram_wr_en;
   output wire [BEAT_ADDR_W-1:0] beat_ram_wr_addr;
@@ -112,14 +110,12 @@ module wts_rx_write (
   reg [WTS_RX_BEAT_SLOT_W-1:0] slot_sel;
   reg hdr_sel;
   reg [WTS_RX_HDR_ROW_W-1:0] hdr_row_sel;
-  reg [WTS_RX_STAMP_W-1:0] stamp_sel;
   integer i;
   always @(*) begin
     beat_sel = {WTS_BEAT_W{1'b0}};
     slot_sel = {WTS_RX_BEAT_SLOT_W{1'b0}};
     hdr_sel = 1'b0;
     hdr_row_sel = {WTS_RX_HDR_ROW_W{1'b0}};
-    stamp_sel = {WTS_RX_STAMP_W{1'b0}};
     for (i = 0; i < NUM_STREAMS; i = i + 1) begin
       beat_sel = beat_sel | ({WTS_BEAT_W{wr_grant[i]}} & wr_beat[i*WTS_BEAT_W+:WTS_BEAT_W]);
       slot_sel = slot_sel
@@ -127,8 +123,6 @@ module wts_rx_write (
       hdr_sel = hdr_sel | (wr_grant[i] & wr_hdr[i]);
       hdr_row_sel = hdr_row_sel
           | ({WTS_RX_HDR_ROW_W{wr_grant[i]}} & wr_hdr_row[i*WTS_RX_HDR_ROW_W+:WTS_RX_HDR_ROW_W]);
-      stamp_sel = stamp_sel
-          | ({WTS_RX_STAMP_W{wr_grant[i]}} & wr_stamp[i*WTS_RX_STAMP_W+:WTS_RX_STAMP_W]);
     end
   end
 
@@ -138,6 +132,6 @@ module wts_rx_write (
   assign beat_ram_wr_data = beat_sel;
   assign hdr_ram_wr_en = hdr_sel;
   assign hdr_ram_wr_addr = {grant_stream, hdr_row_sel};
-  assign hdr_ram_wr_data = {stamp_sel, beat_sel[WTS_BEAT_DATA_LSB+:WTS_BEAT_DATA_W]};
+  assign hdr_ram_wr_data = beat_sel[WTS_BEAT_DATA_LSB+:WTS_BEAT_DATA_W];
 
 endmodule
