@@ -64,12 +64,13 @@ Receive staging
 
 ``wts_rx`` stages frames in two RAMs shared by its 24 streams, both behind
 ``wts_ram_1r1w`` and each with its own write port. The beat RAM takes every
-beat and the header RAM takes beats 0 and 1 of every frame with its
-timestamp, and a beat that is granted is written to both in the same cycle.
-Each stream owns 8 rows of each RAM (8 beats, or 4 headers of 2 rows). In
-flops a stream keeps its packing word, CRC, byte counts, timestamp pipeline,
-end entries and statistics records, and the beats that wait for the write
-port, 3 of them, one of which is kept for the closing beat of a frame.
+beat and the header RAM takes beats 0 and 1 of every frame, and a beat that
+is granted is written to both in the same cycle. Each stream owns 8 rows of
+each RAM (8 beats, or 4 headers of 2 rows). In flops a stream keeps its
+packing word, CRC, byte counts, end entries and statistics records, its
+timestamp request, and the beats that wait for the write port, 3 of them, one
+of which is kept for the closing beat of a frame. Timestamps are computed by
+one pipeline for all streams and kept in a third RAM (see below).
 
 The write port grants a stream that holds two beats first, then express
 streams, then preemptable ones, round-robin at each level. The beat bus
@@ -105,14 +106,22 @@ rely on).
      - 0.66
      - 0.66
    * - Header RAM
-     - 192 x 432
+     - 192 x 256
      - 0.44
      - at most 1, 2 per header slot
+   * - Time ring
+     - 32 x 216
+     - 1
+     - 0.22, at most 1
+   * - Timestamp RAM
+     - 96 x 176
+     - 0.22, at most 1
+     - at most 1 per header slot
 
 The rates are those of all ports at 60 Gb/s with 65-byte frames (69 bytes
-with the FCS, 89 on the wire): 0.22 frames end per cycle, each with 3 beats
-and 2 header rows. Header reads come 2 per two-cycle slot at most, whatever
-the load.
+with the FCS, 89 on the wire): 0.22 frames end per cycle, each with 3 beats,
+2 header rows and one timestamp. Header reads come 2 per two-cycle slot at
+most, whatever the load.
 
 A stream overflows its staging only when a beat completes while two others
 wait for the write port. When all 24 streams complete a beat in one cycle, the
@@ -126,6 +135,42 @@ cycles per beat. This bound is reasoned, not proved. ``rx_unit`` runs the
 case at 1, 2.5, 5 and 10 Gb/s and with a 10 Gb/s preemptable stream under
 express load, and ``wts_rx_stream_chk`` asserts that no stream overflows. A
 frame that does overflow is still cut with the overflow flag.
+
+Receive timestamps
+~~~~~~~~~~~~~~~~~~
+
+The time ring holds the distributed time, the residence value and the addend
+of each of the last 32 cycles, one row written every cycle. At a frame's
+strobe (or at its first word when it has none) the stream records a request:
+the ring row of that cycle, the sub-cycle offset and the header entry that the
+frame will take. One request is granted per cycle, express streams first and
+the highest port first within each group, because the fast ports have the
+highest numbers. The granted request reads its ring row, and the shared
+timestamp pipeline writes the timestamp and the residence value to the row of
+that stream and header entry in the timestamp RAM 7 cycles after the grant.
+The header token reads that row in the second cycle of its choice, beside the
+beat 1 row.
+
+A first beat does not go on the beat bus until its frame's timestamp is
+written. A header is only eligible once its first beat has been granted, so
+no header waits for a timestamp and the header order is unchanged. A
+timestamp is written 9 cycles after the strobe plus the wait for the grant.
+A 10 Gb/s stream takes at least 17 cycles from the strobe to its 64th byte,
+so only a request that waits more than 8 cycles can delay a first beat.
+
+Each port starts at most one frame per 25.8 cycles on each stream at 10 Gb/s
+(84 bytes on the wire), so no stream has a second request while others are
+served, and a request waits at most 23 cycles, even when all 24 streams start
+a frame in the same cycle. The ring keeps a row for 32 cycles, of which the
+request's registration and the read take 2, so a wait of up to 29 cycles is
+covered. ``wts_rx_stream_chk`` asserts the bound (``a_stamp_ring_age``).
+
+A request still waiting when its stream starts the next frame belongs to a
+frame that has ended. If that frame took no header entry (a runt or a dropped
+frame), the new request replaces it. If it did, or if all four header entries
+are taken, the new request is dropped and its frame would carry a stale
+timestamp. Neither can happen at line rate, and ``wts_rx_stream_chk`` asserts
+it (``a_stamp_accepted``).
 
 Header pipeline
 ---------------

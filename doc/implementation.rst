@@ -323,11 +323,12 @@ allows. Run it from the repository root with::
 
 The script reads the unit through ``read_slang`` with the flow's defines and
 the full build's parameters, runs ``synth -noabc`` with the hierarchy kept and
-reports ``stat`` (about 25 minutes and 1.8 GB on a loaded machine). ABC does
-not change the flops, but the kept hierarchy stops the merging of equal flops
-across streams, so this count is a little higher than a flattened one. The
-table gives the count of the present RTL by module, with the staging in the
-beat and header RAMs.
+reports ``stat`` (about 10 to 25 minutes and 1.6 to 1.8 GB on a loaded
+machine). ABC does not change the flops, but the kept hierarchy stops the
+merging of equal flops across streams, so this count is a little higher than a
+flattened one. The table gives the count of the present RTL by module. The
+staging is in the beat and header RAMs, and the timestamps in the time ring
+and the timestamp RAM (25 ``fakeregfile_128x64`` macros in all).
 
 .. list-table::
    :header-rows: 1
@@ -335,31 +336,42 @@ beat and header RAMs.
    * - Module (``syn/rx_flops.ys``, 24 streams)
      - Per instance
      - Full size
-   * - ``wts_rx_stream``: holding entries, kept timestamps, input and packing
-       word, CRC, end pipeline, end entries, pointers
-     - 2,304
-     - 55,296
-   * - ``wts_rx_stamp`` and ``wts_ptp_time_add``: timestamp pipeline
-     - 761
-     - 18,264
+   * - ``wts_rx_stream``: holding entries, input and packing word, CRC, end
+       pipeline, end entries, timestamp request, pointers
+     - 1,712
+     - 41,088
    * - ``wts_fifo``: statistics records
      - 154
      - 3,696
+   * - ``wts_rx_stamp`` and ``wts_ptp_time_add``: the shared timestamp
+       pipeline
+     - 761
+     - 761
    * - ``wts_rx_arb``, ``wts_rx_write``, their arbiters and the RAM wrappers
-     - 1,665
-     - 1,665
-   * - ``wts_rx``: port controls and time delays
-     - 1,120
-     - 1,120
+     - 1,489
+     - 1,489
+   * - ``wts_rx``: port controls, time ring pointers, timestamp launch and
+       delay registers
+     - 1,132
+     - 1,132
    * - Total
      -
-     - 80,041
+     - 48,166
 
-The budget is missed by 30,041 flops. The flop staging it replaces held about
-150,000. In each stream the three holding entries of 270 bits are the largest
-group (810 bits by the RTL, mapped by Yosys as a memory of four words), then
-the two kept timestamps (352 bits), the timestamp pipeline and the packing
-word (256 bits).
+The budget is met with 1,834 flops to spare. The first RTL with the staging
+RAMs held 80,041 flops. Three changes removed 31,875 of them:
+
+- The 24 per-stream timestamp pipelines (761 flops each) became one shared
+  pipeline, fed from the time ring, as the design document describes.
+- The two kept timestamps of each stream (352 flops) moved into the
+  timestamp RAM, and the header token reads them from there, which also
+  removed the 176-bit timestamp holding register of the header arbiter.
+- The three holding entries of each stream are kept in one vector, because
+  Yosys mapped them as an array of four words (1,056 flops) and now maps
+  three (792 flops).
+
+In each stream the holding entries are now the largest group, followed by the
+packing word (256 bits) and the end pipeline.
 
 Flops of wts_tas
 ~~~~~~~~~~~~~~~~

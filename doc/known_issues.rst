@@ -48,11 +48,7 @@ Not built
 Failing tests and missed targets
 --------------------------------
 
-- ``wts_rx`` misses its flop budget of 50,000. It holds 80,041 flops at
-  full size with the staging RAM (``syn/rx_flops.ys``, itemised in the
-  implementation document). Its holding entries, kept timestamps and
-  per-stream timestamp pipelines would have to shrink, which has not been
-  designed. ``wts_tx`` meets its own budget by a Yosys count before
+- ``wts_tx`` meets its flop budget by a Yosys count before
   mapping (see the flops of ``wts_tx`` in the implementation document),
   but it has not been synthesized since its output queues moved into RAM.
   ``wts_tas`` misses its budget of 7,000 flops a port at layout size since
@@ -93,6 +89,14 @@ Failing tests and missed targets
 
 Weaknesses
 ----------
+
+- The receive timestamps of all 24 streams come from one shared pipeline. A
+  request is served within 23 cycles only while no stream starts more than
+  one frame per 25.8 cycles, and a frame that starts while the request of a
+  committed frame of its stream still waits, or while all four header entries
+  of its stream are taken, keeps a stale timestamp. Both need traffic beyond
+  line rate, and ``wts_rx_stream_chk`` asserts that neither happens, but the
+  bound is reasoned, not proved.
 
 - The free-list proof covers ``wts_bm_free`` alone, at 16 cells. The split of
   held cells into used and in flight and the reference counts of ``wts_bm``

@@ -5,9 +5,10 @@ The receive unit takes the 24 MAC client streams (express and preemptable of
 every port), packs their 64-bit words into 256-bit beats, checks and removes
 the FCS, and issues beats, header tokens and end tokens to the rest of the
 switch. Each stream has its own front end with the packing word, the FCS
-check, a timestamp pipeline, an end queue and a few beats held in flops. Every
-beat is staged in a beat RAM shared by the 24 streams, and beats 0 and 1 of a
-frame are also staged in a header RAM. Shared arbiters put at most one beat
+check, an end queue and a few beats held in flops. Every beat is staged in a
+beat RAM shared by the 24 streams, and beats 0 and 1 of a frame are also
+staged in a header RAM. One timestamp pipeline serves all streams and keeps
+each frame's timestamps in a timestamp RAM. Shared arbiters put at most one beat
 per cycle on the beat bus and one header token and one end token per two-cycle
 slot.
 
@@ -106,8 +107,9 @@ Latencies
      - 4 or 5, depending on the slot phase
    * - Last word to the last beat
      - 4 (FCS check over two cycles, then the queue)
-   * - Strobe to timestamp ready
-     - 8, never later than the commit of its frame
+   * - Strobe to timestamp written
+     - 9 plus the wait for the shared pipeline (at most 23), and a first beat
+       is not granted before it
 
 Arbitration
 -----------
@@ -148,18 +150,21 @@ Staging sizes
    * - Storage
      - Entries
      - Where
-   * - Header rows (beats 0 and 1 with the timestamps)
+   * - Header rows (beats 0 and 1)
      - 4 headers per stream
-     - Header RAM, 2 rows of 432 bits per header
+     - Header RAM, 2 rows of 256 bits per header
    * - Beats
      - 8 per stream
      - Beat RAM, 270 bits per beat
    * - Beats waiting for the write port
      - 3 per stream
      - Flops
-   * - Timestamps of committed frames
-     - 2 per stream
-     - Flops
+   * - Timestamps
+     - 4 per stream, one per header entry
+     - Timestamp RAM, 176 bits each
+   * - Time values of past cycles
+     - 32 cycles
+     - Time ring RAM, 216 bits per cycle
    * - End entries
      - 8 per stream
      - Flops
@@ -195,13 +200,8 @@ closing beat of a frame cut by an overflow.
 Write port: the arithmetic of both staging RAMs and the bound on the holding
 flops are given in the receive staging section of the design document.
 
-Timestamps: a stream keeps the timestamps of two frames, indexed by the
-parity of their header entry. A frame's stamp is written when it completes,
-into the entry of the header that the frame will take, and it is read when
-beat 1 is written and when the header token leaves before that. The stamp
-of the frame two headers later is written only after the frame between has
-ended, at least 8 words after beat 1 was complete. Beat 1 must be written by
-then, which ``wts_rx_stream_chk`` asserts (``a_stamp_slot_free``).
+Timestamps: the request order, the wait bound and the depth of the time ring
+are given in the receive timestamps section of the design document.
 
 Statistics: a runt of n bytes occupies ``n + 20`` bytes on the wire, so with
 shared line rate all ports end at most 0.93 frames per cycle, below the one

@@ -11,6 +11,8 @@ module wts_rx_stream_chk (
     input logic stamp_launch,
     input logic stamp_clash,
     input logic stamp_accept,
+    input logic stamp_owe,
+    input logic [1:0] stamp_owed_next_slot,
     input logic stamp_grant,
     input logic stamp_req,
     input logic hdr_stamp_wait,
@@ -48,6 +50,8 @@ module wts_rx_stream_chk (
 
   a_stamp_ring_age :
   assert property (@(posedge clk) disable iff (!rst_n) stamp_grant |-> stamp_age < 30);
+  a_stamp_owed_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_owe |-> stamp_owed_next_slot != 2'd3);
   a_stamp_accepted :
   assert property (@(posedge clk) disable iff (!rst_n || allow_overflow) !stamp_clash);
   a_stamp_launch_between_frames :
@@ -100,6 +104,8 @@ bind wts_rx_stream wts_rx_stream_chk u_wts_rx_stream_chk (
     .stamp_launch(stamp_launch),
     .stamp_clash(stamp_clash),
     .stamp_accept(stamp_accept),
+    .stamp_owe(stamp_owe),
+    .stamp_owed_next_slot(stamp_owed[hq_wr]),
     .stamp_grant(stamp_grant),
     .stamp_req(stamp_req),
     .hdr_stamp_wait(stamp_owed[hq_rd] != '0),
