@@ -780,9 +780,8 @@ module wts_rx_stream (
   // Beat requests; a head beat not yet written comes from its held entry
   wire [BEAT_COUNT_W-1:0] bq_issuable = bq_count - bq_uncommitted;
   wire [HOLD_COUNT_W-1:0] held_offset = hold_count - bq_count[HOLD_COUNT_W-1:0];
-  wire [HOLD_COUNT_W:0] held_sum = {{(HOLD_COUNT_W + 1 - HOLD_PTR_W) {1'b0}}, hold_rd}
-      + {1'b0, held_offset};
-  wire [HOLD_PTR_W-1:0] held_index = (held_sum > {{(HOLD_COUNT_W + 1 - HOLD_PTR_W) {1'b0}}, HOLD_LAST})
+  wire [HOLD_PTR_W:0] held_sum = {1'b0, hold_rd} + {1'b0, held_offset};
+  wire [HOLD_PTR_W-1:0] held_index = (held_sum > {1'b0, HOLD_LAST})
       ? held_sum[HOLD_PTR_W-1:0] - WTS_RX_HOLD_DEPTH[HOLD_PTR_W-1:0] : held_sum[HOLD_PTR_W-1:0];
   wire head_waits = beat_head_held && !hold_ready[held_index];
 
