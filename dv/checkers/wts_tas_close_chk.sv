@@ -237,7 +237,10 @@ bind wts_tas_gcl wts_tas_close_chk u_wts_tas_close_chk (
       u_gen.slot_time_q[3], u_gen.slot_time_q[2], u_gen.slot_time_q[1], u_gen.slot_time_q[0]
     }),
     .slot_gates({
-      u_gen.slot_gates_q[3], u_gen.slot_gates_q[2], u_gen.slot_gates_q[1], u_gen.slot_gates_q[0]
+      u_gen.g_gates.slot_gates_q[3],
+      u_gen.g_gates.slot_gates_q[2],
+      u_gen.g_gates.slot_gates_q[1],
+      u_gen.g_gates.slot_gates_q[0]
     }),
     .track_write_back(u_track.write_back),
     .track_ctx(u_track.s3_ctx_q),

@@ -160,8 +160,10 @@ localparam [19:0] WTS_TAS_NS_SCALE_10G = 20'd52428;
 localparam integer WTS_TAS_LIN_LEAD = 4;
 
 // Operational maximum SDU: longest window of a class in ns, saturated, and
-// the time and bytes it must leave for the start and the frame overhead
-localparam integer WTS_TAS_WINDOW_W = 16;
+// the time and bytes it must leave for the start and the frame overhead.
+// Saturating at 32,767 ns is enough, because every window from 16,751 ns on
+// gives the largest limit even at 1 Gb/s.
+localparam integer WTS_TAS_WINDOW_W = 15;
 localparam [15:0] WTS_TAS_WINDOW_START_NS = 16'd103;
 localparam [11:0] WTS_TAS_WINDOW_OVERHEAD = 12'd34;
 localparam [10:0] WTS_TAS_WINDOW_SDU_MAX = 11'd2047;

@@ -107,6 +107,7 @@ module wts_tas_gcl (
   input wire tbl_write;
   input wire tbl_oper;
   input wire [WTS_TAS_ENTRY_INDEX_W-1:0] tbl_entry;
+  // Held by wts_tas_regs from tbl_valid until tbl_done
   input wire [WTS_TAS_WORD_W-1:0] tbl_wdata;
   output wire tbl_done;
   output wire [WTS_TAS_WORD_W-1:0] tbl_rdata;
@@ -201,7 +202,6 @@ module wts_tas_gcl (
   reg tbl_write_q;
   reg tbl_oper_q;
   reg [INDEX_W-1:0] tbl_entry_q;
-  reg [WTS_TAS_WORD_W-1:0] tbl_wdata_q;
   reg tbl_done_q;
   reg [WTS_TBL_STATUS_W-1:0] tbl_status_q;
   reg [WTS_TAS_WORD_W-1:0] tbl_rdata_q;
@@ -341,7 +341,7 @@ module wts_tas_gcl (
       ram_en = 1'b1;
       ram_we = tbl_write_q;
       ram_addr = {tbl_bank, tbl_entry_q};
-      ram_wdata = tbl_wdata_q;
+      ram_wdata = tbl_wdata;
     end else if (copy_read) begin
       ram_en   = 1'b1;
       ram_addr = {oper_bank_q, copy_index_q};
@@ -365,7 +365,11 @@ module wts_tas_gcl (
       .rdata(ram_rdata)
   );
 
-  wts_tas_gen u_gen (
+  wts_tas_gen #(
+      .GATE_OUTPUTS(1),
+      .HOLD_ACTIONS(0),
+      .RELEASE_ACTIONS(0)
+  ) u_gen (
       .clk(clk),
       .rst_n(rst_n),
       .lead_off(lead_off),
@@ -376,6 +380,9 @@ module wts_tas_gcl (
       .change_bank(pend_bank_q),
       .change_len(pend_len_q),
       .change_cycle(pend_cycle_q),
+      .restart(change_start),
+      .run_len(oper_len_q),
+      .run_cycle(oper_cycle_q),
       .ram_rd_grant(1'b1),
       .ram_rd_req(gen_rd_req),
       .ram_rd_addr(gen_rd_addr),
@@ -404,6 +411,9 @@ module wts_tas_gcl (
       .change_bank(pend_bank_q),
       .change_len(pend_len_q),
       .change_cycle(pend_cycle_q),
+      .restart(change_start),
+      .run_len(oper_len_q),
+      .run_cycle(oper_cycle_q),
       .hold_advance(hold_advance),
       .release_advance(release_advance),
       .hold_grant(hold_grant),
@@ -420,8 +430,8 @@ module wts_tas_gcl (
       .clk(clk),
       .rst_n(rst_n),
       .scan_start(change_start),
-      .scan_bank(!oper_bank_q),
-      .scan_len(admin_len),
+      .scan_bank(pend_bank_q),
+      .scan_len(pend_len_q),
       .scan_cycle(admin_cycle),
       .ram_grant(scan_grant),
       .ram_rd_data(ram_rdata),
@@ -767,9 +777,6 @@ module wts_tas_gcl (
   end
 
   always @(posedge clk) begin
-    if (tbl_valid) begin
-      tbl_wdata_q <= tbl_wdata;
-    end
     if (read_table_q) begin
       tbl_rdata_q <= ram_rdata;
     end else if (tbl_serve) begin

@@ -1,6 +1,10 @@
 // Gate event generator and lookahead of one port
 
-module wts_tas_gen (
+module wts_tas_gen #(
+    parameter integer GATE_OUTPUTS = 1,
+    parameter integer HOLD_ACTIONS = 1,
+    parameter integer RELEASE_ACTIONS = 1
+) (
     clk,
     rst_n,
     lead_off,
@@ -11,6 +15,9 @@ module wts_tas_gen (
     change_bank,
     change_len,
     change_cycle,
+    restart,
+    run_len,
+    run_cycle,
     ram_rd_grant,
     ram_rd_req,
     ram_rd_addr,
@@ -53,10 +60,16 @@ module wts_tas_gen (
   input wire change_bank;
   input wire [WTS_TAS_LIST_LEN_W-1:0] change_len;
   input wire [WTS_TAS_INTERVAL_W-1:0] change_cycle;
+  input wire restart;
+  input wire [WTS_TAS_LIST_LEN_W-1:0] run_len;
+  input wire [WTS_TAS_INTERVAL_W-1:0] run_cycle;
   input wire ram_rd_grant;
   output wire ram_rd_req;
   output wire [WTS_TAS_RAM_ADDR_W-1:0] ram_rd_addr;
+  // The hold and release runs do not read the gates
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [WTS_TAS_WORD_W-1:0] ram_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire pop_valid;
   output wire [WTS_NUM_TC-1:0] pop_gates;
   output wire pop_change;
@@ -68,14 +81,15 @@ module wts_tas_gen (
   output wire [WTS_TAS_NS_W-1:0] next_ns;
   output wire [WTS_NUM_TC-1:0] next_gates;
 
-  // Running schedule
+  // Running schedule. A walk that has taken the change reads the length and
+  // cycle time of the pending list, and otherwise those of the operational
+  // list. Both stay put until the next restart, which comes after the switch.
   reg [STATE_W-1:0] gen_state_q;
   reg gen_run_q;
   reg gen_armed_q;
   reg gen_trim_q;
   reg gen_bank_q;
-  reg [WTS_TAS_LIST_LEN_W-1:0] gen_len_q;
-  reg [WTS_TAS_INTERVAL_W-1:0] gen_cycle_q;
+  reg gen_new_q;
   reg [WTS_TAS_LIST_LEN_W-1:0] gen_index_q;
   reg [OFF_W-1:0] gen_time_q;
   reg [OFF_W-1:0] gen_end_q;
@@ -92,44 +106,33 @@ module wts_tas_gen (
   reg [SLOTS-1:0] slot_valid_q;
   reg [SLOTS-1:0] slot_written_q;
   reg [OFF_W-1:0] slot_time_q[0:SLOTS-1];
-  reg [WTS_NUM_TC-1:0] slot_gates_q[0:SLOTS-1];
   reg [1:0] slot_kind_q[0:SLOTS-1];
   reg [WTS_TAS_LIST_LEN_W-1:0] slot_index_q[0:SLOTS-1];
   reg [SLOT_W-1:0] slot_head_q;
   reg [SLOT_W-1:0] slot_tail_q;
 
   // Hold and release of each slot, acting when the slot is due. wts_tas_hold
-  // runs its copies on the advanced lead time.
-  reg [SLOTS-1:0] slot_action_q;
-  reg [SLOTS-1:0] slot_level_q;
-  reg [SLOTS-1:0] slot_fired_q;
+  // runs its copies on the advanced lead time, each keeping one kind.
+  wire [SLOTS-1:0] slot_set;
+  wire [SLOTS-1:0] slot_clear;
+  wire [SLOTS-1:0] slot_fired;
 
   // Due compare, first stage
   reg [SLOTS-1:0] due_time_q;
 
-  // Pop result
-  reg pop_valid_q;
-  reg [WTS_NUM_TC-1:0] pop_gates_q;
-  reg pop_change_q;
-  reg hold_set_q;
-  reg hold_clear_q;
-  reg [CLOSE_W-1:0] hold_set_time_q;
-  reg [CLOSE_W-1:0] hold_clear_time_q;
-
-  // Coming event, seen by the prefetch choice
-  reg next_valid_q;
-  reg [WTS_TAS_NS_W-1:0] next_ns_q;
-  reg [WTS_NUM_TC-1:0] next_gates_q;
-
   reg [SLOTS-1:0] due;
   reg [SLOTS-1:0] fire;
+  reg [SLOT_W:0] pop_count;
+  // Each instance keeps only the outputs it serves, so it reads part of these
+  /* verilator lint_off UNUSEDSIGNAL */
   reg fire_set;
   reg fire_clear;
   reg [SLOT_W-1:0] fire_set_slot;
   reg [SLOT_W-1:0] fire_clear_slot;
-  reg [SLOT_W:0] pop_count;
   reg [SLOT_W-1:0] pop_last;
   reg pop_any_change;
+  wire [WTS_TAS_ENTRY_OP_W-1:0] data_op = ram_rd_data[WTS_TAS_WORD_OP_LSB+:WTS_TAS_ENTRY_OP_W];
+  /* verilator lint_on UNUSEDSIGNAL */
   integer k;
 
   // Offsets compare through the sign of their difference
@@ -144,19 +147,18 @@ module wts_tas_gen (
   endfunction
 
   // Entry fields
-  wire [WTS_NUM_TC-1:0] data_gates = ram_rd_data[WTS_TAS_WORD_GATES_LSB+:WTS_NUM_TC];
   wire [WTS_TAS_INTERVAL_W-1:0] data_interval =
       ram_rd_data[WTS_TAS_WORD_INTERVAL_LSB+:WTS_TAS_INTERVAL_W];
   wire [WTS_TAS_INTERVAL_W-1:0] data_step =
       (data_interval < WTS_TAS_MIN_INTERVAL) ? WTS_TAS_MIN_INTERVAL : data_interval;
-  wire [WTS_TAS_ENTRY_OP_W-1:0] data_op = ram_rd_data[WTS_TAS_WORD_OP_LSB+:WTS_TAS_ENTRY_OP_W];
-  wire data_hold = (data_op == WTS_TAS_OP_SET_HOLD);
-  wire data_action = data_hold || (data_op == WTS_TAS_OP_SET_RELEASE);
+
+  wire [WTS_TAS_LIST_LEN_W-1:0] gen_len = gen_new_q ? change_len : run_len;
+  wire [WTS_TAS_INTERVAL_W-1:0] gen_cycle = gen_new_q ? change_cycle : run_cycle;
 
   wire [SLOT_W-1:0] slot_last = slot_tail_q - 1'b1;
   wire slot_free = !slot_valid_q[slot_tail_q];
   wire trim_tail = slot_valid_q[slot_last] && !offset_before(slot_time_q[slot_last], change_skip);
-  wire entry_left = (gen_index_q < gen_len_q) && gen_entry_before_end_q;
+  wire entry_left = (gen_index_q < gen_len) && gen_entry_before_end_q;
   wire take_change = gen_armed_q && (!gen_run_q ||
       (entry_left ? gen_entry_at_change_q : gen_end_at_skip_q));
   wire want_event = gen_armed_q || gen_run_q;
@@ -171,12 +173,6 @@ module wts_tas_gen (
       (issue_kind == WTS_TAS_EVENT_ENTRY) ? gen_index_q[INDEX_W-1:0] : {INDEX_W{1'b0}};
   wire [OFF_W-1:0] decide_time = take_change ? change_time : entry_left ? gen_time_q : gen_end_q;
 
-  // Event the generator is about to write, known before its slot is
-  wire next_known = !flush && (gen_state_q == G_DATA ||
-      (gen_state_q == G_DECIDE && want_event && !trim_request));
-  wire [WTS_TAS_NS_W-1:0] next_time_ns = (gen_state_q == G_DATA) ?
-      gen_event_time_q[WTS_TAS_NS_W-1:0] : decide_time[WTS_TAS_NS_W-1:0];
-
   // Generator steps
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -185,8 +181,7 @@ module wts_tas_gen (
       gen_armed_q <= 1'b0;
       gen_trim_q  <= 1'b0;
       gen_bank_q  <= 1'b0;
-      gen_len_q   <= {WTS_TAS_LIST_LEN_W{1'b0}};
-      gen_cycle_q <= {WTS_TAS_INTERVAL_W{1'b0}};
+      gen_new_q   <= 1'b0;
       gen_index_q <= {WTS_TAS_LIST_LEN_W{1'b0}};
       gen_kind_q  <= WTS_TAS_EVENT_ENTRY;
     end else if (flush) begin
@@ -194,7 +189,11 @@ module wts_tas_gen (
       gen_run_q   <= 1'b0;
       gen_armed_q <= 1'b0;
       gen_trim_q  <= 1'b0;
+      gen_new_q   <= 1'b0;
     end else begin
+      if (restart) begin
+        gen_new_q <= 1'b0;
+      end
       if (change_arm) begin
         gen_armed_q <= 1'b1;
         gen_trim_q  <= 1'b1;
@@ -216,8 +215,7 @@ module wts_tas_gen (
             gen_run_q   <= 1'b1;
             gen_armed_q <= change_arm;
             gen_bank_q  <= change_bank;
-            gen_len_q   <= change_len;
-            gen_cycle_q <= change_cycle;
+            gen_new_q   <= 1'b1;
           end
           gen_index_q <= (gen_kind_q == WTS_TAS_EVENT_ENTRY) ?
               gen_index_q + 1'b1 : {{(WTS_TAS_LIST_LEN_W - 1) {1'b0}}, 1'b1};
@@ -228,7 +226,7 @@ module wts_tas_gen (
         G_TRIM: begin
           if (trim_step) begin
             if (slot_kind_q[slot_last] == WTS_TAS_EVENT_CYCLE) begin
-              gen_index_q <= gen_len_q;
+              gen_index_q <= gen_len;
             end else begin
               gen_index_q <= slot_index_q[slot_last];
             end
@@ -257,7 +255,7 @@ module wts_tas_gen (
         gen_time_q <= gen_event_time_q + {{(OFF_W - WTS_TAS_INTERVAL_W) {1'b0}}, data_step};
         if (gen_kind_q != WTS_TAS_EVENT_ENTRY) begin
           gen_end_q <= gen_event_time_q + {{(OFF_W - WTS_TAS_INTERVAL_W) {1'b0}},
-              (gen_kind_q == WTS_TAS_EVENT_CHANGE) ? change_cycle : gen_cycle_q};
+              (gen_kind_q == WTS_TAS_EVENT_CHANGE) ? change_cycle : gen_cycle};
         end
       end
       G_TRIM: begin
@@ -307,8 +305,8 @@ module wts_tas_gen (
   // order
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
-      fire[k] = slot_valid_q[k] && slot_action_q[k] && !slot_fired_q[k] && !slot_written_q[k] &&
-          due[k];
+      fire[k] = slot_valid_q[k] && (slot_set[k] || slot_clear[k]) && !slot_fired[k] &&
+          !slot_written_q[k] && due[k];
     end
     fire_set = 1'b0;
     fire_clear = 1'b0;
@@ -316,7 +314,7 @@ module wts_tas_gen (
     fire_clear_slot = slot_head_q;
     for (k = 0; k < SLOTS; k = k + 1) begin
       if (fire[slot_head_q+k[SLOT_W-1:0]]) begin
-        if (slot_level_q[slot_head_q+k[SLOT_W-1:0]]) begin
+        if (slot_set[slot_head_q+k[SLOT_W-1:0]]) begin
           fire_set = 1'b1;
           fire_set_slot = slot_head_q + k[SLOT_W-1:0];
         end else begin
@@ -334,20 +332,8 @@ module wts_tas_gen (
       slot_written_q <= {SLOTS{1'b0}};
       slot_head_q <= {SLOT_W{1'b0}};
       slot_tail_q <= {SLOT_W{1'b0}};
-      pop_valid_q <= 1'b0;
-      pop_gates_q <= {WTS_NUM_TC{1'b0}};
-      pop_change_q <= 1'b0;
-      hold_set_q <= 1'b0;
-      hold_clear_q <= 1'b0;
-      slot_fired_q <= {SLOTS{1'b0}};
     end else begin
       slot_written_q <= {SLOTS{1'b0}};
-      pop_valid_q <= !flush && (pop_count != {(SLOT_W + 1) {1'b0}});
-      pop_gates_q <= slot_gates_q[pop_last];
-      pop_change_q <= !flush && pop_any_change;
-      hold_set_q <= !flush && fire_set;
-      hold_clear_q <= !flush && fire_clear;
-      slot_fired_q <= slot_fired_q | fire;
       if (flush) begin
         slot_valid_q <= {SLOTS{1'b0}};
         slot_head_q  <= {SLOT_W{1'b0}};
@@ -362,7 +348,6 @@ module wts_tas_gen (
         if (gen_state_q == G_DATA) begin
           slot_valid_q[slot_tail_q] <= 1'b1;
           slot_written_q[slot_tail_q] <= 1'b1;
-          slot_fired_q[slot_tail_q] <= 1'b0;
           slot_tail_q <= slot_tail_q + 1'b1;
         end else if (trim_step) begin
           slot_valid_q[slot_last] <= 1'b0;
@@ -372,53 +357,174 @@ module wts_tas_gen (
     end
   end
 
-  // Entry times of the fired actions, to order a hold and a release
-  always @(posedge clk) begin
-    hold_set_time_q   <= slot_time_q[fire_set_slot][CLOSE_W-1:0];
-    hold_clear_time_q <= slot_time_q[fire_clear_slot][CLOSE_W-1:0];
-  end
-
   // Slot contents, written before they become valid
   always @(posedge clk) begin
     if (gen_state_q == G_DATA && !flush) begin
-      slot_time_q[slot_tail_q]   <= gen_event_time_q;
-      slot_gates_q[slot_tail_q]  <= data_gates;
-      slot_kind_q[slot_tail_q]   <= gen_kind_q;
-      slot_index_q[slot_tail_q]  <= gen_index_q;
-      slot_action_q[slot_tail_q] <= data_action;
-      slot_level_q[slot_tail_q]  <= data_hold;
+      slot_time_q[slot_tail_q]  <= gen_event_time_q;
+      slot_kind_q[slot_tail_q]  <= gen_kind_q;
+      slot_index_q[slot_tail_q] <= gen_index_q;
     end
   end
 
-  // Coming event: the head slot, else the event being made
-  wire slot_any = |slot_valid_q;
+  // Only the outputs that an instance serves keep registers, so that no flop
+  // is left for synthesis to remove
+  generate
+    if (GATE_OUTPUTS != 0) begin : g_gates
+      reg [WTS_NUM_TC-1:0] slot_gates_q[0:SLOTS-1];
+      reg pop_valid_q;
+      reg [WTS_NUM_TC-1:0] pop_gates_q;
+      reg pop_change_q;
+      reg next_valid_q;
+      reg [WTS_TAS_NS_W-1:0] next_ns_q;
+      reg [WTS_NUM_TC-1:0] next_gates_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_valid_q <= 1'b0;
-    end else begin
-      // Slots past the change time may still be dropped
-      next_valid_q <= !flush && !trim_request && (gen_state_q != G_TRIM) &&
-          (slot_any || next_known);
+      wire slot_any = |slot_valid_q;
+
+      // Event the generator is about to write, known before its slot is
+      wire next_known = !flush && (gen_state_q == G_DATA ||
+          (gen_state_q == G_DECIDE && want_event && !trim_request));
+      wire [WTS_TAS_NS_W-1:0] next_time_ns = (gen_state_q == G_DATA) ?
+          gen_event_time_q[WTS_TAS_NS_W-1:0] : decide_time[WTS_TAS_NS_W-1:0];
+
+      always @(posedge clk) begin
+        if (gen_state_q == G_DATA && !flush) begin
+          slot_gates_q[slot_tail_q] <= ram_rd_data[WTS_TAS_WORD_GATES_LSB+:WTS_NUM_TC];
+        end
+      end
+
+      // Pop result
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pop_valid_q  <= 1'b0;
+          pop_gates_q  <= {WTS_NUM_TC{1'b0}};
+          pop_change_q <= 1'b0;
+        end else begin
+          pop_valid_q  <= !flush && (pop_count != {(SLOT_W + 1) {1'b0}});
+          pop_gates_q  <= slot_gates_q[pop_last];
+          pop_change_q <= !flush && pop_any_change;
+        end
+      end
+
+      // Coming event, seen by the prefetch choice: the head slot, else the
+      // event being made
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          next_valid_q <= 1'b0;
+        end else begin
+          // Slots past the change time may still be dropped
+          next_valid_q <= !flush && !trim_request && (gen_state_q != G_TRIM) &&
+              (slot_any || next_known);
+        end
+      end
+
+      always @(posedge clk) begin
+        next_ns_q <= slot_any ? slot_time_q[slot_head_q][WTS_TAS_NS_W-1:0] : next_time_ns;
+        next_gates_q <= slot_gates_q[slot_head_q];
+      end
+
+      assign pop_valid = pop_valid_q;
+      assign pop_gates = pop_gates_q;
+      assign pop_change = pop_change_q;
+      assign next_valid = next_valid_q;
+      assign next_ns = next_ns_q;
+      assign next_gates = next_gates_q;
+    end else begin : g_no_gates
+      assign pop_valid = 1'b0;
+      assign pop_gates = {WTS_NUM_TC{1'b0}};
+      assign pop_change = 1'b0;
+      assign next_valid = 1'b0;
+      assign next_ns = {WTS_TAS_NS_W{1'b0}};
+      assign next_gates = {WTS_NUM_TC{1'b0}};
     end
-  end
 
-  always @(posedge clk) begin
-    next_ns_q <= slot_any ? slot_time_q[slot_head_q][WTS_TAS_NS_W-1:0] : next_time_ns;
-    next_gates_q <= slot_gates_q[slot_head_q];
-  end
+    // Set-hold actions and the entry time of the last one fired
+    if (HOLD_ACTIONS != 0) begin : g_set
+      reg [SLOTS-1:0] slot_set_q;
+      reg hold_set_q;
+      reg [CLOSE_W-1:0] hold_set_time_q;
 
-  assign ram_rd_req = issue_want;
+      always @(posedge clk) begin
+        if (gen_state_q == G_DATA && !flush) begin
+          slot_set_q[slot_tail_q] <= (data_op == WTS_TAS_OP_SET_HOLD);
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hold_set_q <= 1'b0;
+        end else begin
+          hold_set_q <= !flush && fire_set;
+        end
+      end
+
+      always @(posedge clk) begin
+        hold_set_time_q <= slot_time_q[fire_set_slot][CLOSE_W-1:0];
+      end
+
+      assign slot_set = slot_set_q;
+      assign hold_set = hold_set_q;
+      assign hold_set_time = hold_set_time_q;
+    end else begin : g_no_set
+      assign slot_set = {SLOTS{1'b0}};
+      assign hold_set = 1'b0;
+      assign hold_set_time = {CLOSE_W{1'b0}};
+    end
+
+    // Set-release actions, the same way
+    if (RELEASE_ACTIONS != 0) begin : g_clear
+      reg [SLOTS-1:0] slot_clear_q;
+      reg hold_clear_q;
+      reg [CLOSE_W-1:0] hold_clear_time_q;
+
+      always @(posedge clk) begin
+        if (gen_state_q == G_DATA && !flush) begin
+          slot_clear_q[slot_tail_q] <= (data_op == WTS_TAS_OP_SET_RELEASE);
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          hold_clear_q <= 1'b0;
+        end else begin
+          hold_clear_q <= !flush && fire_clear;
+        end
+      end
+
+      always @(posedge clk) begin
+        hold_clear_time_q <= slot_time_q[fire_clear_slot][CLOSE_W-1:0];
+      end
+
+      assign slot_clear = slot_clear_q;
+      assign hold_clear = hold_clear_q;
+      assign hold_clear_time = hold_clear_time_q;
+    end else begin : g_no_clear
+      assign slot_clear = {SLOTS{1'b0}};
+      assign hold_clear = 1'b0;
+      assign hold_clear_time = {CLOSE_W{1'b0}};
+    end
+
+    // Mark a fired action so that it acts once
+    if (HOLD_ACTIONS != 0 || RELEASE_ACTIONS != 0) begin : g_fired
+      reg [SLOTS-1:0] slot_fired_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_fired_q <= {SLOTS{1'b0}};
+        end else begin
+          slot_fired_q <= slot_fired_q | fire;
+          if (gen_state_q == G_DATA && !flush) begin
+            slot_fired_q[slot_tail_q] <= 1'b0;
+          end
+        end
+      end
+
+      assign slot_fired = slot_fired_q;
+    end else begin : g_no_fired
+      assign slot_fired = {SLOTS{1'b0}};
+    end
+  endgenerate
+
+  assign ram_rd_req  = issue_want;
   assign ram_rd_addr = {issue_bank, issue_index};
-  assign pop_valid = pop_valid_q;
-  assign pop_gates = pop_gates_q;
-  assign pop_change = pop_change_q;
-  assign hold_set = hold_set_q;
-  assign hold_set_time = hold_set_time_q;
-  assign hold_clear = hold_clear_q;
-  assign hold_clear_time = hold_clear_time_q;
-  assign next_valid = next_valid_q;
-  assign next_ns = next_ns_q;
-  assign next_gates = next_gates_q;
 
 endmodule

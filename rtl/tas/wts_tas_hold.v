@@ -12,6 +12,9 @@ module wts_tas_hold (
     change_bank,
     change_len,
     change_cycle,
+    restart,
+    run_len,
+    run_cycle,
     hold_advance,
     release_advance,
     hold_grant,
@@ -41,6 +44,9 @@ module wts_tas_hold (
   input wire change_bank;
   input wire [WTS_TAS_LIST_LEN_W-1:0] change_len;
   input wire [WTS_TAS_INTERVAL_W-1:0] change_cycle;
+  input wire restart;
+  input wire [WTS_TAS_LIST_LEN_W-1:0] run_len;
+  input wire [WTS_TAS_INTERVAL_W-1:0] run_cycle;
   input wire [WTS_TAS_ADVANCE_W-1:0] hold_advance;
   input wire [WTS_TAS_ADVANCE_W-1:0] release_advance;
   input wire hold_grant;
@@ -94,7 +100,11 @@ module wts_tas_hold (
   end
 
   // Run the list on the advanced lead times, so its actions come at t minus the advance
-  wts_tas_gen u_hold_gen (
+  wts_tas_gen #(
+      .GATE_OUTPUTS(0),
+      .HOLD_ACTIONS(1),
+      .RELEASE_ACTIONS(0)
+  ) u_hold_gen (
       .clk(clk),
       .rst_n(rst_n),
       .lead_off(hold_lead_q),
@@ -105,6 +115,9 @@ module wts_tas_hold (
       .change_bank(change_bank),
       .change_len(change_len),
       .change_cycle(change_cycle),
+      .restart(restart),
+      .run_len(run_len),
+      .run_cycle(run_cycle),
       .ram_rd_grant(hold_grant),
       .ram_rd_req(hold_rd_req),
       .ram_rd_addr(hold_rd_addr),
@@ -121,7 +134,11 @@ module wts_tas_hold (
       .next_gates(hold_next_gates)
   );
 
-  wts_tas_gen u_release_gen (
+  wts_tas_gen #(
+      .GATE_OUTPUTS(0),
+      .HOLD_ACTIONS(0),
+      .RELEASE_ACTIONS(1)
+  ) u_release_gen (
       .clk(clk),
       .rst_n(rst_n),
       .lead_off(release_lead_q),
@@ -132,6 +149,9 @@ module wts_tas_hold (
       .change_bank(change_bank),
       .change_len(change_len),
       .change_cycle(change_cycle),
+      .restart(restart),
+      .run_len(run_len),
+      .run_cycle(run_cycle),
       .ram_rd_grant(release_grant),
       .ram_rd_req(release_rd_req),
       .ram_rd_addr(release_rd_addr),

@@ -137,7 +137,7 @@ module wts_tas_regs (
   reg [WTS_TAS_ENTRY_INDEX_W-1:0] tbl_entry_q;
   reg [WTS_TAS_WORD_W-1:0] tbl_wdata_q;
   reg tbl_ack_q;
-  reg [WTS_TBL_DATA_W-1:0] tbl_rdata_q;
+  reg [WTS_TAS_WORD_W-1:0] tbl_rdata_q;
   reg [WTS_TBL_STATUS_W-1:0] tbl_status_q;
 
   reg [WTS_AXI_DATA_W-1:0] regs_read_word;
@@ -386,23 +386,26 @@ module wts_tas_regs (
       tbl_wdata_q <= tbl_req_word;
     end
     if (tbl_busy_q && !tbl_local_q && tbl_port_done) begin
-      tbl_rdata_q <= {
-        {(WTS_TBL_DATA_W - WTS_TAS_ENTRY_INTERVAL_LSB - WTS_TAS_INTERVAL_W) {1'b0}},
-        tbl_port_word[WTS_TAS_WORD_INTERVAL_LSB+:WTS_TAS_INTERVAL_W],
-        {(WTS_TAS_ENTRY_INTERVAL_LSB - WTS_TAS_ENTRY_OP_LSB - WTS_TAS_ENTRY_OP_W) {1'b0}},
-        tbl_port_word[WTS_TAS_WORD_OP_LSB+:WTS_TAS_ENTRY_OP_W],
-        tbl_port_word[WTS_TAS_WORD_GATES_LSB+:WTS_NUM_TC]
-      };
+      tbl_rdata_q <= tbl_port_word;
     end else if (tbl_request) begin
-      tbl_rdata_q <= {WTS_TBL_DATA_W{1'b0}};
+      tbl_rdata_q <= {WTS_TAS_WORD_W{1'b0}};
     end
   end
+
+  // Spread the list word over the fields of a table entry
+  wire [WTS_TBL_DATA_W-1:0] tbl_entry_rdata = {
+    {(WTS_TBL_DATA_W - WTS_TAS_ENTRY_INTERVAL_LSB - WTS_TAS_INTERVAL_W) {1'b0}},
+    tbl_rdata_q[WTS_TAS_WORD_INTERVAL_LSB+:WTS_TAS_INTERVAL_W],
+    {(WTS_TAS_ENTRY_INTERVAL_LSB - WTS_TAS_ENTRY_OP_LSB - WTS_TAS_ENTRY_OP_W) {1'b0}},
+    tbl_rdata_q[WTS_TAS_WORD_OP_LSB+:WTS_TAS_ENTRY_OP_W],
+    tbl_rdata_q[WTS_TAS_WORD_GATES_LSB+:WTS_NUM_TC]
+  };
 
   assign tas_reg_ack = regs_ack_q;
   assign tas_reg_err = regs_err_q;
   assign tas_reg_rdata = regs_rdata_q;
   assign tas_tbl_ack = tbl_ack_q;
-  assign tas_tbl_rdata = tbl_rdata_q;
+  assign tas_tbl_rdata = tbl_entry_rdata;
   assign tas_tbl_status = tbl_status_q;
 
   // Admin values to the ports, nanoseconds at or above 10^9 kept invalid

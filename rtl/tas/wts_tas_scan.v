@@ -21,13 +21,14 @@ module wts_tas_scan (
 
   localparam integer INDEX_W = WTS_TAS_ENTRY_INDEX_W;
   localparam integer LEN_W = WTS_TAS_LIST_LEN_W;
-  localparam integer OFFSET_W = WTS_TAS_INTERVAL_W + 2;
   localparam integer WINDOW_W = WTS_TAS_WINDOW_W;
   localparam [WINDOW_W-1:0] WINDOW_MAX = {WINDOW_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
   input wire scan_start;
+  // The bank and the length must hold from the cycle after scan_start to the
+  // next start, and the cycle time is taken with the start
   input wire scan_bank;
   input wire [LEN_W-1:0] scan_len;
   input wire [WTS_TAS_INTERVAL_W-1:0] scan_cycle;
@@ -54,9 +55,6 @@ module wts_tas_scan (
 
   // Read side
   reg scan_busy_q;
-  reg scan_bank_q;
-  reg [LEN_W-1:0] scan_len_q;
-  reg [WTS_TAS_INTERVAL_W-1:0] scan_cycle_q;
   reg [LEN_W-1:0] issue_index_q;
   reg read_q;
 
@@ -65,7 +63,7 @@ module wts_tas_scan (
   reg [WTS_NUM_TC-1:0] data_gates_q;
   reg [WTS_TAS_INTERVAL_W-1:0] data_interval_q;
   reg [LEN_W-1:0] entry_index_q;
-  reg [OFFSET_W-1:0] offset_q;
+  reg [WTS_TAS_INTERVAL_W-1:0] remain_q;
   reg [WTS_NUM_TC-1:0] open_q;
   reg done_q;
 
@@ -83,21 +81,20 @@ module wts_tas_scan (
   reg window_done_q;
   integer tc;
 
-  wire issue = scan_busy_q && (issue_index_q < scan_len_q);
+  wire issue = scan_busy_q && (issue_index_q < scan_len);
   wire [WTS_TAS_INTERVAL_W-1:0] data_step = (data_interval_q < WTS_TAS_MIN_INTERVAL) ?
       WTS_TAS_MIN_INTERVAL : data_interval_q;
 
-  // Entry i runs when its start offset lies before the cycle end
-  wire entry_runs = (offset_q < {2'b00, scan_cycle_q});
-  wire entry_last = (entry_index_q + 1'b1 >= scan_len_q);
+  // Entry i runs while some of the cycle is left at its start
+  wire entry_runs = (remain_q != {WTS_TAS_INTERVAL_W{1'b0}});
+  wire entry_last = (entry_index_q + 1'b1 >= scan_len);
   wire entry_take = data_valid_q && scan_busy_q;
 
   // The last running entry lasts to the cycle end, which also truncates
-  wire [OFFSET_W-1:0] entry_left = {2'b00, scan_cycle_q} - offset_q;
-  wire entry_to_end = entry_last || (entry_left <= {2'b00, data_step});
-  wire [OFFSET_W-1:0] entry_span = entry_to_end ? entry_left : {2'b00, data_step};
-  wire [WINDOW_W-1:0] entry_length = (|entry_span[OFFSET_W-1:WINDOW_W]) ? WINDOW_MAX :
-      entry_span[WINDOW_W-1:0];
+  wire entry_to_end = entry_last || (remain_q <= data_step);
+  wire [WTS_TAS_INTERVAL_W-1:0] entry_span = entry_to_end ? remain_q : data_step;
+  wire [WINDOW_W-1:0] entry_length = (|entry_span[WTS_TAS_INTERVAL_W-1:WINDOW_W]) ?
+      WINDOW_MAX : entry_span[WINDOW_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,7 +103,7 @@ module wts_tas_scan (
       read_q <= 1'b0;
       data_valid_q <= 1'b0;
       entry_index_q <= {LEN_W{1'b0}};
-      offset_q <= {OFFSET_W{1'b0}};
+      remain_q <= {WTS_TAS_INTERVAL_W{1'b0}};
       open_q <= {WTS_NUM_TC{1'b0}};
       done_q <= 1'b0;
     end else if (scan_start) begin
@@ -115,7 +112,7 @@ module wts_tas_scan (
       read_q <= 1'b0;
       data_valid_q <= 1'b0;
       entry_index_q <= {LEN_W{1'b0}};
-      offset_q <= {OFFSET_W{1'b0}};
+      remain_q <= scan_cycle;
       open_q <= {WTS_NUM_TC{1'b1}};
       done_q <= 1'b0;
     end else begin
@@ -129,7 +126,7 @@ module wts_tas_scan (
       if (entry_take) begin
         if (entry_runs) begin
           open_q <= open_q & data_gates_q;
-          offset_q <= offset_q + {2'b00, data_step};
+          remain_q <= entry_to_end ? {WTS_TAS_INTERVAL_W{1'b0}} : remain_q - data_step;
           entry_index_q <= entry_index_q + 1'b1;
         end
         if (!entry_runs || entry_last) begin
@@ -141,11 +138,6 @@ module wts_tas_scan (
   end
 
   always @(posedge clk) begin
-    if (scan_start) begin
-      scan_bank_q  <= scan_bank;
-      scan_len_q   <= scan_len;
-      scan_cycle_q <= scan_cycle;
-    end
     if (read_q) begin
       data_gates_q <= ram_rd_data[WTS_TAS_WORD_GATES_LSB+:WTS_NUM_TC];
       data_interval_q <= ram_rd_data[WTS_TAS_WORD_INTERVAL_LSB+:WTS_TAS_INTERVAL_W];
@@ -216,7 +208,7 @@ module wts_tas_scan (
   end
 
   assign ram_rd_req  = issue;
-  assign ram_rd_addr = {scan_bank_q, issue_index_q[INDEX_W-1:0]};
+  assign ram_rd_addr = {scan_bank, issue_index_q[INDEX_W-1:0]};
   assign scan_done   = window_done_q;
   assign scan_open   = open_q;
   assign scan_window = window;

@@ -16,6 +16,7 @@ module wts_tas_sdu (
   localparam integer SCALED_W = WINDOW_W + 3;
   localparam [SCALED_W-1:0] OVERHEAD = {{(SCALED_W - 12) {1'b0}}, WTS_TAS_WINDOW_OVERHEAD};
   localparam [SCALED_W-1:0] SDU_MAX = {{(SCALED_W - WTS_LEN_W) {1'b0}}, WTS_TAS_WINDOW_SDU_MAX};
+  localparam [WINDOW_W-1:0] START_NS = WTS_TAS_WINDOW_START_NS[WINDOW_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -35,8 +36,8 @@ module wts_tas_sdu (
   // overhead and the edits. A window of 0 has no limit.
   always @(*) begin
     for (tc = 0; tc < CLASSES; tc = tc + 1) begin
-      usable = (window[tc*WINDOW_W+:WINDOW_W] > WTS_TAS_WINDOW_START_NS) ?
-          window[tc*WINDOW_W+:WINDOW_W] - WTS_TAS_WINDOW_START_NS : {WINDOW_W{1'b0}};
+      usable = (window[tc*WINDOW_W+:WINDOW_W] > START_NS) ?
+          window[tc*WINDOW_W+:WINDOW_W] - START_NS : {WINDOW_W{1'b0}};
       scaled = {1'b0, usable, 2'b00} + {3'b000, usable};
       case (speed)
         WTS_SPEED_1G: bytes = {3'b000, usable} >> 3;
