@@ -15,7 +15,13 @@ module wts_tas_gen_chk (
     input logic [2:0] pop_count,
     input logic [3:0] due,
     input logic [1:0] slot_head_q,
-    input logic pop_change
+    input logic pop_change,
+    input logic gen_run_q,
+    input logic gen_new_q,
+    input logic [8:0] change_len,
+    input logic [31:0] change_cycle,
+    input logic [8:0] run_len,
+    input logic [31:0] run_cycle
 );
 
   localparam logic [2:0] G_DATA = 3'd2;
@@ -51,6 +57,27 @@ module wts_tas_gen_chk (
   assert property (pop_change |=> !pop_change)
   else $error("wts_tas_gen: two switchovers in consecutive cycles");
 
+  // The walk keeps no copy of its list's length and cycle time
+  a_pending_list_steady :
+  assert property (gen_new_q && $past(
+      gen_new_q
+  ) |-> change_len == $past(
+      change_len
+  ) && change_cycle == $past(
+      change_cycle
+  ))
+  else $error("wts_tas_gen: pending list changed under a walk that took it");
+
+  a_running_list_steady :
+  assert property (gen_run_q && !gen_new_q && $past(
+      gen_run_q && !gen_new_q
+  ) |-> run_len == $past(
+      run_len
+  ) && run_cycle == $past(
+      run_cycle
+  ))
+  else $error("wts_tas_gen: operational list changed under a walk that has not switched");
+
 endmodule
 
 bind wts_tas_gen wts_tas_gen_chk u_wts_tas_gen_chk (
@@ -68,5 +95,11 @@ bind wts_tas_gen wts_tas_gen_chk u_wts_tas_gen_chk (
     .pop_count(pop_count),
     .due(due),
     .slot_head_q(slot_head_q),
-    .pop_change(pop_change)
+    .pop_change(pop_change),
+    .gen_run_q(gen_run_q),
+    .gen_new_q(gen_new_q),
+    .change_len(change_len),
+    .change_cycle(change_cycle),
+    .run_len(run_len),
+    .run_cycle(run_cycle)
 );
