@@ -709,6 +709,14 @@ whatever its length. The scan ``wts_tas_scan`` reads a new list once after
 tracker ``wts_tas_track`` gives the guard band the next close of every
 class.
 
+The generators keep no copy of the length and cycle time of their list. A
+generator that has taken the change reads those of the pending list from
+``wts_tas_gcl``, and one that has not reads those of the operational list.
+The pending values stay until the next ``CONFIG_CHANGE`` is accepted, which
+happens only after the switchover has copied them into the operational
+ones, so every walk sees the values of its own list. The scan also reads the
+length and bank of the pending list there.
+
 The RAM port is granted in a fixed order: the event generator, the hold run,
 the release run, the scan, the close tracker, table requests and the
 copy-back. After a tracker read in a cycle in which a table request or the
@@ -721,12 +729,14 @@ Window limits
 The scan also measures the longest window of every class. It hands each
 running entry to a second stage with its length (the interval with its 64 ns
 minimum, or the rest of the cycle for the last running entry and for one
-that reaches the cycle end), and that stage adds the length to a 16-bit
-saturating run per class while the class is open. When a class closes, the
+that reaches the cycle end), and that stage adds the length to a 15-bit
+run per class while the class is open. The run saturates at 32,767 ns,
+which is enough because every window from 16,751 ns on gives the largest
+limit of 2,047 bytes even at 1 Gb/s. When a class closes, the
 run is compared with its best window, and the first run of the cycle is kept
 apart. After the last entry the run that is still open is added to the first
 run, which joins the window across the cycle end. The three registers per
-class cost 384 flops a port, and the result takes 2 cycles more before
+class cost 360 flops a port, and the result takes 2 cycles more before
 ``STATUS.CHANGE_KNOWN`` rises.
 
 At the switchover ``wts_tas_gcl`` keeps the windows of the new list, with 0

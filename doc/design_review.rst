@@ -484,12 +484,11 @@ that covers it. A test named here as not written yet is listed in
      - medium
      - ``wts_tas`` at most 7,000 flops a port, the full build at most 320,000,
        and an itemised flop count per unit in the implementation document.
-     - ``make flops-tas`` itemised ``wts_tas`` at 6,741 flops a port at
-       layout size (11,804 with full schedule times), within its budget, and
-       counts 7,434 a port since the window limits were added, above it
-       (see the known issues), and
-       ``make synth-tas`` maps 25,133 flops for four ports and meets
-       2,604 ps with 237 ps of slack after buffering. ``syn/tx_flops.ys``
+     - ``make flops-tas`` counts 6,795 flops a port of ``wts_tas`` at
+       layout size with the window limits of the operational maximum SDU
+       (11,804 with full schedule times), within its budget, and
+       ``make synth-tas`` maps 26,721 flops for four ports and meets
+       2,604 ps with 196 ps of slack after buffering. ``syn/tx_flops.ys``
        counts 48,501 flops of ``wts_tx`` at full size, within its budget of
        50,000. ``make synth`` has not been run on the present RTL, and the
        budget of ``wts_rx`` is missed (see the known issues).

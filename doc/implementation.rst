@@ -237,11 +237,11 @@ must change.
      - 1,033
    * - ``wts_tas``
      - ``make synth-tas``
-     - 206,309
-     - 25,133
+     - 235,801
+     - 26,721
      - 64
-     - 385
-     - 237
+     - 398
+     - 196
    * - ``wts_pre``
      - ``make synth-units``
      - 133
@@ -291,10 +291,12 @@ only on nets into macro pins, such as the write enable and address of the
 stream identification table in ``wts_prs``, which reach 112 and 56 macros.
 The layout build carried 697 macros in all before the read copies of
 ``wts_csr`` were removed, which saves 81, and ``wts_bm`` and ``wts_prs`` hold
-more than 100 each. ``wts_tas`` was measured on the present RTL, with its
-times held as offsets. It maps 25,133 flops, against 47,514 when its times
-were full schedule times, and its worst buffered path is still the one into
-the start control.
+more than 100 each. ``wts_tas`` was measured on the present RTL, with the
+window limits of the operational maximum SDU. It maps 26,721 flops, against
+25,133 before the window limits and 47,514 when its times were full schedule
+times. Its worst buffered path is still the one into the start control, and
+every endpoint in the scan, the generators, the gate list control and the
+window limit has at least 612 ps of buffered slack.
 
 Each counter engine of ``wts_csr`` keeps its counters in one RAM. At layout
 size its 81 macros are ``fakeregfile_128x64``: 40 for the per-filter
@@ -373,7 +375,9 @@ shared parts (registers, divider, the divider's arbiter and the lead time
 registers of ``wts_tas``) divided by the four ports. The first column is the
 count before the times of the sequencer became offsets (see the schedule
 offsets in the design document), when every time in the generators, the
-tracker and the guard band was a full schedule time of 78 bits.
+tracker and the guard band was a full schedule time of 78 bits. The second
+is the count with offsets but before the window limits of the operational
+maximum SDU, and the third that of the present RTL.
 
 .. list-table::
    :header-rows: 1
@@ -381,54 +385,95 @@ tracker and the guard band was a full schedule time of 78 bits.
    * - Part
      - Full times
      - Offsets
+     - Present
    * - Close tracker (``wts_tas_track``)
      - 4,230
+     - 1,581
      - 1,581
    * - Event generator (``wts_tas_gen``)
      - 1,307
      - 541
+     - 415
    * - Hold and release runs (``wts_tas_hold`` with two ``wts_tas_gen``)
      - 2,833
      - 1,155
+     - 831
    * - Gate list control (``wts_tas_gcl``, with ``wts_tas_offset``)
      - 836
      - 995
+     - 1,073
    * - Start control (``wts_tas_start``)
      - 719
      - 719
+     - 725
    * - Guard band (``wts_tas_guard``)
      - 631
      - 519
+     - 519
    * - Credit-based shapers (``wts_tas_cbs``)
+     - 380
      - 380
      - 380
    * - Scan of a new list (``wts_tas_scan``)
      - 146
      - 146
+     - 495
+   * - Window limit (``wts_tas_sdu``)
+     - 0
+     - 0
+     - 88
    * - Selector (``wts_tas_sel``) and the tracker's arbiter
      - 87
      - 87
-   * - Shared parts, a quarter of 2,538 and of 2,472
+     - 87
+   * - Shared parts, a quarter of 2,538, 2,472 and 2,402
      - 635
      - 618
+     - 601
    * - Total
      - 11,804
      - 6,741
+     - 6,795
 
-The window limits of the operational maximum SDU came after this table.
-With them ``make flops-tas`` counts 29,736 flops at layout size, 7,434 a
-port, which misses the budget by 434 a port. The scan grows from 146 to 613
-flops, the gate list control with ``wts_tas_offset`` from 995 to 1,123 (the
-operational windows), the start control from 719 to 725, and
-``wts_tas_sdu`` adds 88 a port and the shared parts 12.
+``make flops-tas`` counts 27,178 flops at layout size, 6,795 a port, so
+``wts_tas`` meets its budget. The window limits had raised the count to
+29,540 (7,385 a port). The following changes brought it down without
+narrowing a time or changing a gate event:
+
+- Each of the three generators of a port builds only the outputs that it
+  serves. The event generator keeps the gates and the coming event and no
+  hold or release action, the hold run keeps only its set-hold actions and
+  the release run only its set-release actions. This takes 86 flops off
+  the event generator and 122 off each run. Most of these flops drove
+  outputs that no instance reads, so the flat synthesis of ``make
+  synth-tas`` removes them anyway, but the count before mapping kept them.
+- A generator no longer copies the length and cycle time of its list. Once
+  it has taken the change it reads those of the pending list, and before
+  that those of the operational list, from ``wts_tas_gcl``. Both stay
+  unchanged until the next ``CONFIG_CHANGE`` is accepted, which happens only
+  after the switchover. This takes 40 flops off each generator.
+- The scan reads the length and bank of the pending list from the gate list
+  control and counts the time left in the cycle down instead of keeping the
+  cycle time and an offset.
+- Windows saturate at 32,767 ns (15 bits). From 16,751 ns on every window
+  gives the largest limit of 2,047 bytes at every speed, so no limit changes.
+- The gate list control writes the table word that ``wts_tas_regs`` holds
+  for the whole request instead of a copy of its own, and ``wts_tas_regs``
+  keeps the 42 bits of a list word read instead of the whole 128-bit entry.
+
+The scan still holds three windows per class (a running, a first and a best
+window, 360 flops a port). Keeping only one would need a second pass over
+the list for the window across the cycle end, which would delay
+``STATUS.CHANGE_KNOWN``.
 
 Before the window limits ``make flops-tas`` counted 26,964 flops of
-``wts_tas`` in all at layout size, against 47,214 before the offsets. Most of the saving comes from the widths: a walk position or an end
-is 36 bits instead of 78, a held close 18 bits with a flag, and a report to
-the guard band 20 bits. The lookahead slots keep no cycle end and the
-generators no separate sums, and the nine tracker contexts share the length
-and cycle time of their list. The conversion of the change and skip times
-and its offsets add 159 flops to each gate list control.
+``wts_tas`` in all at layout size, against 47,214 before the offsets. Most of
+the saving comes from the widths: a walk position or an end is 36 bits
+instead of 78, a held close 18 bits with a flag, and a report to the guard
+band 20 bits. The lookahead slots keep no cycle end and the generators no
+separate sums, and the nine tracker contexts share the length and cycle time
+of their list. The conversion of the change and skip times and its offsets
+add 159 flops to each gate list control.
 
 ``wts_psfp`` holds the next event of each of its 64 stream gates in 33 bits
 (an offset from the last boundary of 8 s) and a far flag, instead of a full
@@ -547,7 +592,7 @@ without wires, so placement will take part of the margin.
    * - ``wts_tas``
      - ``csr_class_max_sdu`` (input)
      - ``g_port[*].u_start.push_slack_q``
-     - 237
+     - 196
    * - ``wts_psfp``
      - ``u_meter.u_meters`` read row
      - ``u_meter.word_p2``

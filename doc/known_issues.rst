@@ -55,13 +55,8 @@ Failing tests and missed targets
   designed. ``wts_tx`` meets its own budget by a Yosys count before
   mapping (see the flops of ``wts_tx`` in the implementation document),
   but it has not been synthesized since its output queues moved into RAM.
-  ``wts_tas`` misses its budget of 7,000 flops a port at layout size since
-  the window limits of the operational maximum SDU were added (``make
-  flops-tas``, 7,434, against 6,741 before). Most of the increase is the
-  three 16-bit window registers per class in the scan and the operational
-  windows. The full build has not been synthesized, so its 84,000 at full
-  size is not measured, and ``make synth-tas`` has not been run on the
-  window limits, so their timing is not known.
+  The flops of ``wts_tas`` at full size (budget 84,000) are not measured,
+  because the full build has not been synthesized.
 - ``.ci/run`` is not shown to meet its budget of 60 minutes on two cores
   with a cold compiler cache. The last cold run, before the two whole-switch
   benches were folded into one, took 85 minutes and 161 minutes of CPU time
