@@ -177,7 +177,10 @@ The core keeps ``tx_*_tvalid`` high from the first word of a frame to its last
 word: there is no valid gap inside a frame. A word, once valid, stays valid
 and unchanged until accepted. The MAC accepts at most one word per cycle.
 Over any window of ``n`` cycles it accepts at most ``ceil(n * R / 24.576
-Gb/s) + 8`` words, where ``R`` is the port's line rate. The preemptable
+Gb/s) + 8`` words, where ``R`` is the port's line rate. The express
+stream's MAC starts a frame on the line no later than the cycle in which it
+accepts the frame's first word, or at the end of the frame before with its
+gap, and sends it at ``R`` without a pause. The preemptable
 stream's MAC may additionally hold ``tready`` low for any time while the
 merge sublayer sends express traffic, including in the middle of a frame.
 The MAC gives one ``tx_*_sof`` strobe per frame, in the cycle it accepts the

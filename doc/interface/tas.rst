@@ -210,10 +210,11 @@ are known.
 A class that fits is an express candidate only when it also fits with
 ``L + 10 + P`` in place of ``L``. The 10 bytes are the most that the egress
 edits add to a frame (a pushed tag and an inserted R-TAG). ``P`` is the
-number of express wire bytes that the port has granted and the MAC has not
-taken, as kept by the start control. The selector thus plans the next frame
-behind the ones before it and runs ahead of the MAC while they fit, so
-back-to-back express frames keep the gap they have without a list.
+number of express wire bytes ahead of the frame on the line: those that the
+port has granted and the MAC has not taken, and those that the MAC has taken
+and not yet sent, as kept by the start control. The selector thus plans the
+next frame behind the ones before it and runs ahead of the MAC while they
+fit, so back-to-back express frames keep the gap they have without a list.
 
 In these cases ``t_close`` is earlier than the true close or no class fits,
 which can only hold a frame back:
@@ -292,8 +293,11 @@ to ``t_close`` in wire bytes at the port rate, rounded down and saturated at
 conversion multiplies by a rounded-down constant.
 
 The express stream may load the first word of its oldest frame only while
-``ptp_time`` four cycles later is not past ``S``. That time is checked one
-cycle before the load, so it lies two cycles after the first word is valid.
+``ptp_time`` four cycles later, plus the line time of the express bytes
+ahead of it, is not past ``S``. That time is checked one cycle before the
+load, so it lies two cycles after the first word is valid. The bytes ahead
+are ``A + H`` (see below), and their line time is taken as ``(A + H) * 8 /
+R`` plus less than 1 ns, never less than that time.
 A frame that is late when it reaches the head of the stream waits there and
 is counted once in ``LATE_FRAMES``. It is taken again, with a new latest
 start time from that cycle, as soon as its class fits with ``L + 10`` and
@@ -324,31 +328,44 @@ step due within the two cycles allows a start only on a gate that is open in
 both. A frame whose gate has closed waits at the head of the preemptable
 stream until the gate opens again, and the frames behind it wait too.
 
-The bytes ``P`` of the guard band are the sum of ``max(L + 14, 64) + 20``
-over the express frames in the start list and the frame on the MAC, minus 8
-for every word of the frame on the MAC that the MAC has accepted. The frame
-on the MAC leaves the sum when the MAC accepts its last word. The MAC transmit
-contract bounds how far ahead of the line rate the MAC takes words, so ``P``
-bytes at the port rate are the earliest time at which the next frame can
-start.
+The bytes ``P`` of the guard band are ``Q + A + H``:
 
-The guard band holds at the MAC interface in this form, which is what you
-check there:
+- ``Q`` is the sum of ``max(L + 14, 64) + 20`` over the express frames in
+  the start list.
+- ``A`` is ``max(L + 14, 64) + 20`` of the frame on the MAC, minus 8 for
+  every word of it that the MAC has accepted, and 0 once the MAC has
+  accepted its last word or before the first express frame.
+- ``H`` counts the bytes that the MAC holds: what it has accepted and not
+  yet sent on the line. Every accepted express word adds 8 to ``H``, and the
+  last word of a frame adds 24 more for the FCS, the preamble and the gap.
+  In every cycle ``H`` first loses ``R / 8`` bytes for every nanosecond by
+  which ``ptp_time`` advanced in the cycle before, and stops at 0. An
+  accepted word counts from the second cycle after its acceptance, and ``H``
+  saturates at 4,095 bytes.
+
+The MAC transmit contract starts every express frame on the line no later
+than the cycle in which the MAC accepts its first word, or at the end of the
+frame before, so ``H`` is never below the bytes that the MAC still has to
+send. ``P`` bytes at the port rate from ``t_start`` are therefore the
+earliest time at which the next frame can start on the line, and the guard
+band holds on the line, where the next hop sees the frame. You check it
+there:
 
 - Take every express frame of a port whose dequeue was decided while the
-  guard band applied, and let ``v`` be the first cycle in which its first
-  word is valid on ``tx_e_tvalid``.
-- Let ``T_v`` be ``ptp_time`` of cycle ``v`` in whole nanoseconds, ``L_out``
-  the number of bytes that the MAC accepts for the frame and
-  ``W_out = max(L_out + 4, 64) + 20``.
-- Then ``T_v + W_out * 8 / R`` is at or before the first time after ``T_v``
-  at which the gate of the frame's class closes.
+  guard band applied. Let ``a`` be the cycle in which the MAC accepts its
+  first word, and ``T_a`` the ``ptp_time`` of cycle ``a`` in whole
+  nanoseconds.
+- Let ``L_out`` be the number of bytes that the MAC accepts for the frame and
+  ``W_out = max(L_out + 4, 64) + 20``. The frame starts on the line at
+  ``T_a`` or at the end of the express frame before, whichever is later,
+  and ends ``W_out * 8 / R`` after its start.
+- Then it ends at or before the first time after the first cycle in which
+  its first word is valid at which the gate of its class closes.
 
-A MAC that takes the frame at its line rate from ``v`` on therefore ends it
-before its gate closes. The exceptions are those of the guard band above: a
-change requested after the decision, a time step, and a write of
-``GATE_ENABLE`` = 0. For a preemptable frame, check that the gate of its
-class is open on ``gate_state`` in cycle ``v - 2``.
+The exceptions are those of the guard band above: a change requested after
+the decision, a time step, and a write of ``GATE_ENABLE`` = 0. For a
+preemptable frame, check that the gate of its class is open on
+``gate_state`` in the cycle two before its first word is valid.
 
 Express prefetch
 ^^^^^^^^^^^^^^^^
