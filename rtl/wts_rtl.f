@@ -58,6 +58,7 @@ rtl/tas/wts_tas_guard.v
 rtl/tas/wts_tas_hold.v
 rtl/tas/wts_tas_start.v
 rtl/tas/wts_tas_sdu.v
+rtl/tas/wts_tas_wire.v
 rtl/tas/wts_tas_track.v
 rtl/tas/wts_tas_regs.v
 rtl/tas/wts_tas_scan.v

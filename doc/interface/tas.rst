@@ -296,8 +296,11 @@ The express stream may load the first word of its oldest frame only while
 ``ptp_time`` four cycles later, plus the line time of the express bytes
 ahead of it, is not past ``S``. That time is checked one cycle before the
 load, so it lies two cycles after the first word is valid. The bytes ahead
-are ``A + H`` (see below), and their line time is taken as ``(A + H) * 8 /
-R`` plus less than 1 ns, never less than that time.
+are ``A + H`` (see below) of three cycles before the check, and their line
+time is ``(A + H) * 8 / R`` rounded up to whole ns. The sum rises only when
+a frame starts and when the MAC accepts its first word, and a frame of at
+least 8 words keeps the next one from starting for longer than these
+cycles.
 A frame that is late when it reaches the head of the stream waits there and
 is counted once in ``LATE_FRAMES``. It is taken again, with a new latest
 start time from that cycle, as soon as its class fits with ``L + 10`` and
@@ -337,11 +340,11 @@ The bytes ``P`` of the guard band are ``Q + A + H``:
   accepted its last word or before the first express frame.
 - ``H`` counts the bytes that the MAC holds: what it has accepted and not
   yet sent on the line. Every accepted express word adds 8 to ``H``, and the
-  last word of a frame adds 24 more for the FCS, the preamble and the gap.
-  In every cycle ``H`` first loses ``R / 8`` bytes for every nanosecond by
-  which ``ptp_time`` advanced in the cycle before, and stops at 0. An
-  accepted word counts from the second cycle after its acceptance, and ``H``
-  saturates at 4,095 bytes.
+  first word of a frame adds 24 more for the FCS, the preamble and the gap.
+  In every cycle ``H`` loses ``R / 8`` bytes for every nanosecond by which
+  ``ptp_time`` advanced three cycles earlier (at most 15 ns are taken), and
+  stops at 0. An accepted word counts from the second cycle after its
+  acceptance, and ``H`` saturates at 4,095 bytes.
 
 The MAC transmit contract starts every express frame on the line no later
 than the cycle in which the MAC accepts its first word, or at the end of the

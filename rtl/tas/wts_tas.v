@@ -168,6 +168,7 @@ module wts_tas (
   wire [NUM_PORTS-1:0] tas_push_bounded;
   wire [NUM_PORTS*WTS_TAS_ROOM_W-1:0] tas_push_slack;
   wire [NUM_PORTS*WTS_TAS_PEND_W-1:0] tas_reserve;
+  wire [NUM_PORTS*WTS_TAS_HELD_W-1:0] tas_held_bytes;
   wire [NUM_PORTS-1:0] tas_start_waiting;
   wire [2*NUM_PORTS-1:0] tas_start_full;
   wire [NUM_PORTS*WTS_TAS_COUNT_W-1:0] tas_late_count;
@@ -271,6 +272,16 @@ module wts_tas (
           .limit(tas_window_limit[CLASS_LSB*WTS_LEN_W+:WTS_NUM_TC*WTS_LEN_W])
       );
 
+      wts_tas_wire u_wire (
+          .clk(clk),
+          .rst_n(rst_n),
+          .time_lin(tas_time_lin),
+          .speed(csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W]),
+          .mac_accept(mac_e_accept[p]),
+          .mac_last(mac_e_last[p]),
+          .held_bytes(tas_held_bytes[p*WTS_TAS_HELD_W+:WTS_TAS_HELD_W])
+      );
+
       wts_tas_start u_start (
           .clk(clk),
           .rst_n(rst_n),
@@ -294,6 +305,7 @@ module wts_tas (
           .drop_busy(drop_pend_q[p] || tas_drop_valid[p]),
           .mac_accept(mac_e_accept[p]),
           .mac_last(mac_e_last[p]),
+          .held_bytes(tas_held_bytes[p*WTS_TAS_HELD_W+:WTS_TAS_HELD_W]),
           .start_ok(tas_start_ok[2*p+:2]),
           .start_drop(tas_start_drop[p]),
           .reserve(tas_reserve[p*WTS_TAS_PEND_W+:WTS_TAS_PEND_W]),

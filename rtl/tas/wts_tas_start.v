@@ -23,6 +23,7 @@ module wts_tas_start (
     drop_busy,
     mac_accept,
     mac_last,
+    held_bytes,
     start_ok,
     start_drop,
     reserve,
@@ -69,6 +70,7 @@ module wts_tas_start (
   input wire drop_busy;
   input wire mac_accept;
   input wire mac_last;
+  input wire [WTS_TAS_HELD_W-1:0] held_bytes;
   output wire [NUM_SEL-1:0] start_ok;
   output wire start_drop;
   output wire [PEND_W-1:0] reserve;
@@ -166,8 +168,10 @@ module wts_tas_start (
   wire exp_pop = (start_q[0] || drop_q) && !exp_empty;
   wire pre_pop = start_q[1] && !pre_empty;
 
-  // A bounded head is late once the lead time has passed its latest start
-  wire [LIN_W-1:0] head_margin = head_lst - lead_lin;
+  // A bounded head is late once the lead time, plus the line time of the
+  // bytes ahead of it, has passed its latest start
+  reg [LIN_W-1:0] ahead_ns_q;
+  wire [LIN_W-1:0] head_margin = head_lst - lead_lin - ahead_ns_q;
   wire head_late = !exp_empty && guard_on && exp_bounded[exp_rd_ptr] &&
       exp_lst_valid[exp_rd_ptr] && head_margin[LIN_W-1] && !start_q[0] && !drop_q;
   reg head_late_q;
@@ -358,6 +362,7 @@ module wts_tas_start (
   wire [PEND_W-1:0] pend_left = (pend_taken > pend_sum) ? {PEND_W{1'b0}} : pend_sum - pend_taken;
   wire [PEND_W-1:0] pend_sub = last_q ? pend_frame : {PEND_W{1'b0}};
   wire [PEND_W-1:0] pend_drop = (drop_q && !exp_empty) ? wire_bytes(head_len) : {PEND_W{1'b0}};
+  wire [PEND_W-1:0] held_wide = {{(PEND_W - WTS_TAS_HELD_W) {1'b0}}, held_bytes};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -380,7 +385,41 @@ module wts_tas_start (
       end else if (accept_q) begin
         pend_taken <= pend_taken + WTS_TAS_WORD_BYTES;
       end
-      reserve_q <= pend_left + {{(PEND_W - WTS_LEN_W) {1'b0}}, WTS_TAS_EDIT_MAX};
+      reserve_q <= pend_left + {{(PEND_W - WTS_LEN_W) {1'b0}}, WTS_TAS_EDIT_MAX} + held_wide;
+    end
+  end
+
+  // Bytes ahead of the oldest express frame: the rest of the frame on the MAC
+  // and what the MAC holds. The sum rises only at a frame start and its first
+  // accepted word, at least 7 cycles before the next frame can load, so the
+  // conversion below may lag by 3 cycles.
+  reg on_mac_q;
+  reg [ROOM_W-1:0] ahead_q;
+  reg [PROD_W-1:0] ahead_product_q;
+  wire [PEND_W-1:0] mac_left = (on_mac_q && pend_frame > pend_taken) ? pend_frame - pend_taken :
+      {PEND_W{1'b0}};
+  wire [PEND_W-1:0] ahead_sum = mac_left + held_wide;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      on_mac_q <= 1'b0;
+      ahead_q <= {ROOM_W{1'b0}};
+      ahead_product_q <= {PROD_W{1'b0}};
+      ahead_ns_q <= {LIN_W{1'b0}};
+    end else begin
+      if (port_rst || (last_q && !(start_q[0] && !exp_empty))) begin
+        on_mac_q <= 1'b0;
+      end else if (start_q[0] && !exp_empty) begin
+        on_mac_q <= 1'b1;
+      end
+      ahead_q <= (|ahead_sum[PEND_W-1:ROOM_W]) ? {ROOM_W{1'b1}} : ahead_sum[ROOM_W-1:0];
+      ahead_product_q <= ahead_q * ns_scale;
+
+      // Round up. The exact time is a whole ns or lies at least 0.2 ns above
+      // one, which the rounded-down scale never loses.
+      ahead_ns_q <= {{(LIN_W - (PROD_W - WTS_TAS_NS_SCALE_SHIFT)) {1'b0}},
+                     ahead_product_q[PROD_W-1:WTS_TAS_NS_SCALE_SHIFT]} +
+          {{(LIN_W - 1) {1'b0}}, |ahead_product_q[WTS_TAS_NS_SCALE_SHIFT-1:0]};
     end
   end
 

@@ -2,7 +2,7 @@ EGRESS_SRCS := rtl/common/wts_rr_arb.v rtl/common/wts_fifo_ram.v rtl/common/wts_
   rtl/common/wts_ram_1rw.v \
   rtl/qm/wts_qm.v rtl/tas/wts_tas.v rtl/tas/wts_tas_sel.v rtl/tas/wts_tas_cbs.v \
   rtl/tas/wts_tas_regs.v rtl/tas/wts_tas_gcl.v rtl/tas/wts_tas_gen.v rtl/tas/wts_tas_scan.v rtl/tas/wts_tas_offset.v rtl/tas/wts_tas_hold.v rtl/tas/wts_tas_track.v \
-  rtl/tas/wts_tas_guard.v rtl/tas/wts_tas_start.v rtl/tas/wts_tas_sdu.v \
+  rtl/tas/wts_tas_guard.v rtl/tas/wts_tas_start.v rtl/tas/wts_tas_sdu.v rtl/tas/wts_tas_wire.v \
   rtl/tas/wts_tas_div.v \
   rtl/pre/wts_pre.v \
   dv/checkers/wts_rr_arb_chk.sv dv/checkers/wts_fifo_ram_chk.sv dv/checkers/wts_ram_1r1w_chk.sv \

@@ -1,7 +1,7 @@
 GCL_SRCS := rtl/common/wts_rr_arb.v rtl/common/wts_ram_1rw.v \
   rtl/tas/wts_tas.v rtl/tas/wts_tas_sel.v rtl/tas/wts_tas_cbs.v rtl/tas/wts_tas_regs.v \
   rtl/tas/wts_tas_gcl.v rtl/tas/wts_tas_gen.v rtl/tas/wts_tas_scan.v rtl/tas/wts_tas_offset.v rtl/tas/wts_tas_hold.v rtl/tas/wts_tas_track.v \
-  rtl/tas/wts_tas_guard.v rtl/tas/wts_tas_start.v rtl/tas/wts_tas_sdu.v \
+  rtl/tas/wts_tas_guard.v rtl/tas/wts_tas_start.v rtl/tas/wts_tas_sdu.v rtl/tas/wts_tas_wire.v \
   rtl/tas/wts_tas_div.v rtl/pre/wts_pre.v \
   dv/checkers/wts_rr_arb_chk.sv dv/checkers/wts_ram_1rw_chk.sv dv/checkers/wts_tas_sel_chk.sv \
   dv/checkers/wts_tas_gcl_chk.sv dv/checkers/wts_tas_close_chk.sv dv/checkers/wts_tas_track_chk.sv \

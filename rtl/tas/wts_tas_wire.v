@@ -1,0 +1,106 @@
+// Express bytes held by the MAC
+
+module wts_tas_wire (
+    clk,
+    rst_n,
+    time_lin,
+    speed,
+    mac_accept,
+    mac_last,
+    held_bytes
+);
+
+  `include "wts_defs.vh"
+  `include "wts_tas.vh"
+
+  localparam integer LIN_W = WTS_TAS_LIN_W;
+  localparam integer FRAC_W = WTS_TAS_HELD_FRAC_W;
+  localparam integer COUNT_W = WTS_TAS_HELD_W + FRAC_W;
+  localparam integer STEP_W = 4;
+  localparam integer RATE_W = 5;
+  localparam integer DRAIN_W = STEP_W + RATE_W;
+  localparam [STEP_W-1:0] STEP_MAX = {STEP_W{1'b1}};
+  localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
+
+  input wire clk;
+  input wire rst_n;
+  input wire [LIN_W-1:0] time_lin;
+  input wire [WTS_SPEED_W-1:0] speed;
+  input wire mac_accept;
+  input wire mac_last;
+  output wire [WTS_TAS_HELD_W-1:0] held_bytes;
+
+  // Register the transmit side, which sits far away
+  reg accept_q;
+  reg last_q;
+  reg first_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q <= 1'b0;
+      last_q   <= 1'b0;
+      first_q  <= 1'b1;
+    end else begin
+      accept_q <= mac_accept;
+      last_q   <= mac_accept && mac_last;
+      if (accept_q) begin
+        first_q <= last_q;
+      end
+    end
+  end
+
+  // Take the advance of the distributed time in the cycle before. A larger
+  // advance than 15 ns saturates, which drains less and only overstates.
+  reg [LIN_W-1:0] time_prev_q;
+  reg [STEP_W-1:0] step_q;
+  reg [DRAIN_W-1:0] drain_q;
+  reg [RATE_W-1:0] rate;
+  wire [LIN_W-1:0] time_step = time_lin - time_prev_q;
+
+  always @(*) begin
+    case (speed)
+      WTS_SPEED_1G: rate = WTS_TAS_HELD_RATE_1G;
+      WTS_SPEED_2G5: rate = WTS_TAS_HELD_RATE_2G5;
+      WTS_SPEED_5G: rate = WTS_TAS_HELD_RATE_5G;
+      default: rate = WTS_TAS_HELD_RATE_10G;
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_prev_q <= {LIN_W{1'b0}};
+      step_q <= {STEP_W{1'b0}};
+      drain_q <= {DRAIN_W{1'b0}};
+    end else begin
+      time_prev_q <= time_lin;
+      step_q <= (|time_step[LIN_W-1:STEP_W]) ? STEP_MAX : time_step[STEP_W-1:0];
+      drain_q <= step_q * rate;
+    end
+  end
+
+  // Drain at the line rate, then add the accepted word. The first word of a
+  // frame brings its FCS, preamble and gap, so the sum with the rest of the
+  // frame on the MAC never rises after it.
+  reg [COUNT_W-1:0] held_q;
+  wire [COUNT_W-1:0] drain_wide = {{(COUNT_W - DRAIN_W) {1'b0}}, drain_q};
+  wire [COUNT_W-1:0] held_drained = (held_q > drain_wide) ? held_q - drain_wide : {COUNT_W{1'b0}};
+  wire [COUNT_W-1:0] held_add = !accept_q ? {COUNT_W{1'b0}} :
+      first_q ? WTS_TAS_HELD_FIRST[COUNT_W-1:0] : WTS_TAS_HELD_WORD[COUNT_W-1:0];
+  wire [COUNT_W:0] held_sum = {1'b0, held_drained} + {1'b0, held_add};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= {COUNT_W{1'b0}};
+    end else begin
+      held_q <= held_sum[COUNT_W] ? COUNT_MAX : held_sum[COUNT_W-1:0];
+    end
+  end
+
+  // Round up to whole bytes
+  wire [WTS_TAS_HELD_W:0] held_up = {1'b0, held_q[COUNT_W-1:FRAC_W]} +
+      {{WTS_TAS_HELD_W{1'b0}}, |held_q[FRAC_W-1:0]};
+
+  assign held_bytes = held_up[WTS_TAS_HELD_W] ? {WTS_TAS_HELD_W{1'b1}} :
+      held_up[WTS_TAS_HELD_W-1:0];
+
+endmodule
