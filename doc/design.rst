@@ -856,6 +856,33 @@ class that must see ``D`` ns ahead for a frame therefore needs at most about
 ``D`` ns to get there, and frames of that class wait meanwhile. This rate is
 reasoned from the grant order and has not been measured.
 
+Guard band
+~~~~~~~~~~
+
+``wts_tas_guard`` turns the reported closes into a room in wire bytes per
+class in four registered stages: the distance from the start time, a budget
+in ns saturated at 16 bits, the wire bytes at the port rate saturated at
+4,095, and the length limit after the frame overhead. The selector compares
+each head with that limit, alone and behind the waiting bytes ``P`` of the
+start control.
+
+The start control keeps ``P`` as the wire bytes of the express frames it has
+granted and the MAC has not taken, and ``wts_tas_wire`` adds the bytes that
+the MAC has taken and not yet sent. A MAC may take its 8-word burst ahead of
+the line, and the FCS, preamble and gap of a frame follow its last word, so
+without that count the next frame was planned up to 88 bytes too early
+(``top_sched_mac_burst``). ``wts_tas_wire`` models the line as a leaky
+bucket in 1/16 bytes: each accepted word adds 8 bytes, the first word of a
+frame 24 more, and the advance of the distributed time drains ``R / 8``
+bytes per ns. The rates 2, 5, 10 and 20 sixteenths per ns are exact, so the
+count can only run above the bytes that the MAC holds, by the delay of its
+registers. The latest start check adds the line time of the rest of the frame
+on the MAC and of the held bytes to the lead time, converted with the
+rounded-down scale of the latest start and rounded up. The conversion lags
+by three cycles, which is safe because that sum rises only at a frame start
+and at its first accepted word, at least 7 cycles before the next frame of
+the stream can load.
+
 Stream gate events
 ------------------
 

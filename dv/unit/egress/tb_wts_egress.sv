@@ -805,17 +805,36 @@ module tb_wts_egress;
   int gap_starts[$];
   int gap_start_cycle;
   bit gap_sending;
+  int gap_lens[$];
+
+  // Burst MAC of port 0: a FIFO of 8 words in front of the line, which takes
+  // each frame from its first accepted word or the end of the one before
+  bit burst_mode;
+  int burst_words;
+  int burst_word;
+  int burst_len;
+  longint burst_wire_start;
+  longint burst_wire_end;
+  int burst_valid_cycle[$];
+  longint burst_valid_ns[$];
+  longint burst_end_ns[$];
+  int burst_len_log[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int s = 0; s < NUM_STREAMS; s++) start_due[s] = 0;
       for (int p = 0; p < NUM_PORTS; p++) end_due[p] = 0;
       gap_ready.delete();
+      gap_lens.delete();
       gap_sending = 0;
     end else begin
       if (qm_deq_valid && !qm_deq_drop) begin
-        if (gap_mode && qm_deq_stream == 0) gap_ready.push_back(cycle + gap_read_cycles);
-        else start_due[qm_deq_stream]++;
+        if (gap_mode && qm_deq_stream == 0) begin
+          gap_ready.push_back(cycle + gap_read_cycles);
+          gap_lens.push_back(int'(qm_deq_desc[WTS_DESC_LEN_LSB+:WTS_LEN_W]));
+        end else begin
+          start_due[qm_deq_stream]++;
+        end
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (csr_port_rst[p]) begin
@@ -861,7 +880,9 @@ module tb_wts_egress;
         end
       end
 
-      if (gap_mode) begin
+      if (gap_mode && burst_mode) begin
+        burst_mac();
+      end else if (gap_mode) begin
         if (gap_sending) begin
           automatic int age = cycle - gap_start_cycle;
           if (age % GAP_WORD_CYCLES == 0 && age / GAP_WORD_CYCLES < GAP_WORDS) begin
@@ -871,11 +892,111 @@ module tb_wts_egress;
           if (age >= GAP_CYCLES - 1) gap_sending = 0;
         end else if (gap_ready.size() != 0 && gap_ready[0] <= cycle && tas_start_ok[0]) begin
           void'(gap_ready.pop_front());
+          void'(gap_lens.pop_front());
           tx_frame_start[0] = 1'b1;
           gap_sending = 1;
           gap_start_cycle = cycle;
           gap_starts.push_back(cycle);
         end
+      end
+    end
+  end
+
+  // Take the next word of the burst MAC when its FIFO has room, and load the
+  // next frame in the cycle of the last word
+  function automatic void burst_mac();
+    automatic longint now_ns = time_hist[WTS_PTP_LEAD];
+    automatic longint rate = longint'(port_rate_mbps(0));
+    if (gap_sending && cycle > gap_start_cycle && burst_word < burst_words) begin
+      automatic bit take = 1'b1;
+      if (burst_word != 0) begin
+        automatic longint sent = (now_ns - burst_wire_start) * rate / 8000 - 8;
+        take = 8 * burst_word < sent + 64;
+      end
+      if (take) begin
+        mac_e_accept[0] = 1'b1;
+        mac_e_last[0] = (burst_word == burst_words - 1);
+        if (burst_word == 0) begin
+          automatic longint line_bytes = (burst_len + 4 < 64) ? 84 : burst_len + 24;
+          burst_wire_start = (burst_wire_end > now_ns) ? burst_wire_end : now_ns;
+          burst_wire_end = burst_wire_start + (line_bytes * 8000 + rate - 1) / rate;
+          burst_valid_cycle.push_back(cycle);
+          burst_valid_ns.push_back(now_ns);
+          burst_end_ns.push_back(burst_wire_end);
+          burst_len_log.push_back(burst_len);
+        end
+        burst_word++;
+        if (burst_word == burst_words) gap_sending = 0;
+      end
+    end
+    if (!gap_sending && gap_ready.size() != 0 && gap_ready[0] <= cycle && tas_start_ok[0]) begin
+      void'(gap_ready.pop_front());
+      burst_len = gap_lens.pop_front();
+      burst_words = (burst_len + 7) / 8;
+      burst_word = 0;
+      tx_frame_start[0] = 1'b1;
+      gap_sending = 1;
+      gap_start_cycle = cycle;
+      gap_starts.push_back(cycle);
+    end
+  endfunction
+
+  function automatic int port_rate_mbps(int p);
+    case (csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W])
+      WTS_SPEED_1G: return 1000;
+      WTS_SPEED_2G5: return 2500;
+      WTS_SPEED_5G: return 5000;
+      default: return 10000;
+    endcase
+  endfunction
+
+  // Bytes held by the burst MAC after the rule of the start control, in 1/16
+  // bytes: 8 bytes a word and 24 more on the first word of a frame, counted
+  // from the second cycle after the word, less R / 8 bytes for every ns that
+  // the distributed time advanced three cycles earlier
+  longint held_model;
+  longint held_time[6];
+  bit held_accept[3];
+  bit held_first[3];
+  bit held_next_first;
+  bit held_checking;
+  int held_checks;
+  int held_worst;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_model = 0;
+      held_next_first = 1;
+      foreach (held_accept[i]) held_accept[i] = 0;
+    end else begin
+      automatic longint rate16 = longint'(port_rate_mbps(0)) / 500;
+      automatic longint step;
+      automatic longint add;
+      automatic int rtl = int'(u_tas.g_port[0].u_wire.held_bytes);
+      automatic int model;
+      for (int i = 5; i > 0; i--) held_time[i] = held_time[i-1];
+      held_time[0] = time_hist[WTS_PTP_LEAD];
+      for (int i = 2; i > 0; i--) begin
+        held_accept[i] = held_accept[i-1];
+        held_first[i]  = held_first[i-1];
+      end
+      held_accept[0] = mac_e_accept[0];
+      held_first[0]  = held_next_first;
+      if (mac_e_accept[0]) held_next_first = mac_e_last[0];
+
+      // The value read here is the one before this edge
+      step = held_time[4] - held_time[5];
+      if (step > 15) step = 15;
+      add = !held_accept[2] ? 0 : held_first[2] ? 512 : 128;
+      held_model = (held_model > step * rate16) ? held_model - step * rate16 : 0;
+      held_model += add;
+      model = int'((held_model + 15) / 16);
+      if (held_checking) begin
+        check(rtl <= model + 1 && model <= rtl + 1, $sformatf(
+              "port 0 held bytes %0d, model %0d", rtl, model));
+        held_checks++;
+        if (rtl - model > held_worst) held_worst = rtl - model;
+        if (model - rtl > held_worst) held_worst = model - rtl;
       end
     end
   end
@@ -1450,6 +1571,86 @@ module tb_wts_egress;
     run(20);
     lists_on = 0;
     drain("late start");
+  endtask
+
+  // Express frames of 60 to 300 bytes on a 1 Gb/s port whose MAC takes its
+  // 8-word burst ahead of the line, under a list that opens class 7 for 6 us
+  // of every 10 us. Every frame must end on the line before its gate closes.
+  localparam int BURST_CLOSED = 4000;
+  localparam int BURST_OPEN = 6000;
+  localparam int BURST_WINDOWS = 24;
+
+  task automatic mac_burst();
+    automatic longint period = BURST_CLOSED + BURST_OPEN;
+    automatic longint base;
+    automatic longint worst = -period;
+    automatic int overruns = 0;
+    automatic int behind = 0;
+    automatic int first = 0;
+    automatic int waited = 0;
+    automatic int rdata;
+    automatic bit err;
+    csr_port_speed[0+:WTS_SPEED_W] = WTS_SPEED_1G;
+    ct_percent = 0;
+    time_on = 1;
+    run(20);
+    base = ((lead_ns + 40000) / period + 1) * period;
+    write_gate_entry(0, 0, 8'h7F, BURST_CLOSED);
+    write_gate_entry(0, 1, 8'hFF, BURST_OPEN);
+    reg_write(0, int'(WTS_TAS_REG_ADMIN_LIST_LEN), 2);
+    reg_write(0, int'(WTS_TAS_REG_ADMIN_CYCLE_TIME), int'(period));
+    reg_write(0, int'(WTS_TAS_REG_ADMIN_BASE_NS), int'(base % 1000000000));
+    reg_write(0, int'(WTS_TAS_REG_ADMIN_BASE_SEC_LO), int'(base / 1000000000));
+    lists_on = 1;
+    reg_write(0, int'(WTS_TAS_REG_GATE_CTRL), 3);
+    while (time_hist[WTS_PTP_LEAD] < base) run(1);
+
+    // Keep up to six frames queued through the windows
+    gap_mode = 1;
+    burst_mode = 1;
+    burst_wire_end = 0;
+    gap_starts.delete();
+    held_checking = 1;
+    while (time_hist[WTS_PTP_LEAD] < base + BURST_WINDOWS * period) begin
+      if (model_queue[queue_of(0, 7)].size() < 6) enqueue_now(0, 7, $urandom_range(60, 300));
+      else run(1);
+    end
+    while ((model_queue[queue_of(0, 7)].size() != 0 || gap_sending || gap_ready.size() != 0) &&
+           waited < 20000) begin
+      run(1);
+      waited++;
+    end
+    run(400);
+    held_checking = 0;
+    gap_mode = 0;
+    burst_mode = 0;
+
+    // Judge every frame on the line against the next close after its first valid word
+    foreach (burst_valid_ns[i]) begin
+      automatic longint phase = (burst_valid_ns[i] - base) % period;
+      automatic longint close = base + ((burst_valid_ns[i] - base) / period + 1) * period;
+      if (phase < BURST_CLOSED) close -= period;
+      if (i > 0 && burst_valid_ns[i] < burst_end_ns[i-1]) behind++;
+      else first++;
+      if (burst_end_ns[i] > close) overruns++;
+      if (burst_end_ns[i] - close > worst) worst = burst_end_ns[i] - close;
+    end
+    $display("egress: %0d frames, %0d first on an idle line, %0d behind a frame on the line",
+             burst_valid_ns.size(), first, behind);
+    $display("egress: %0d frames end after their gate closed, latest end %0d ns from the close",
+             overruns, worst);
+    $display("egress: held bytes checked in %0d cycles, largest difference to the rule %0d",
+             held_checks, held_worst);
+    check(overruns == 0, $sformatf("%0d frames end on the line after their gate closed, by up to %0d ns",
+                                   overruns, worst));
+    check(behind >= 40 && first >= BURST_WINDOWS / 2, $sformatf(
+          "%0d frames behind a frame on the line, %0d first", behind, first));
+    reg_access(0, 0, int'(WTS_TAS_REG_LATE_FRAMES), 0, rdata, err);
+    check(!err && rdata == 0, $sformatf("port 0 counts %0d late express frames", rdata));
+    reg_write(0, int'(WTS_TAS_REG_GATE_CTRL), 0);
+    run(20);
+    lists_on = 0;
+    drain("MAC burst");
   endtask
 
   // Preemptable frames of class 0 are granted on port 0 while their gate is
@@ -2286,6 +2487,9 @@ module tb_wts_egress;
     end else if ($test$plusargs("window_late_test")) begin
       $display("egress: a late frame that fits no window of a new list");
       window_case(2);
+    end else if ($test$plusargs("burst_test")) begin
+      $display("egress: express frames under a MAC that takes its burst ahead of the line");
+      mac_burst();
     end else if ($test$plusargs("late_test")) begin
       $display("egress: express frame ready after its latest start time");
       late_start();

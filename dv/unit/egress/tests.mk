@@ -53,6 +53,14 @@ egress_late_start_SRCS := $(EGRESS_SRCS)
 egress_late_start_BUILD := egress_queues
 egress_late_start_ARGS := +seed=6 +late_test
 
+# Express frames under a MAC that takes its 8-word burst ahead of the line end
+# on the line before their gate closes
+WTS_TESTS += egress_mac_burst
+egress_mac_burst_TOP := tb_wts_egress
+egress_mac_burst_SRCS := $(EGRESS_SRCS)
+egress_mac_burst_BUILD := egress_queues
+egress_mac_burst_ARGS := +seed=11 +burst_test
+
 # Preemptable frames granted before their gate closes wait for it to open
 WTS_TESTS += egress_pmac_gate
 egress_pmac_gate_TOP := tb_wts_egress
