@@ -289,6 +289,7 @@ module tb_wts_gcl;
   // Guard band and hold model state
   localparam longint START_PS = 100000;
   localparam longint BYTE_PS[4] = '{8000, 3200, 1600, 800};
+  localparam longint ROOM_MAX = 4095;
   bit guard_checking;
   bit hold_checking;
   bit heads_random;
@@ -302,6 +303,7 @@ module tb_wts_gcl;
   bit long_hold_prev;
   int settle_at[NUM_PORTS];
   int best_prev[NUM_PORTS];
+  int pending_prev[NUM_PORTS];
   bit fits_prev[NUM_QUEUES];
   int len_prev[NUM_QUEUES];
   bit hold_known[NUM_PORTS];
@@ -483,6 +485,19 @@ module tb_wts_gcl;
     automatic longint wire_len = ((len + 4 < 64) ? 64 : len + 4) + 20;
     if (close < 0 || oper_open[p][tc]) return 1;
     return now * 1000 + START_PS + wire_len * BYTE_PS[port_speed[p*2+:2]] <= close * 1000;
+  endfunction
+
+  // Frame behind the waiting bytes fits the room to the true next close in
+  // whole wire bytes, saturated at 4,095
+  function automatic bit fits_queued_model(int p, int tc, longint now, int len);
+    automatic longint close = next_close(p, tc);
+    automatic longint wire_len = ((len + 4 < 64) ? 64 : len + 4) + 20;
+    automatic longint room;
+    if (close < 0 || oper_open[p][tc]) return 1;
+    room = (close * 1000 - now * 1000 - START_PS) / BYTE_PS[port_speed[p*2+:2]];
+    if (close * 1000 < now * 1000 + START_PS) return 0;
+    if (room > ROOM_MAX) room = ROOM_MAX;
+    return wire_len <= room;
   endfunction
 
   function automatic int wire_bytes_of(int len);
@@ -676,7 +691,8 @@ module tb_wts_gcl;
       len_prev[q] = len;
       // Only a discard passes a full start list or a frame waiting for room
       if (head_valid[q] && (oversize || (!probe_start_blocked[p] &&
-                                         fits_model(p, tc, now, len + EDIT_MAX + probe_pending[p]))))
+                                         fits_queued_model(p, tc, now, len + EDIT_MAX +
+                                                           probe_pending[p]))))
         best = tc;
     end
 
@@ -684,10 +700,12 @@ module tb_wts_gcl;
     if (guard_checking && cycle >= settle_at[p] && tas_deq_req[2*p] && !req_prev[2*p] &&
         best_prev[p] != -2) begin
       check(int'(tas_deq_tc[2*p*3+:3]) == best_prev[p], $sformatf(
-            "port %0d requests class %0d, model %0d", p, tas_deq_tc[2*p*3+:3], best_prev[p]));
+            "port %0d requests class %0d, model %0d, %0d bytes waiting", p, tas_deq_tc[2*p*3+:3],
+            best_prev[p], pending_prev[p]));
       count_requests++;
     end
     best_prev[p] = best;
+    pending_prev[p] = probe_pending[p];
   endtask
 
   // Time base helpers
