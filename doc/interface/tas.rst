@@ -217,8 +217,9 @@ next frame behind the ones before it and runs ahead of the MAC while they
 fit, so back-to-back express frames keep the gap they have without a list.
 For this second check the time from ``t_start`` to ``t_close`` counts as
 whole wire bytes at the port rate, rounded down and saturated at 4,095
-bytes. A class therefore waits while ``max(L + 10 + P + 4, 64) + 20`` is
-above 4,095, however far its close lies.
+bytes, and a class that never closes gets 4,095 bytes as well. A class
+therefore waits while ``max(L + 10 + P + 4, 64) + 20`` is above 4,095,
+however far its close lies.
 
 In these cases ``t_close`` is earlier than the true close or no class fits,
 which can only hold a frame back:

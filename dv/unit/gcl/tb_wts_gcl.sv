@@ -226,6 +226,43 @@ module tb_wts_gcl;
     end
   end
 
+  // Bytes held by the express MAC of port 0 after the rule of the start
+  // control, in 1/16 bytes: 8 bytes a word and 24 more on the first word of a
+  // frame, counted from the second cycle after the word, less R / 8 bytes for
+  // every ns that the distributed time advanced three cycles earlier
+  longint held_model;
+  longint held_time[6];
+  bit held_accept[3];
+  bit held_first[3];
+  bit held_next_first;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_model = 0;
+      held_next_first = 1;
+      foreach (held_accept[i]) held_accept[i] = 0;
+    end else begin
+      automatic longint rate16 = (port_speed[1:0] == 0) ? 2 : (port_speed[1:0] == 1) ? 5 :
+          (port_speed[1:0] == 2) ? 10 : 20;
+      automatic longint step;
+      for (int i = 5; i > 0; i--) held_time[i] = held_time[i-1];
+      held_time[0] = time_hist_ns[LEAD];
+      for (int i = 2; i > 0; i--) begin
+        held_accept[i] = held_accept[i-1];
+        held_first[i]  = held_first[i-1];
+      end
+      held_accept[0] = mac_accept[0];
+      held_first[0]  = held_next_first;
+      if (mac_accept[0]) held_next_first = mac_last[0];
+      step = held_time[4] - held_time[5];
+      if (step > 15) step = 15;
+      if (step < 0) step = 0;
+      held_model = (held_model > step * rate16) ? held_model - step * rate16 : 0;
+      held_model += !held_accept[2] ? 0 : held_first[2] ? 512 : 128;
+      if (held_model > 65535) held_model = 65535;
+    end
+  end
+
   always @(negedge clk) begin
     frame_start = '0;
     frame_drop  = '0;
@@ -488,12 +525,12 @@ module tb_wts_gcl;
   endfunction
 
   // Frame behind the waiting bytes fits the room to the true next close in
-  // whole wire bytes, saturated at 4,095
+  // whole wire bytes, saturated at 4,095, which a class that never closes gets
   function automatic bit fits_queued_model(int p, int tc, longint now, int len);
     automatic longint close = next_close(p, tc);
     automatic longint wire_len = ((len + 4 < 64) ? 64 : len + 4) + 20;
     automatic longint room;
-    if (close < 0 || oper_open[p][tc]) return 1;
+    if (close < 0 || oper_open[p][tc]) return wire_len <= ROOM_MAX;
     room = (close * 1000 - now * 1000 - START_PS) / BYTE_PS[port_speed[p*2+:2]];
     if (close * 1000 < now * 1000 + START_PS) return 0;
     if (room > ROOM_MAX) room = ROOM_MAX;
@@ -1071,6 +1108,7 @@ module tb_wts_gcl;
     automatic longint request;
     automatic int busy_requests = 0;
     automatic int stall_bytes = 0;
+    automatic int held_bytes;
     addend = NOMINAL;
 
     // Drop whatever the earlier phases left pending
@@ -1111,12 +1149,15 @@ module tb_wts_gcl;
       if (tas_deq_req[0] && !tas_deq_drop[0]) busy_requests++;
     end
     foreach (sent_bytes[i]) stall_bytes += sent_bytes[i];
-    $display("gcl: %0d express sends while the MAC was stalled, %0d bytes waiting", busy_requests,
-             probe_pending[0]);
+    held_bytes = int'((held_model + 15) / 16);
+    $display("gcl: %0d express sends while the MAC was stalled, %0d bytes waiting, %0d of them held",
+             busy_requests, probe_pending[0], held_bytes);
     check(busy_requests <= WTS_TAS_START_DEPTH - 1, $sformatf(
           "%0d express sends while the MAC was stalled", busy_requests));
-    check(probe_pending[0] == stall_bytes, $sformatf(
-          "port 0 waiting bytes %0d, model %0d", probe_pending[0], stall_bytes));
+    check(probe_pending[0] >= stall_bytes + held_bytes - 1 &&
+          probe_pending[0] <= stall_bytes + held_bytes + 1, $sformatf(
+          "port 0 waiting bytes %0d, model %0d and %0d held", probe_pending[0], stall_bytes,
+          held_bytes));
     mac_stall[0] = 1'b0;
     heads_frozen = 0;
     run(3000);
