@@ -892,7 +892,8 @@ Verification
    * - ``tas_gcl``, ``tas_gcl_full``, stalled MAC
      - With the express MAC of port 0 stalled, sends go on only while they fit
        behind the waiting bytes, and the waiting bytes equal the wire bytes of
-       the frames the MAC has not ended
+       the frames the MAC has not ended plus the bytes it holds after the
+       rule of ``H``, within 1 byte
    * - ``egress_express_gap``
      - Back-to-back 60-byte express frames at 10 Gb/s start with the same
        gaps (the MAC's 26 cycles) under a running list with the guard band as
