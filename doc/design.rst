@@ -876,12 +876,15 @@ bucket in 1/16 bytes: each accepted word adds 8 bytes, the first word of a
 frame 24 more, and the advance of the distributed time drains ``R / 8``
 bytes per ns. The rates 2, 5, 10 and 20 sixteenths per ns are exact, so the
 count can only run above the bytes that the MAC holds, by the delay of its
-registers. The latest start check adds the line time of the rest of the frame
-on the MAC and of the held bytes to the lead time, converted with the
-rounded-down scale of the latest start and rounded up. The conversion lags
-by three cycles, which is safe because that sum rises only at a frame start
-and at its first accepted word, at least 7 cycles before the next frame of
-the stream can load.
+registers. The start control moves the 24 bytes of FCS, preamble and gap of
+the frame on the MAC over to the held count with its first word, so the two
+never count them twice. The latest start check adds the line time of the
+rest of the frame on the MAC and of the held bytes to the lead time,
+converted with the rounded-down scale of the latest start and rounded up.
+The conversion lags by three cycles. The sum rises at a frame start, at
+least 7 cycles before the next frame of the stream can load, and by up to 7
+bytes at the last word of a frame with edits, because the held count takes
+a whole word for it while the waiting bytes gave it the largest edit.
 
 Stream gate events
 ------------------

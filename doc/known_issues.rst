@@ -194,11 +194,26 @@ Weaknesses
   so after preemption stops the preemptable classes wait for a suspended
   frame to end. Express classes that stay express go on (``egress_map_change``,
   ``top_sched_map_change``).
-- The waiting express bytes count the words that the MAC has accepted, not
-  the bytes it still holds (the burst and the FCS, preamble and gap of the
-  frame before), so under a MAC that takes its 8-word burst ahead of the line
-  rate a frame can end on the line after its gate closes
-  (``top_sched_mac_burst``, under Failing tests).
+- The bytes that the express MAC holds are counted on the rule of the
+  transmit contract that the MAC starts a frame on the line when it takes
+  its first word or when the frame before ends. A MAC with a longer start
+  latency, or one that pauses inside a frame, can end a frame after its
+  close.
+- The latest start check converts the bytes ahead of a frame three cycles
+  late. When the frame before had edits of 3 bytes or more, the bytes ahead
+  rise by up to 7 at its last word, so a frame that loads right after it can
+  start up to 7 bytes of line time after its latest start. This is reasoned
+  from the count and not simulated.
+- The fit behind the waiting bytes takes the room saturated at 4,095 bytes,
+  so a frame with more than about 4,000 wire bytes ahead of it waits even
+  when its close lies farther or its class never closes. The MAC model of ``tas_gcl`` takes each frame
+  as one word every 3 cycles, faster than its line, so there the held bytes
+  run up, and the waiting bytes of its 5 Gb/s port reached 2,000 to 3,000
+  bytes, where this rule holds frames back.
+- ``wts_guard_band_chk`` judges every express frame from its first valid
+  word at the MAC interface, not on the line. Only ``egress_mac_burst`` and
+  ``top_sched_mac_burst`` judge frames on the line of a MAC that takes its
+  burst ahead.
 - ``wts_guard_band_chk`` does not judge an express frame that started before
   a time step, while the gates are held after one, or while ``gate_state``
   differs from the test's gate model (a list switched off by a register

@@ -302,10 +302,11 @@ The express stream may load the first word of its oldest frame only while
 ahead of it, is not past ``S``. That time is checked one cycle before the
 load, so it lies two cycles after the first word is valid. The bytes ahead
 are ``A + H`` (see below) of three cycles before the check, and their line
-time is ``(A + H) * 8 / R`` rounded up to whole ns. The sum rises only when
-a frame starts and when the MAC accepts its first word, and a frame of at
-least 8 words keeps the next one from starting for longer than these
-cycles.
+time is ``(A + H) * 8 / R`` rounded up to whole ns. The sum rises when a
+frame starts, which a frame of at least 8 words keeps the next one from
+following within these cycles, and by up to 7 bytes when the MAC accepts the
+last word of a frame whose edits add 3 bytes or more. The check can miss
+that rise.
 A frame that is late when it reaches the head of the stream waits there and
 is counted once in ``LATE_FRAMES``. It is taken again, with a new latest
 start time from that cycle, as soon as its class fits with ``L + 10`` and
@@ -341,8 +342,9 @@ The bytes ``P`` of the guard band are ``Q + A + H``:
 - ``Q`` is the sum of ``max(L + 14, 64) + 20`` over the express frames in
   the start list.
 - ``A`` is ``max(L + 14, 64) + 20`` of the frame on the MAC, minus 8 for
-  every word of it that the MAC has accepted, and 0 once the MAC has
-  accepted its last word or before the first express frame.
+  every word of it that the MAC has accepted and 24 more once it has
+  accepted the first, and 0 once the MAC has accepted its last word or
+  before the first express frame.
 - ``H`` counts the bytes that the MAC holds: what it has accepted and not
   yet sent on the line. Every accepted express word adds 8 to ``H``, and the
   first word of a frame adds 24 more for the FCS, the preamble and the gap.

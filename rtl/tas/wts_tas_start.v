@@ -380,10 +380,14 @@ module wts_tas_start (
       if (start_q[0] && !exp_empty) begin
         pend_frame <= wire_bytes(head_len);
       end
+      // Move the FCS, preamble and gap over with the first word, which the
+      // held count takes them with
       if (last_q) begin
         pend_taken <= {PEND_W{1'b0}};
       end else if (accept_q) begin
-        pend_taken <= pend_taken + WTS_TAS_WORD_BYTES;
+        pend_taken <= pend_taken + WTS_TAS_WORD_BYTES +
+            ((pend_taken == {PEND_W{1'b0}}) ? {{(PEND_W - ROOM_W) {1'b0}}, WTS_TAS_GUARD_OVERHEAD} :
+                                              {PEND_W{1'b0}});
       end
       reserve_q <= pend_left + {{(PEND_W - WTS_LEN_W) {1'b0}}, WTS_TAS_EDIT_MAX} + held_wide;
     end
