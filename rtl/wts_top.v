@@ -646,6 +646,7 @@ module wts_top (
       .tx_frame_drop(tx_frame_drop),
       .mac_e_accept(tx_e_tvalid & tx_e_tready),
       .mac_e_last(tx_e_tlast),
+      .mac_e_keep(tx_e_tkeep),
       .pre_tc_pmac(pre_tc_pmac),
       .csr_class_max_sdu(csr_class_max_sdu),
       .csr_class_idle_slope(csr_class_idle_slope),

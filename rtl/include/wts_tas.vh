@@ -156,13 +156,14 @@ localparam [19:0] WTS_TAS_NS_SCALE_1G = 20'd524288;
 localparam [19:0] WTS_TAS_NS_SCALE_2G5 = 20'd209715;
 localparam [19:0] WTS_TAS_NS_SCALE_5G = 20'd104857;
 localparam [19:0] WTS_TAS_NS_SCALE_10G = 20'd52428;
-// Bytes held by the express MAC, in 1/16 bytes: the count saturates at
-// 4,095 bytes, an accepted word adds 8 bytes and the first word of a frame 24
-// more for the FCS, preamble and gap, and the line drains R / 8 bytes per ns
+// Bytes held by the express MAC, in 1/16 bytes, saturating at 4,095 bytes
 localparam integer WTS_TAS_HELD_W = 12;
 localparam integer WTS_TAS_HELD_FRAC_W = 4;
-localparam [15:0] WTS_TAS_HELD_WORD = 16'd128;
-localparam [15:0] WTS_TAS_HELD_FIRST = 16'd512;
+// Word count of a frame up to its minimum length, 60 bytes before the FCS
+localparam integer WTS_TAS_HELD_WORDS_W = 4;
+localparam [WTS_TAS_HELD_WORDS_W-1:0] WTS_TAS_HELD_MIN_WORDS = 4'd8;
+localparam [6:0] WTS_TAS_HELD_MIN_BYTES = 7'd60;
+// Line drain in 1/16 bytes per ns
 localparam [4:0] WTS_TAS_HELD_RATE_1G = 5'd2;
 localparam [4:0] WTS_TAS_HELD_RATE_2G5 = 5'd5;
 localparam [4:0] WTS_TAS_HELD_RATE_5G = 5'd10;

@@ -27,6 +27,7 @@ module wts_tas (
     tx_frame_drop,
     mac_e_accept,
     mac_e_last,
+    mac_e_keep,
     pre_tc_pmac,
     csr_class_max_sdu,
     csr_class_idle_slope,
@@ -97,6 +98,7 @@ module wts_tas (
   input wire [NUM_PORTS-1:0] tx_frame_drop;
   input wire [NUM_PORTS-1:0] mac_e_accept;
   input wire [NUM_PORTS-1:0] mac_e_last;
+  input wire [NUM_PORTS * WTS_WORD_KEEP_W-1:0] mac_e_keep;
   input wire [NUM_PORTS * WTS_NUM_TC-1:0] pre_tc_pmac;
   input wire [NUM_PORTS * WTS_NUM_TC * WTS_LEN_W-1:0] csr_class_max_sdu;
   input wire [NUM_PORTS * WTS_NUM_TC * 32-1:0] csr_class_idle_slope;
@@ -279,6 +281,7 @@ module wts_tas (
           .speed(csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W]),
           .mac_accept(mac_e_accept[p]),
           .mac_last(mac_e_last[p]),
+          .mac_keep(mac_e_keep[p*WTS_WORD_KEEP_W+:WTS_WORD_KEEP_W]),
           .held_bytes(tas_held_bytes[p*WTS_TAS_HELD_W+:WTS_TAS_HELD_W])
       );
 
