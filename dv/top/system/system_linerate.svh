@@ -42,7 +42,7 @@ task automatic feed_port(input int p, input int dest, input bit pmac, input long
   offered_last[p] = cycle;
 endtask
 
-// Traffic at line rate on every port with its figures, and the MAC busy share of each egress port
+// Traffic at line rate on every port with its figures, and the line busy share of each egress port
 task automatic linerate_phase(input bit pmac, input bit all_classes, input longint run_cycles,
                               input string streams, ref int route[MAX_PORTS],
                               ref real busy_share[MAX_PORTS]);
@@ -86,7 +86,7 @@ task automatic linerate_phase(input bit pmac, input bit all_classes, input longi
   check(board.reordered == 0, $sformatf("%0d frames reordered within a stream", board.reordered));
   $display("");
   $display("Line-rate figures (%0d cycles of traffic, %s)", run_cycles, streams);
-  $display("route     Mb/s   offered  delivered  ingress %%  egress %%  MAC busy %%");
+  $display("route     Mb/s   offered  delivered  ingress %%  egress %%  MAC busy %%  line busy %%");
   for (int p = 0; p < NUM_PORTS; p++) begin
     int dest = route[p];
     real ingress = rate_percent(offered_bytes[p], offered_last[p] - offered_first[p], port_mbps[p]);
@@ -94,9 +94,10 @@ task automatic linerate_phase(input bit pmac, input bit all_classes, input longi
                                board.window_stop - board.window_start, port_mbps[dest]);
     real busy = rate_percent(board.port_window_charged[dest],
                              board.window_stop - board.window_start, port_mbps[dest]);
-    busy_share[dest] = busy;
-    $display("%2d -> %2d  %6d  %8d  %9d  %9.2f  %8.2f  %10.2f", p, dest, port_mbps[p],
-             offered_frames[p], board.port_frames[dest], ingress, egress, busy);
+    real line = 100.0 * board.port_window_line[dest] / real'(board.window_stop - board.window_start);
+    busy_share[dest] = line;
+    $display("%2d -> %2d  %6d  %8d  %9d  %9.2f  %8.2f  %10.2f  %11.2f", p, dest, port_mbps[p],
+             offered_frames[p], board.port_frames[dest], ingress, egress, busy, line);
     check(board.port_frames[dest] == offered_frames[p],
           $sformatf("port %0d: %0d frames delivered of %0d offered", dest, board.port_frames[dest],
                     offered_frames[p]));
@@ -152,12 +153,12 @@ task automatic test_linerate(input bit pmac, input bit gate_lists = 0);
     linerate_phase(0, 1, run_cycles, "express streams, eight classes, gate lists", route,
                    busy_with);
     stop_gate_lists();
-    $display("MAC busy share with gate lists against the run without");
+    $display("Line busy share of the express frames with gate lists against the run without");
     $display("port  without %%  with %%");
     for (int p = 0; p < NUM_PORTS; p++) begin
       $display("%4d  %9.2f  %6.2f", p, busy_without[p], busy_with[p]);
       check(busy_with[p] >= 0.98 * busy_without[p], $sformatf(
-            "port %0d: MAC busy %.2f %% with gate lists, %.2f %% without", p, busy_with[p],
+            "port %0d: line busy %.2f %% with gate lists, %.2f %% without", p, busy_with[p],
             busy_without[p]));
     end
     $display("");

@@ -44,6 +44,11 @@ package wts_system_pkg;
     longint port_window_bytes[MAX_PORTS];
     // The same frames as the merge model charges them, whole words and three words a frame
     longint port_window_charged[MAX_PORTS];
+    // Line time of the express frames inside the window, in cycles. A frame starts on the line
+    // when the MAC takes its first word or when the frame before ends, and the part of it that
+    // lies outside the window is left out.
+    real port_line_free[MAX_PORTS];
+    real port_window_line[MAX_PORTS];
 
     function new();
       super.new();
@@ -77,6 +82,8 @@ package wts_system_pkg;
         port_last[p] = -1;
         port_window_bytes[p] = 0;
         port_window_charged[p] = 0;
+        port_line_free[p] = 0.0;
+        port_window_line[p] = 0.0;
       end
       window_start = -1;
       window_stop = -1;
@@ -219,6 +226,7 @@ package wts_system_pkg;
           port_window_bytes[port] += bytes;
           port_window_charged[port] += 8 * ((frame.data.size() + 7) / 8 + 3);
         end
+        if (s % 2 == 0) add_line_time(port, frame.first_cycle, bytes);
       end
       if (port_first[port] < 0) port_first[port] = frame.first_cycle;
       port_last[port] = frame.last_cycle;
@@ -226,6 +234,19 @@ package wts_system_pkg;
       copy.seen = frame;
       if (keep_matched) matched.push_back(copy);
       expected[s].delete(found);
+    endfunction
+
+    // Add the part of a frame's line time that lies inside the window
+    function void add_line_time(input int port, input longint first_cycle, input int bytes);
+      real start = real'(first_cycle);
+      real stop;
+      if (port_line_free[port] > start) start = port_line_free[port];
+      stop = start + real'(bytes) * 8.0 * CORE_GBPS / 64.0 / (real'(port_mbps[port]) / 1000.0);
+      port_line_free[port] = stop;
+      if (window_start < 0) return;
+      if (start < real'(window_start)) start = real'(window_start);
+      if (stop > real'(window_stop)) stop = real'(window_stop);
+      if (stop > start) port_window_line[port] += stop - start;
     endfunction
 
     // Copies still expected that may be lost are lost, the others stay for the report

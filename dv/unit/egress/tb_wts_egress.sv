@@ -111,6 +111,7 @@ module tb_wts_egress;
   logic [NUM_PORTS-1:0] tx_frame_drop;
   logic [NUM_PORTS-1:0] mac_e_accept;
   logic [NUM_PORTS-1:0] mac_e_last;
+  logic [NUM_PORTS*WTS_WORD_KEEP_W-1:0] mac_e_keep;
 
   wts_qm #(
       .NUM_PORTS(NUM_PORTS),
@@ -171,6 +172,7 @@ module tb_wts_egress;
       .tx_frame_drop(tx_frame_drop),
       .mac_e_accept(mac_e_accept),
       .mac_e_last(mac_e_last),
+      .mac_e_keep(mac_e_keep),
       .pre_tc_pmac(pre_tc_pmac),
       .csr_class_max_sdu(csr_class_max_sdu),
       .csr_class_idle_slope(csr_class_idle_slope),
@@ -852,6 +854,7 @@ module tb_wts_egress;
     tx_frame_drop = '0;
     mac_e_accept = '0;
     mac_e_last = '0;
+    mac_e_keep = '1;
     if (rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (end_due[p] != 0) begin
@@ -916,6 +919,7 @@ module tb_wts_egress;
       if (take) begin
         mac_e_accept[0] = 1'b1;
         mac_e_last[0] = (burst_word == burst_words - 1);
+        if (mac_e_last[0]) mac_e_keep[0+:8] = 8'hFF >> (8 * burst_words - burst_len);
         if (burst_word == 0) begin
           automatic longint line_bytes = (burst_len + 4 < 64) ? 84 : burst_len + 24;
           burst_wire_start = (burst_wire_end > now_ns) ? burst_wire_end : now_ns;
@@ -951,14 +955,14 @@ module tb_wts_egress;
   endfunction
 
   // Bytes held by the burst MAC after the rule of the start control, in 1/16
-  // bytes: 8 bytes a word and 24 more on the first word of a frame, counted
-  // from the second cycle after the word, less R / 8 bytes for every ns that
-  // the distributed time advanced three cycles earlier
+  // bytes. A word adds its bytes, the last word of a frame at least the pad
+  // to 60 bytes and the first word 24 more for the FCS, preamble and gap. The
+  // word counts from the second cycle after it, and R / 8 bytes drain for
+  // every ns that the distributed time advanced three cycles earlier.
   longint held_model;
   longint held_time[6];
-  bit held_accept[3];
-  bit held_first[3];
-  bit held_next_first;
+  int held_add[3];
+  int held_words;
   bit held_checking;
   int held_checks;
   int held_worst;
@@ -966,8 +970,8 @@ module tb_wts_egress;
   always @(posedge clk) begin
     if (!rst_n) begin
       held_model = 0;
-      held_next_first = 1;
-      foreach (held_accept[i]) held_accept[i] = 0;
+      held_words = 0;
+      foreach (held_add[i]) held_add[i] = 0;
     end else begin
       automatic longint rate16 = longint'(port_rate_mbps(0)) / 500;
       automatic longint step;
@@ -976,18 +980,14 @@ module tb_wts_egress;
       automatic int model;
       for (int i = 5; i > 0; i--) held_time[i] = held_time[i-1];
       held_time[0] = time_hist[WTS_PTP_LEAD];
-      for (int i = 2; i > 0; i--) begin
-        held_accept[i] = held_accept[i-1];
-        held_first[i]  = held_first[i-1];
-      end
-      held_accept[0] = mac_e_accept[0];
-      held_first[0]  = held_next_first;
-      if (mac_e_accept[0]) held_next_first = mac_e_last[0];
+      for (int i = 2; i > 0; i--) held_add[i] = held_add[i-1];
+      held_add[0] = mac_e_accept[0] ? held_word_bytes(held_words, mac_e_last[0], mac_e_keep[7:0]) : 0;
+      if (mac_e_accept[0]) held_words = mac_e_last[0] ? 0 : held_words + 1;
 
       // The value read here is the one before this edge
       step = held_time[4] - held_time[5];
       if (step > 15) step = 15;
-      add = !held_accept[2] ? 0 : held_first[2] ? 512 : 128;
+      add = 16 * held_add[2];
       held_model = (held_model > step * rate16) ? held_model - step * rate16 : 0;
       held_model += add;
       model = int'((held_model + 15) / 16);
@@ -1000,6 +1000,15 @@ module tb_wts_egress;
       end
     end
   end
+
+  // Line bytes of an accepted word after the held count's rule
+  function automatic int held_word_bytes(int words_before, bit is_last, logic [7:0] keep);
+    automatic int bytes = $countones(keep);
+    if (is_last && words_before < 8 && bytes < 60 - 8 * words_before)
+      bytes = 60 - 8 * words_before;
+    if (words_before == 0) bytes += 24;
+    return bytes;
+  endfunction
 
   // Phases
 

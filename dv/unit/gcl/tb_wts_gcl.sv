@@ -105,6 +105,7 @@ module tb_wts_gcl;
   logic [NUM_STREAMS-1:0] frame_start;
   logic [NUM_PORTS-1:0] mac_accept;
   logic [NUM_PORTS-1:0] mac_last;
+  logic [NUM_PORTS*WTS_WORD_KEEP_W-1:0] mac_keep;
   wire [NUM_STREAMS-1:0] deq_grant = tas_deq_req;
   wire [NUM_QUEUES-1:0] pre_tc_pmac;
   wire [NUM_PORTS-1:0] pre_active;
@@ -145,6 +146,7 @@ module tb_wts_gcl;
       .tx_frame_drop(frame_drop),
       .mac_e_accept(mac_accept),
       .mac_e_last(mac_last),
+      .mac_e_keep(mac_keep),
       .pre_tc_pmac('0),
       .csr_class_max_sdu(class_max_sdu),
       .csr_class_idle_slope('0),
@@ -227,47 +229,54 @@ module tb_wts_gcl;
   end
 
   // Bytes held by the express MAC of port 0 after the rule of the start
-  // control, in 1/16 bytes: 8 bytes a word and 24 more on the first word of a
-  // frame, counted from the second cycle after the word, less R / 8 bytes for
-  // every ns that the distributed time advanced three cycles earlier
+  // control, in 1/16 bytes. A word adds its bytes, the last word of a frame
+  // at least the pad to 60 bytes and the first word 24 more for the FCS,
+  // preamble and gap. The word counts from the second cycle after it, and R / 8
+  // bytes drain for every ns that the distributed time advanced three cycles
+  // earlier.
   longint held_model;
   longint held_time[6];
-  bit held_accept[3];
-  bit held_first[3];
-  bit held_next_first;
+  int held_add[3];
+  int held_words;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       held_model = 0;
-      held_next_first = 1;
-      foreach (held_accept[i]) held_accept[i] = 0;
+      held_words = 0;
+      foreach (held_add[i]) held_add[i] = 0;
     end else begin
       automatic longint rate16 = (port_speed[1:0] == 0) ? 2 : (port_speed[1:0] == 1) ? 5 :
           (port_speed[1:0] == 2) ? 10 : 20;
       automatic longint step;
       for (int i = 5; i > 0; i--) held_time[i] = held_time[i-1];
       held_time[0] = time_hist_ns[LEAD];
-      for (int i = 2; i > 0; i--) begin
-        held_accept[i] = held_accept[i-1];
-        held_first[i]  = held_first[i-1];
-      end
-      held_accept[0] = mac_accept[0];
-      held_first[0]  = held_next_first;
-      if (mac_accept[0]) held_next_first = mac_last[0];
+      for (int i = 2; i > 0; i--) held_add[i] = held_add[i-1];
+      held_add[0] = mac_accept[0] ? held_word_bytes(held_words, mac_last[0], mac_keep[7:0]) : 0;
+      if (mac_accept[0]) held_words = mac_last[0] ? 0 : held_words + 1;
       step = held_time[4] - held_time[5];
       if (step > 15) step = 15;
       if (step < 0) step = 0;
       held_model = (held_model > step * rate16) ? held_model - step * rate16 : 0;
-      held_model += !held_accept[2] ? 0 : held_first[2] ? 512 : 128;
+      held_model += 16 * held_add[2];
       if (held_model > 65535) held_model = 65535;
     end
   end
+
+  // Line bytes of an accepted word after the held count's rule
+  function automatic int held_word_bytes(int words_before, bit is_last, logic [7:0] keep);
+    automatic int bytes = $countones(keep);
+    if (is_last && words_before < 8 && bytes < 60 - 8 * words_before)
+      bytes = 60 - 8 * words_before;
+    if (words_before == 0) bytes += 24;
+    return bytes;
+  endfunction
 
   always @(negedge clk) begin
     frame_start = '0;
     frame_drop  = '0;
     mac_accept  = '0;
     mac_last    = '0;
+    mac_keep    = '1;
     if (rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (end_in[p] != 0) begin
