@@ -159,10 +159,6 @@ localparam [19:0] WTS_TAS_NS_SCALE_10G = 20'd52428;
 // Bytes held by the express MAC, in 1/16 bytes, saturating at 4,095 bytes
 localparam integer WTS_TAS_HELD_W = 12;
 localparam integer WTS_TAS_HELD_FRAC_W = 4;
-// Word count of a frame up to its minimum length, 60 bytes before the FCS
-localparam integer WTS_TAS_HELD_WORDS_W = 4;
-localparam [WTS_TAS_HELD_WORDS_W-1:0] WTS_TAS_HELD_MIN_WORDS = 4'd8;
-localparam [6:0] WTS_TAS_HELD_MIN_BYTES = 7'd60;
 // Line drain in 1/16 bytes per ns
 localparam [4:0] WTS_TAS_HELD_RATE_1G = 5'd2;
 localparam [4:0] WTS_TAS_HELD_RATE_2G5 = 5'd5;

@@ -17,8 +17,7 @@ module wts_tas_wire (
   localparam integer LIN_W = WTS_TAS_LIN_W;
   localparam integer FRAC_W = WTS_TAS_HELD_FRAC_W;
   localparam integer COUNT_W = WTS_TAS_HELD_W + FRAC_W;
-  localparam integer WORDS_W = WTS_TAS_HELD_WORDS_W;
-  localparam integer BYTES_W = 7;
+  localparam integer BYTES_W = 6;
   localparam integer STEP_W = 4;
   localparam integer RATE_W = 5;
   localparam integer DRAIN_W = STEP_W + RATE_W;
@@ -48,31 +47,21 @@ module wts_tas_wire (
   // Register the transmit side, which sits far away
   reg accept_q;
   reg last_q;
+  reg first_q;
   reg [BYTES_W-1:0] bytes_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       accept_q <= 1'b0;
       last_q   <= 1'b0;
+      first_q  <= 1'b1;
       bytes_q  <= {BYTES_W{1'b0}};
     end else begin
       accept_q <= mac_accept;
       last_q   <= mac_accept && mac_last;
       bytes_q  <= keep_bytes(mac_keep);
-    end
-  end
-
-  // Count the words of the frame on the MAC up to its minimum length
-  reg [WORDS_W-1:0] words_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      words_q <= {WORDS_W{1'b0}};
-    end else if (accept_q) begin
-      if (last_q) begin
-        words_q <= {WORDS_W{1'b0}};
-      end else if (words_q != WTS_TAS_HELD_MIN_WORDS) begin
-        words_q <= words_q + 1'b1;
+      if (accept_q) begin
+        first_q <= last_q;
       end
     end
   end
@@ -106,23 +95,18 @@ module wts_tas_wire (
     end
   end
 
-  // Bytes of the accepted word on the line. The last word of a short frame
-  // also brings the pad up to 60 bytes, and the first word the FCS, preamble
-  // and gap, which the rest of the frame on the MAC gives up with it.
-  wire [BYTES_W-1:0] words_bytes = {words_q, 3'b000};
-  wire [BYTES_W-1:0] pad_floor = (words_q == WTS_TAS_HELD_MIN_WORDS) ? {BYTES_W{1'b0}} :
-      WTS_TAS_HELD_MIN_BYTES - words_bytes;
-  wire [BYTES_W-1:0] word_line = (last_q && pad_floor > bytes_q) ? pad_floor : bytes_q;
-  wire [BYTES_W-1:0] word_overhead = (words_q == {WORDS_W{1'b0}}) ?
-      WTS_TAS_GUARD_OVERHEAD[BYTES_W-1:0] : {BYTES_W{1'b0}};
-  wire [BYTES_W:0] word_total = {1'b0, word_line} + {1'b0, word_overhead};
+  // Add the bytes of the accepted word. The first word also brings the FCS,
+  // preamble and gap, which the rest of the frame on the MAC gives up with it.
+  wire [BYTES_W-1:0] word_overhead = first_q ? WTS_TAS_GUARD_OVERHEAD[BYTES_W-1:0] :
+      {BYTES_W{1'b0}};
+  wire [BYTES_W-1:0] word_total = bytes_q + word_overhead;
 
-  // Drain at the line rate, then add the accepted word
+  // Drain at the line rate
   reg [COUNT_W-1:0] held_q;
   wire [COUNT_W-1:0] drain_wide = {{(COUNT_W - DRAIN_W) {1'b0}}, drain_q};
   wire [COUNT_W-1:0] held_drained = (held_q > drain_wide) ? held_q - drain_wide : {COUNT_W{1'b0}};
   wire [COUNT_W-1:0] held_add = !accept_q ? {COUNT_W{1'b0}} :
-      {{(COUNT_W - FRAC_W - BYTES_W - 1) {1'b0}}, word_total, {FRAC_W{1'b0}}};
+      {{(COUNT_W - FRAC_W - BYTES_W) {1'b0}}, word_total, {FRAC_W{1'b0}}};
   wire [COUNT_W:0] held_sum = {1'b0, held_drained} + {1'b0, held_add};
 
   always @(posedge clk or negedge rst_n) begin

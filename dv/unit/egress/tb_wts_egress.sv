@@ -955,10 +955,10 @@ module tb_wts_egress;
   endfunction
 
   // Bytes held by the burst MAC after the rule of the start control, in 1/16
-  // bytes. A word adds its bytes, the last word of a frame at least the pad
-  // to 60 bytes and the first word 24 more for the FCS, preamble and gap. The
-  // word counts from the second cycle after it, and R / 8 bytes drain for
-  // every ns that the distributed time advanced three cycles earlier.
+  // bytes. A word adds its bytes and the first word of a frame 24 more for
+  // the FCS, preamble and gap. The word counts from the second cycle after it,
+  // and R / 8 bytes drain for every ns that the distributed time advanced
+  // three cycles earlier.
   longint held_model;
   longint held_time[6];
   int held_add[3];
@@ -981,7 +981,7 @@ module tb_wts_egress;
       for (int i = 5; i > 0; i--) held_time[i] = held_time[i-1];
       held_time[0] = time_hist[WTS_PTP_LEAD];
       for (int i = 2; i > 0; i--) held_add[i] = held_add[i-1];
-      held_add[0] = mac_e_accept[0] ? held_word_bytes(held_words, mac_e_last[0], mac_e_keep[7:0]) : 0;
+      held_add[0] = mac_e_accept[0] ? held_word_bytes(held_words, mac_e_keep[7:0]) : 0;
       if (mac_e_accept[0]) held_words = mac_e_last[0] ? 0 : held_words + 1;
 
       // The value read here is the one before this edge
@@ -1002,12 +1002,8 @@ module tb_wts_egress;
   end
 
   // Line bytes of an accepted word after the held count's rule
-  function automatic int held_word_bytes(int words_before, bit is_last, logic [7:0] keep);
-    automatic int bytes = $countones(keep);
-    if (is_last && words_before < 8 && bytes < 60 - 8 * words_before)
-      bytes = 60 - 8 * words_before;
-    if (words_before == 0) bytes += 24;
-    return bytes;
+  function automatic int held_word_bytes(int words_before, logic [7:0] keep);
+    return $countones(keep) + ((words_before == 0) ? 24 : 0);
   endfunction
 
   // Phases
