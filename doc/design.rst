@@ -871,20 +871,31 @@ granted and the MAC has not taken, and ``wts_tas_wire`` adds the bytes that
 the MAC has taken and not yet sent. A MAC may take its 8-word burst ahead of
 the line, and the FCS, preamble and gap of a frame follow its last word, so
 without that count the next frame was planned up to 88 bytes too early
-(``top_sched_mac_burst``). ``wts_tas_wire`` models the line as a leaky
-bucket in 1/16 bytes: each accepted word adds 8 bytes, the first word of a
-frame 24 more, and the advance of the distributed time drains ``R / 8``
-bytes per ns. The rates 2, 5, 10 and 20 sixteenths per ns are exact, so the
-count can only run above the bytes that the MAC holds, by the delay of its
-registers. The start control moves the 24 bytes of FCS, preamble and gap of
-the frame on the MAC over to the held count with its first word, so the two
-never count them twice. The latest start check adds the line time of the
-rest of the frame on the MAC and of the held bytes to the lead time,
-converted with the rounded-down scale of the latest start and rounded up.
-The conversion lags by three cycles. The sum rises at a frame start, at
-least 7 cycles before the next frame of the stream can load, and by up to 7
-bytes at the last word of a frame with edits, because the held count takes
-a whole word for it while the waiting bytes gave it the largest edit.
+(``top_sched_mac_burst``).
+
+``wts_tas_wire`` models the line as a leaky bucket in 1/16 bytes. Each
+accepted word adds its bytes, taken from ``tx_e_tkeep``, the first word of a
+frame adds 24 more, and the advance of the distributed time drains ``R / 8``
+bytes per ns. The rates 2, 5, 10 and 20 sixteenths per ns are exact and
+``wts_tx`` pads every frame to 60 bytes, so the count runs above the bytes
+that the MAC holds only by the delay of its registers. The count has to be
+exact, because an excess stays in it for as long as the line is busy. A
+count of 8 bytes for every word gains up to 7 bytes at each short last word,
+so under traffic that keeps the line busy it grows with every frame until
+it saturates. Frames then miss their latest start and wait for the next
+opening of their class, which matches the busy share, latency and margin
+that such a count cost (see the review table). A fixed count of 88 bytes is
+not used either, because it would hold back every frame behind an idle MAC.
+
+The start control moves the 24 bytes of FCS, preamble and gap of the frame
+on the MAC over to the held count with its first word, so the two never
+count them twice. The latest start check adds the line time of the rest of
+the frame on the MAC and of the held bytes to the lead time, converted with
+the rounded-down scale of the latest start and rounded up. The conversion
+lags by three cycles. The sum rises only at a frame start, at least 7 cycles
+before the next frame of the stream can load. At the last word the rest of
+the frame, planned with the largest edit, is never below the bytes of that
+word, so the sum does not rise there.
 
 Stream gate events
 ------------------

@@ -285,6 +285,10 @@ cycle ``c - 1``.
      - P
      - The express MAC accepts a word (``tx_e_tvalid`` and ``tx_e_tready``),
        and that word is the last of its frame (``tx_e_tlast``)
+   * - ``mac_e_keep``
+     - in
+     - 8 P
+     - Byte enables of the word on the express stream (``tx_e_tkeep``)
 
 The latest start time of an express frame decided in cycle ``d`` is::
 
@@ -302,11 +306,9 @@ The express stream may load the first word of its oldest frame only while
 ahead of it, is not past ``S``. That time is checked one cycle before the
 load, so it lies two cycles after the first word is valid. The bytes ahead
 are ``A + H`` (see below) of three cycles before the check, and their line
-time is ``(A + H) * 8 / R`` rounded up to whole ns. The sum rises when a
-frame starts, which a frame of at least 8 words keeps the next one from
-following within these cycles, and by up to 7 bytes when the MAC accepts the
-last word of a frame whose edits add 3 bytes or more. The check can miss
-that rise.
+time is ``(A + H) * 8 / R`` rounded up to whole ns. The sum rises only when
+a frame starts, and every frame has at least 8 words, which keeps the next
+one from loading within these cycles.
 A frame that is late when it reaches the head of the stream waits there and
 is counted once in ``LATE_FRAMES``. It is taken again, with a new latest
 start time from that cycle, as soon as its class fits with ``L + 10`` and
@@ -346,8 +348,9 @@ The bytes ``P`` of the guard band are ``Q + A + H``:
   accepted the first, and 0 once the MAC has accepted its last word or
   before the first express frame.
 - ``H`` counts the bytes that the MAC holds: what it has accepted and not
-  yet sent on the line. Every accepted express word adds 8 to ``H``, and the
-  first word of a frame adds 24 more for the FCS, the preamble and the gap.
+  yet sent on the line. Every accepted express word adds its bytes (the set
+  bits of ``tx_e_tkeep``) to ``H``, and the first word of a frame adds 24
+  more for the FCS, the preamble and the gap.
   In every cycle ``H`` loses ``R / 8`` bytes for every nanosecond by which
   ``ptp_time`` advanced three cycles earlier (at most 15 ns are taken), and
   stops at 0. An accepted word counts from the second cycle after its

@@ -159,6 +159,8 @@ localparam [19:0] WTS_TAS_NS_SCALE_10G = 20'd52428;
 // Bytes held by the express MAC, in 1/16 bytes, saturating at 4,095 bytes
 localparam integer WTS_TAS_HELD_W = 12;
 localparam integer WTS_TAS_HELD_FRAC_W = 4;
+// Advance of the distributed time per cycle for the held count, saturating
+localparam integer WTS_TAS_HELD_STEP_W = 4;
 // Line drain in 1/16 bytes per ns
 localparam [4:0] WTS_TAS_HELD_RATE_1G = 5'd2;
 localparam [4:0] WTS_TAS_HELD_RATE_2G5 = 5'd5;

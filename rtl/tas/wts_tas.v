@@ -171,6 +171,8 @@ module wts_tas (
   wire [NUM_PORTS*WTS_TAS_ROOM_W-1:0] tas_push_slack;
   wire [NUM_PORTS*WTS_TAS_PEND_W-1:0] tas_reserve;
   wire [NUM_PORTS*WTS_TAS_HELD_W-1:0] tas_held_bytes;
+  reg [WTS_TAS_LIN_W-1:0] tas_held_time_q;
+  reg [WTS_TAS_HELD_STEP_W-1:0] tas_held_step_q;
   wire [NUM_PORTS-1:0] tas_start_waiting;
   wire [2*NUM_PORTS-1:0] tas_start_full;
   wire [NUM_PORTS*WTS_TAS_COUNT_W-1:0] tas_late_count;
@@ -277,7 +279,7 @@ module wts_tas (
       wts_tas_wire u_wire (
           .clk(clk),
           .rst_n(rst_n),
-          .time_lin(tas_time_lin),
+          .time_step(tas_held_step_q),
           .speed(csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W]),
           .mac_accept(mac_e_accept[p]),
           .mac_last(mac_e_last[p]),
@@ -442,6 +444,22 @@ module wts_tas (
   // copy four cycles later
   assign tas_lead_lin = lin_lead_q;
   assign tas_time_lin = lin_delay_q[WTS_TAS_LIN_LEAD-1];
+
+  // Take the advance of the distributed time in the cycle before for the held
+  // counts. A larger advance than 15 ns saturates, which drains less and only
+  // overstates.
+  wire [WTS_TAS_LIN_W-1:0] tas_held_advance = tas_time_lin - tas_held_time_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tas_held_time_q <= {WTS_TAS_LIN_W{1'b0}};
+      tas_held_step_q <= {WTS_TAS_HELD_STEP_W{1'b0}};
+    end else begin
+      tas_held_time_q <= tas_time_lin;
+      tas_held_step_q <= (|tas_held_advance[WTS_TAS_LIN_W-1:WTS_TAS_HELD_STEP_W]) ?
+          {WTS_TAS_HELD_STEP_W{1'b1}} : tas_held_advance[WTS_TAS_HELD_STEP_W-1:0];
+    end
+  end
 
   // Lead time as a schedule offset. A wrap of the nanoseconds into the next
   // second adds 10^9, so a step moves the offset by an arbitrary amount, which

@@ -46,6 +46,8 @@ module wts_tas_start (
   localparam integer ROOM_W = WTS_TAS_ROOM_W;
   localparam integer SCALE_W = WTS_TAS_NS_SCALE_W;
   localparam integer PROD_W = ROOM_W + SCALE_W;
+  // The line time of 4,095 bytes at 1 Gb/s, rounded up, fits the product's ns
+  localparam integer AHEAD_W = PROD_W - WTS_TAS_NS_SCALE_SHIFT;
   localparam [COUNT_W-1:0] FULL_LEVEL = DEPTH[COUNT_W-1:0] - 1'b1;
 
   input wire clk;
@@ -170,8 +172,8 @@ module wts_tas_start (
 
   // A bounded head is late once the lead time, plus the line time of the
   // bytes ahead of it, has passed its latest start
-  reg [LIN_W-1:0] ahead_ns_q;
-  wire [LIN_W-1:0] head_margin = head_lst - lead_lin - ahead_ns_q;
+  reg [AHEAD_W-1:0] ahead_ns_q;
+  wire [LIN_W-1:0] head_margin = head_lst - lead_lin - {{(LIN_W - AHEAD_W) {1'b0}}, ahead_ns_q};
   wire head_late = !exp_empty && guard_on && exp_bounded[exp_rd_ptr] &&
       exp_lst_valid[exp_rd_ptr] && head_margin[LIN_W-1] && !start_q[0] && !drop_q;
   reg head_late_q;
@@ -409,7 +411,7 @@ module wts_tas_start (
       on_mac_q <= 1'b0;
       ahead_q <= {ROOM_W{1'b0}};
       ahead_product_q <= {PROD_W{1'b0}};
-      ahead_ns_q <= {LIN_W{1'b0}};
+      ahead_ns_q <= {AHEAD_W{1'b0}};
     end else begin
       if (port_rst || (last_q && !(start_q[0] && !exp_empty))) begin
         on_mac_q <= 1'b0;
@@ -421,9 +423,8 @@ module wts_tas_start (
 
       // Round up. The exact time is a whole ns or lies at least 0.2 ns above
       // one, which the rounded-down scale never loses.
-      ahead_ns_q <= {{(LIN_W - (PROD_W - WTS_TAS_NS_SCALE_SHIFT)) {1'b0}},
-                     ahead_product_q[PROD_W-1:WTS_TAS_NS_SCALE_SHIFT]} +
-          {{(LIN_W - 1) {1'b0}}, |ahead_product_q[WTS_TAS_NS_SCALE_SHIFT-1:0]};
+      ahead_ns_q <= ahead_product_q[PROD_W-1:WTS_TAS_NS_SCALE_SHIFT] +
+          {{(AHEAD_W - 1) {1'b0}}, |ahead_product_q[WTS_TAS_NS_SCALE_SHIFT-1:0]};
     end
   end
 

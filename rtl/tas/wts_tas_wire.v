@@ -3,7 +3,7 @@
 module wts_tas_wire (
     clk,
     rst_n,
-    time_lin,
+    time_step,
     speed,
     mac_accept,
     mac_last,
@@ -14,19 +14,17 @@ module wts_tas_wire (
   `include "wts_defs.vh"
   `include "wts_tas.vh"
 
-  localparam integer LIN_W = WTS_TAS_LIN_W;
   localparam integer FRAC_W = WTS_TAS_HELD_FRAC_W;
   localparam integer COUNT_W = WTS_TAS_HELD_W + FRAC_W;
   localparam integer BYTES_W = 6;
-  localparam integer STEP_W = 4;
+  localparam integer STEP_W = WTS_TAS_HELD_STEP_W;
   localparam integer RATE_W = 5;
   localparam integer DRAIN_W = STEP_W + RATE_W;
-  localparam [STEP_W-1:0] STEP_MAX = {STEP_W{1'b1}};
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
-  input wire [LIN_W-1:0] time_lin;
+  input wire [STEP_W-1:0] time_step;
   input wire [WTS_SPEED_W-1:0] speed;
   input wire mac_accept;
   input wire mac_last;
@@ -66,13 +64,9 @@ module wts_tas_wire (
     end
   end
 
-  // Take the advance of the distributed time in the cycle before. A larger
-  // advance than 15 ns saturates, which drains less and only overstates.
-  reg [LIN_W-1:0] time_prev_q;
-  reg [STEP_W-1:0] step_q;
+  // Drain by the advance of the distributed time
   reg [DRAIN_W-1:0] drain_q;
   reg [RATE_W-1:0] rate;
-  wire [LIN_W-1:0] time_step = time_lin - time_prev_q;
 
   always @(*) begin
     case (speed)
@@ -85,13 +79,9 @@ module wts_tas_wire (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_prev_q <= {LIN_W{1'b0}};
-      step_q <= {STEP_W{1'b0}};
       drain_q <= {DRAIN_W{1'b0}};
     end else begin
-      time_prev_q <= time_lin;
-      step_q <= (|time_step[LIN_W-1:STEP_W]) ? STEP_MAX : time_step[STEP_W-1:0];
-      drain_q <= step_q * rate;
+      drain_q <= time_step * rate;
     end
   end
 
