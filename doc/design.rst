@@ -883,8 +883,8 @@ exact, because an excess stays in it for as long as the line is busy. A
 count of 8 bytes for every word gains up to 7 bytes at each short last word,
 so under traffic that keeps the line busy it grows with every frame until
 it saturates. Frames then miss their latest start and wait for the next
-opening of their class, which matches the busy share, latency and margin
-that such a count cost (see the review table). A fixed count of 88 bytes is
+opening of their class. This is reasoned, and it explains the busy share,
+latency and margin that such a count cost (see the review table). A fixed count of 88 bytes is
 not used either, because it would hold back every frame behind an idle MAC.
 
 The start control moves the 24 bytes of FCS, preamble and gap of the frame

@@ -486,8 +486,8 @@ that covers it. A test named here as not written yet is listed in
        and an itemised flop count per unit in the implementation document.
      - ``make flops-tas`` itemised ``wts_tas`` at 6,741 flops a port at
        layout size (11,804 with full schedule times), within its budget, and
-       counts 7,434 a port since the window limits were added, above it
-       (see the known issues), and
+       counts 7,489 a port with the window limits and the held byte count,
+       above it (see the known issues), and
        ``make synth-tas`` maps 25,133 flops for four ports and meets
        2,604 ps with 237 ps of slack after buffering. ``syn/tx_flops.ys``
        counts 48,501 flops of ``wts_tx`` at full size, within its budget of
@@ -554,11 +554,38 @@ that covers it. A test named here as not written yet is listed in
      - Under a MAC that takes its 8-word burst ahead of the line rate, the
        waiting express bytes missed what the MAC still holds (the burst and the
        FCS, preamble and gap of the frame before), so 9 of 139 express frames
-       ended on the line up to 399 ns after their gate closed.
+       ended on the line up to 399 ns after their gate closed. A first count
+       of the held bytes added 8 bytes for every accepted word. Each short
+       last word left up to 7 bytes in it that only an idle line drains,
+       which by reasoning explains the busy share, margin and latency that
+       count cost.
      - high
-     - Open. A per-port count of the bytes the MAC holds, added to the waiting
-       bytes and the latest start, passed ``top_sched_mac_burst`` but cost
-       ``system_linerate_gcl`` its busy share and ``top_sched_long_cycle`` its
-       margin, so it is not in the tree.
-     - ``top_sched_mac_burst`` judges every express frame on the line of the
-       merge sublayer model and fails (listed in the known issues).
+     - ``wts_tas_wire`` counts the bytes that the express MAC holds from the
+       byte enables of every accepted word, with 24 more for the first word
+       of a frame, and drains them at the line rate. The start control adds
+       the count to the waiting bytes and the latest start check. The rule is
+       in the transmit contract and the guard band of the interface
+       document.
+     - ``top_sched_mac_burst`` passes: 0 of 123 express frames end on the
+       line after their gate closes, ``LATE_FRAMES`` at 0.
+       ``egress_mac_burst`` checks the count against its rule within 1 byte
+       in every cycle. ``top_sched_long_cycle`` passes (classes 0 to 6 at
+       99.95 % of the line rate in the 900 us window), and so do
+       ``top_gate_list``, ``top_sched_window_sdu``, ``top_tx_overrun`` and
+       ``top_express_all_ports`` (worst express latency 3 cycles).
+   * - G3
+     - ``system_linerate_gcl`` passed with seed 1 and failed with the seeds
+       2 and 42041. Its MAC busy share charged every frame whose first word
+       fell in the window in whole, so it read up to 102.1 % and moved by up
+       to 2.5 points with the frames at the window edges, more than the
+       2-point bound. The seed also changes the random traffic of both phases.
+     - medium
+     - The test compares the line time of the express frames inside the
+       window, which stays at or below 100 %. With it the runs without lists
+       read 98.9 % to 99.6 %, and with lists some 2.5 Gb/s ports still fall
+       up to 2.7 points below. A side model with an ideal schedule of the
+       same traffic falls more than 2 points below on 6 of 40 draws, so the
+       bound depends on the draw. A comparison that does not has not been
+       written.
+     - ``system_linerate_gcl`` with seeds 2 and 42041 (listed in the known
+       issues).

@@ -422,6 +422,13 @@ flops, the gate list control with ``wts_tas_offset`` from 995 to 1,123 (the
 operational windows), the start control from 719 to 725, and
 ``wts_tas_sdu`` adds 88 a port and the shared parts 12.
 
+The count of the bytes that the express MAC holds came after that. On the
+tree just before it ``make flops-tas`` counts 29,540 flops at layout size
+(7,385 a port), and with it 29,956 (7,489 a port), 104 more a port: 34 in
+``wts_tas_wire``, 61 in the start control for the bytes ahead of the oldest
+express frame and their line time, and 10 for the shared advance of the
+distributed time.
+
 Before the window limits ``make flops-tas`` counted 26,964 flops of
 ``wts_tas`` in all at layout size, against 47,214 before the offsets. Most of the saving comes from the widths: a walk position or an end
 is 36 bits instead of 78, a held close 18 bits with a flag, and a report to

@@ -57,7 +57,8 @@ Failing tests and missed targets
   but it has not been synthesized since its output queues moved into RAM.
   ``wts_tas`` misses its budget of 7,000 flops a port at layout size since
   the window limits of the operational maximum SDU were added (``make
-  flops-tas``, 7,434, against 6,741 before). Most of the increase is the
+  flops-tas``, 7,489 with the held byte count, 7,385 without it, against
+  6,741 before the window limits). Most of the increase is the
   three 16-bit window registers per class in the scan and the operational
   windows. The full build has not been synthesized, so its 84,000 at full
   size is not measured, and ``make synth-tas`` has not been run on the
@@ -69,27 +70,23 @@ Failing tests and missed targets
   switch is now built once, at ``-O1``, and ``make test`` holds 12 more
   whole-switch tests (about 40 minutes of CPU time), and no cold run on two
   cores has been measured since.
-- ``system_linerate_gcl`` fails with some seeds. Each whole-switch test now
+- ``system_linerate_gcl`` fails with some seeds. Each whole-switch test
   draws its own seed of the random initial values, which also drives the
-  random patterns of the MAC models. With that seed (42041) and with seed 2,
-  the MAC busy share with gate lists falls more than 2 points below the run
-  without lists on two ports (98.89 % against 101.50 % on port 1 at 42041,
-  98.28 % against 101.07 % on port 5 at seed 2), while no frame is lost or
-  reordered. With seed 1 it passes. Whether the RTL before the shared output
-  beat store, the receive staging RAM and the window limits passed with
-  these seeds has not been run.
-- ``top_sched_mac_burst`` fails. Judged on the line of the merge sublayer
-  model, 9 of 139 express frames end after their gate closes, by up to 399 ns
-  at 1 Gb/s, because the waiting bytes count the words that the MAC has
-  accepted and not the bytes it still holds (up to 88 bytes below the bytes
-  still to go out). ``LATE_FRAMES`` stays 0 and every frame keeps the guard
-  band at the MAC interface. A count of the bytes the MAC holds, added to the
-  waiting bytes and the latest start, was built and passed this test, but it
-  is not in this tree: with it ``system_linerate_gcl`` fell below 98 % of the
-  busy share without lists on two to five ports, ``top_sched_long_cycle``
-  ended its last frame 2,297 ns before the close against 2,000 ns, and the
-  worst express latency under lists grew from 42,678 to 76,380 cycles, which
-  has not been explained.
+  random traffic, so the two phases and every seed offer different frames.
+  With the seeds 2 and 42041 (the name seed) the line busy share with gate
+  lists falls more than 2 points below the run without lists on one and on
+  three 2.5 Gb/s ports (96.79 % against 99.46 % on port 5 at seed 2, and
+  97.30 % to 97.40 % against 99.38 % to 99.49 % on ports 1 to 3 at 42041),
+  while no frame is lost or reordered. The 10 Gb/s ports stay within 1 point.
+  A side model of one 2.5 Gb/s port (the test's length mix, eight classes
+  drawn evenly, strict priority and an exact guard band, not part of the
+  repository) gives the same traffic 96.0 % to 99.6 % of its share without
+  the list over 40 draws and misses the 2-point bound on 6 of them, because
+  the offered load equals the line rate and the time lost before and during
+  the 2 us closes is never made up. The bound therefore depends on the draw
+  and not on the RTL, and the test needs a comparison that does not, for
+  example against an ideal schedule of the same traffic. That has not been
+  written.
 
 Weaknesses
 ----------
@@ -199,17 +196,12 @@ Weaknesses
   its first word or when the frame before ends. A MAC with a longer start
   latency, or one that pauses inside a frame, can end a frame after its
   close.
-- The latest start check converts the bytes ahead of a frame three cycles
-  late. When the frame before had edits of 3 bytes or more, the bytes ahead
-  rise by up to 7 at its last word, so a frame that loads right after it can
-  start up to 7 bytes of line time after its latest start. This is reasoned
-  from the count and not simulated.
 - The fit behind the waiting bytes takes the room saturated at 4,095 bytes,
   so a frame with more than about 4,000 wire bytes ahead of it waits even
-  when its close lies farther or its class never closes. The MAC model of ``tas_gcl`` takes each frame
-  as one word every 3 cycles, faster than its line, so there the held bytes
-  run up, and the waiting bytes of its 5 Gb/s port reached 2,000 to 3,000
-  bytes, where this rule holds frames back.
+  when its close lies farther or its class never closes. The MAC model of
+  ``tas_gcl`` takes each frame as one word every 3 cycles, faster than its
+  line, so there the held bytes run up, and the waiting bytes of its 5 Gb/s
+  port reached 2,000 to 3,000 bytes, where this rule holds frames back.
 - ``wts_guard_band_chk`` judges every express frame from its first valid
   word at the MAC interface, not on the line. Only ``egress_mac_burst`` and
   ``top_sched_mac_burst`` judge frames on the line of a MAC that takes its

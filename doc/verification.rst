@@ -1172,7 +1172,7 @@ Tests
        without a list and then with a list on every port in which classes 0
        to 3 and then 4 to 7 close for 2 us of every 100 us, under guard bands
      - No loss, no reordering, counters, both sets of line-rate figures, and
-       the MAC busy share of each port with the lists at least 98% of the
+       the line busy share of each port with the lists at least 98% of the
        share without
    * - ``system_linerate_65``
      - Preemption on every port and 65-byte frames (69 bytes with the FCS,
@@ -1448,6 +1448,13 @@ column counts the frames that started within the traffic phase, after the
 first 5,000 cycles. The latency runs from the last ingress word of a frame
 to its first egress word.
 
+The line busy column is the line time of the express frames of a port
+inside the same window, divided by the window. A frame starts on the line
+when the MAC takes its first word or when the frame before ends, whichever
+is later, and takes its bytes with FCS, preamble and gap at the port rate.
+The part of a frame outside the window is left out, so the figure never
+exceeds 100 %. ``system_linerate_gcl`` compares this column.
+
 The table was measured with a merge sublayer model that charged the last
 word of a frame as a whole word and so accepted about 1.6% less than the
 line rate for this mix. The queues then grew slowly during the run and set
@@ -1490,9 +1497,40 @@ closed for 2 us of every 100 us.
      - 724 cycles
      - 1,699 cycles
 
-The MAC busy share of every port with the lists is at least 98.3% of its
+The MAC busy share of every port with the lists was at least 98.3% of its
 share without (port 7, 99.24% against 100.93%), against the 98% that the
-test requires.
+test then required of that column. These figures predate the count of the
+bytes that the express MAC holds.
+
+With that count and the line busy column, the test was run with the seeds
+2 and 42041 (``SIM_SEED=2``, and the name seed). No frame was lost or
+reordered in either.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Seed 2
+     - Seed 42041
+   * - Frames without and with lists
+     - 16,856 and 16,629
+     - 16,301 and 15,777
+   * - Line busy without a list
+     - 98.87% to 99.59%
+     - 98.88% to 99.52%
+   * - Line busy with gate lists
+     - 96.79% to 99.09%
+     - 97.30% to 98.86%
+   * - Ports below 98% of the share without
+     - port 5 (96.79% against 99.46%)
+     - ports 1, 2 and 3 (97.30% to 97.40% against 99.38% to 99.49%)
+   * - Worst latency, express egress, without and with lists
+     - 10,236 and 53,752 cycles
+     - 10,988 and 83,222 cycles
+
+The MAC busy column of the same runs read 100.4% to 102.1% without a list,
+because it charges in whole every frame whose first word falls in the
+window. See the known issues for why the bound is missed.
 
 Results
 ~~~~~~~
@@ -1514,10 +1552,10 @@ The system tests were run on the full build with the seeds in
      - Pass
      - 15,664 frames, none lost or reordered
    * - ``system_linerate_gcl``
-     - Pass
-     - 15,809 frames without and 16,313 with gate lists, none lost or
-       reordered, MAC busy share with the lists at least 98.3% of the share
-       without on every port
+     - Fail (known issue)
+     - None lost or reordered. Line busy share with the lists below 98% of
+       the share without on one port at seed 2 and on three at seed 42041,
+       the lowest 97.3% (see Line-rate figures)
    * - ``system_cells``
      - Pass
      - Cell sum held in all 272,471 cycles, at most 194 cells used, every cell

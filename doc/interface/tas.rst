@@ -903,6 +903,12 @@ Verification
      - Back-to-back 60-byte express frames at 10 Gb/s start with the same
        gaps (the MAC's 26 cycles) under a running list with the guard band as
        without a list, and no frame is late
+   * - ``egress_mac_burst``
+     - Express frames of 60 to 300 bytes on a 1 Gb/s port whose MAC keeps 8
+       words ahead of its line, under a list that opens class 7 for 6 us of
+       every 10 us. Every frame ends on that line before its gate closes,
+       ``LATE_FRAMES`` reads 0, and the held count follows the rule of ``H``
+       within 1 byte in every cycle
    * - ``egress_late_start``
      - An express frame whose first word is ready after its latest start time
        waits for the next opening of its class, starts there and is counted

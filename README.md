@@ -118,7 +118,7 @@ unless the row says otherwise.
 | Whole switch at layout size, synthesized netlist, control outputs known after reset from unknown state (Icarus) and the test `netlist_gates` (Verilator) | Synthesized, 1,250,113 cells in 59 minutes. Neither simulation fitted in 8 GB (Icarus compile past 5.5 GB, Verilator build past 6.5 GB), so both are not run. The test passes on the RTL at layout size (`make netlist-rtl`) | known outputs, test passes | `make netlist` |
 | `wts_tx` flops at full size, before mapping | 48,501 | 50,000 | `yosys -s syn/tx_flops.ys` (see the implementation document) |
 | `wts_rx` flops at full size, before mapping | 80,041 (missed) | 50,000 | `yosys -s syn/rx_flops.ys` (see the implementation document) |
-| `wts_tas` flops per port at layout size, before mapping | 7,434 with the window limits of the operational maximum SDU (missed), 6,741 before them | 7,000 | `make flops-tas` |
+| `wts_tas` flops per port at layout size, before mapping | 7,489 with the held byte count of the express MAC (missed), 7,385 before it, 6,741 before the window limits of the operational maximum SDU | 7,000 | `make flops-tas` |
 | Formal proofs: free list (unbounded), cell accounting (14 steps), queue order (8 steps), vector recovery, gate-list copy-back | 10 of 10 tasks pass | all pass | `make formal` |
 | Mutants: 30 one-line faults | 28 killed, 1 proved equivalent, 1 waived | each killed, proved or waived | `make mutants` |
 | Lint and elaboration of both builds | clean | clean | `make lint elab` |
