@@ -17,6 +17,7 @@ module wts_tas_start_chk (
     input logic exp_head_lst_valid,
     input logic [31:0] head_lst,
     input logic [31:0] lead_lin,
+    input logic [15:0] ahead_ns,
     input logic pre_head_open,
     input logic [2:0] pre_head_tc,
     input logic [7:0] gate_open,
@@ -58,12 +59,12 @@ module wts_tas_start_chk (
   assert property (start_q[1] |-> pre_count != 4'd0)
   else $error("wts_tas_start: preemptable frame started without a granted entry");
 
-  // Starts
+  // Starts, with the line time of the express bytes ahead
   a_express_in_time :
   assert property (frame_start[0] && $past(
       guard_on && exp_count != 4'd0 && exp_head_bounded && exp_head_lst_valid
   ) |-> $signed(
-      $past(head_lst) - $past(lead_lin)
+      $past(head_lst) - $past(lead_lin) - {16'd0, $past(ahead_ns)}
   ) >= 0)
   else $error("wts_tas_start: express frame started after its latest start");
 
@@ -104,6 +105,7 @@ bind wts_tas_start wts_tas_start_chk u_wts_tas_start_chk (
     .exp_head_lst_valid(exp_lst_valid[exp_rd_ptr]),
     .head_lst(head_lst),
     .lead_lin(lead_lin),
+    .ahead_ns(ahead_ns_q),
     .pre_head_open(pre_head_open),
     .pre_head_tc(pre_tc[pre_rd_ptr]),
     .gate_open(gate_open),
