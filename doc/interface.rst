@@ -180,7 +180,10 @@ Over any window of ``n`` cycles it accepts at most ``ceil(n * R / 24.576
 Gb/s) + 8`` words, where ``R`` is the port's line rate. The express
 stream's MAC starts a frame on the line no later than the cycle in which it
 accepts the frame's first word, or at the end of the frame before with its
-gap, and sends it at ``R`` without a pause. The preemptable
+gap, and sends it at ``R`` without a pause. The guard band counts the bytes
+that the express MAC holds on this rule (see the start control of
+``wts_tas``), so a MAC that starts later or pauses can end a frame after its
+gate closes. The preemptable
 stream's MAC may additionally hold ``tready`` low for any time while the
 merge sublayer sends express traffic, including in the middle of a frame.
 The MAC gives one ``tx_*_sof`` strobe per frame, in the cycle it accepts the
