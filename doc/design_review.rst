@@ -587,5 +587,7 @@ that covers it. A test named here as not written yet is listed in
        same traffic falls more than 2 points below on 6 of 40 draws, so the
        bound depends on the draw. A comparison that does not has not been
        written.
-     - ``system_linerate_gcl`` with seeds 2 and 42041 (listed in the known
-       issues).
+     - ``system_linerate_gcl`` passes with seed 1 (lowest port 98.1 % of
+       its share without, worst express latency 33,421 cycles against 42,678
+       before the held count) and fails with seeds 2 and 42041 (listed in
+       the known issues).

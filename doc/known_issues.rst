@@ -78,6 +78,7 @@ Failing tests and missed targets
   three 2.5 Gb/s ports (96.79 % against 99.46 % on port 5 at seed 2, and
   97.30 % to 97.40 % against 99.38 % to 99.49 % on ports 1 to 3 at 42041),
   while no frame is lost or reordered. The 10 Gb/s ports stay within 1 point.
+  With seed 1 it passes, the lowest port at 98.1 % of its share without.
   A side model of one 2.5 Gb/s port (the test's length mix, eight classes
   drawn evenly, strict priority and an exact guard band, not part of the
   repository) gives the same traffic 96.0 % to 99.6 % of its share without

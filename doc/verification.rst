@@ -1503,28 +1503,39 @@ test then required of that column. These figures predate the count of the
 bytes that the express MAC holds.
 
 With that count and the line busy column, the test was run with the seeds
-2 and 42041 (``SIM_SEED=2``, and the name seed). No frame was lost or
-reordered in either.
+1, 2 and 42041 (``SIM_SEED=1``, ``SIM_SEED=2``, and the name seed). No frame
+was lost or reordered in any of them. Seed 1 offers the same frames as the
+run above.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
+     - Seed 1
      - Seed 2
      - Seed 42041
    * - Frames without and with lists
+     - 15,809 and 16,313
      - 16,856 and 16,629
      - 16,301 and 15,777
    * - Line busy without a list
+     - 98.86% to 99.53%
      - 98.87% to 99.59%
      - 98.88% to 99.52%
    * - Line busy with gate lists
+     - 97.59% to 99.10%
      - 96.79% to 99.09%
      - 97.30% to 98.86%
-   * - Ports below 98% of the share without
-     - port 5 (96.79% against 99.46%)
-     - ports 1, 2 and 3 (97.30% to 97.40% against 99.38% to 99.49%)
+   * - Lowest share with lists against without
+     - 98.1% (port 5)
+     - 97.3% (port 5)
+     - 97.8% (port 2)
+   * - Ports below 98%
+     - none
+     - port 5
+     - ports 1, 2 and 3
    * - Worst latency, express egress, without and with lists
+     - 10,928 and 33,421 cycles
      - 10,236 and 53,752 cycles
      - 10,988 and 83,222 cycles
 
@@ -1553,9 +1564,9 @@ The system tests were run on the full build with the seeds in
      - 15,664 frames, none lost or reordered
    * - ``system_linerate_gcl``
      - Fail (known issue)
-     - None lost or reordered. Line busy share with the lists below 98% of
-       the share without on one port at seed 2 and on three at seed 42041,
-       the lowest 97.3% (see Line-rate figures)
+     - None lost or reordered. Line busy share with the lists at least
+       98.1% of the share without at seed 1, below 98% on one port at seed 2
+       and on three at seed 42041, the lowest 97.3% (see Line-rate figures)
    * - ``system_cells``
      - Pass
      - Cell sum held in all 272,471 cycles, at most 194 cells used, every cell
