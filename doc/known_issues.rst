@@ -74,8 +74,8 @@ Failing tests and missed targets
   draws its own seed of the random initial values, which also drives the
   random traffic, so the two phases and every seed offer different frames.
   With the seeds 2 and 42041 (the name seed) the line busy share with gate
-  lists falls more than 2 points below the run without lists on one and on
-  three 2.5 Gb/s ports (96.79 % against 99.46 % on port 5 at seed 2, and
+  lists falls below 98 % of the run without lists on one and on three
+  2.5 Gb/s ports (96.79 % against 99.46 % on port 5 at seed 2, and
   97.30 % to 97.40 % against 99.38 % to 99.49 % on ports 1 to 3 at 42041),
   while no frame is lost or reordered. The 10 Gb/s ports stay within 1 point.
   With seed 1 it passes, the lowest port at 98.1 % of its share without.
@@ -84,9 +84,10 @@ Failing tests and missed targets
   repository) gives the same traffic 96.0 % to 99.6 % of its share without
   the list over 40 draws and misses the 2-point bound on 6 of them, because
   the offered load equals the line rate and the time lost before and during
-  the 2 us closes is never made up. The bound therefore depends on the draw
-  and not on the RTL, and the test needs a comparison that does not, for
-  example against an ideal schedule of the same traffic. That has not been
+  the 2 us closes is never made up. Whether the bound holds therefore
+  depends on the draw, and missing it with these seeds does not point to
+  the RTL. The test needs a comparison that does not depend on the draw, for
+  example against an ideal schedule of the same traffic, which has not been
   written.
 
 Weaknesses
