@@ -67,27 +67,25 @@ Failing tests and missed targets
   switch is now built once, at ``-O1``, and ``make test`` holds 12 more
   whole-switch tests (about 40 minutes of CPU time), and no cold run on two
   cores has been measured since.
-- ``system_linerate_gcl`` fails with some seeds. Each whole-switch test now
+- ``system_linerate_gcl`` fails with some seeds. Each whole-switch test
   draws its own seed of the random initial values, which also drives the
-  random patterns of the MAC models. With that seed (42041) and with seed 2,
-  the MAC busy share with gate lists falls more than 2 points below the run
-  without lists on two ports (98.89 % against 101.50 % on port 1 at 42041,
-  98.28 % against 101.07 % on port 5 at seed 2), while no frame is lost or
-  reordered. With seed 1 it passes. Whether the RTL before the shared output
-  beat store, the receive staging RAM and the window limits passed with
-  these seeds has not been run.
-- ``top_sched_mac_burst`` fails. Judged on the line of the merge sublayer
-  model, 9 of 139 express frames end after their gate closes, by up to 399 ns
-  at 1 Gb/s, because the waiting bytes count the words that the MAC has
-  accepted and not the bytes it still holds (up to 88 bytes below the bytes
-  still to go out). ``LATE_FRAMES`` stays 0 and every frame keeps the guard
-  band at the MAC interface. A count of the bytes the MAC holds, added to the
-  waiting bytes and the latest start, was built and passed this test, but it
-  is not in this tree: with it ``system_linerate_gcl`` fell below 98 % of the
-  busy share without lists on two to five ports, ``top_sched_long_cycle``
-  ended its last frame 2,297 ns before the close against 2,000 ns, and the
-  worst express latency under lists grew from 42,678 to 76,380 cycles, which
-  has not been explained.
+  random traffic, so the two phases and every seed offer different frames.
+  With the seeds 2 and 42041 (the name seed) the line busy share with gate
+  lists falls below 98 % of the run without lists on one and on three
+  2.5 Gb/s ports (96.79 % against 99.46 % on port 5 at seed 2, and
+  97.30 % to 97.40 % against 99.38 % to 99.49 % on ports 1 to 3 at 42041),
+  while no frame is lost or reordered. The 10 Gb/s ports stay within 1 point.
+  With seed 1 it passes, the lowest port at 98.1 % of its share without.
+  A side model of one 2.5 Gb/s port (the test's length mix, eight classes
+  drawn evenly, strict priority and an exact guard band, not part of the
+  repository) gives the same traffic 96.0 % to 99.6 % of its share without
+  the list over 40 draws and misses the 2-point bound on 6 of them, because
+  the offered load equals the line rate and the time lost before and during
+  the 2 us closes is never made up. Whether the bound holds therefore
+  depends on the draw, and missing it with these seeds does not point to
+  the RTL. The test needs a comparison that does not depend on the draw, for
+  example against an ideal schedule of the same traffic, which has not been
+  written.
 
 Weaknesses
 ----------
@@ -200,11 +198,21 @@ Weaknesses
   so after preemption stops the preemptable classes wait for a suspended
   frame to end. Express classes that stay express go on (``egress_map_change``,
   ``top_sched_map_change``).
-- The waiting express bytes count the words that the MAC has accepted, not
-  the bytes it still holds (the burst and the FCS, preamble and gap of the
-  frame before), so under a MAC that takes its 8-word burst ahead of the line
-  rate a frame can end on the line after its gate closes
-  (``top_sched_mac_burst``, under Failing tests).
+- The bytes that the express MAC holds are counted on the rule of the
+  transmit contract that the MAC starts a frame on the line when it takes
+  its first word or when the frame before ends. A MAC with a longer start
+  latency, or one that pauses inside a frame, can end a frame after its
+  close.
+- The fit behind the waiting bytes takes the room saturated at 4,095 bytes,
+  so a frame with more than about 4,000 wire bytes ahead of it waits even
+  when its close lies farther or its class never closes. The MAC model of
+  ``tas_gcl`` takes each frame as one word every 3 cycles, faster than its
+  line, so there the held bytes run up, and the waiting bytes of its 5 Gb/s
+  port reached 2,000 to 3,000 bytes, where this rule holds frames back.
+- ``wts_guard_band_chk`` judges every express frame from its first valid
+  word at the MAC interface, not on the line. Only ``egress_mac_burst`` and
+  ``top_sched_mac_burst`` judge frames on the line of a MAC that takes its
+  burst ahead.
 - ``wts_guard_band_chk`` does not judge an express frame that started before
   a time step, while the gates are held after one, or while ``gate_state``
   differs from the test's gate model (a list switched off by a register

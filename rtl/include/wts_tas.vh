@@ -156,6 +156,16 @@ localparam [19:0] WTS_TAS_NS_SCALE_1G = 20'd524288;
 localparam [19:0] WTS_TAS_NS_SCALE_2G5 = 20'd209715;
 localparam [19:0] WTS_TAS_NS_SCALE_5G = 20'd104857;
 localparam [19:0] WTS_TAS_NS_SCALE_10G = 20'd52428;
+// Bytes held by the express MAC, in 1/16 bytes, saturating at 4,095 bytes
+localparam integer WTS_TAS_HELD_W = 12;
+localparam integer WTS_TAS_HELD_FRAC_W = 4;
+// Advance of the distributed time per cycle for the held count, saturating
+localparam integer WTS_TAS_HELD_STEP_W = 4;
+// Line drain in 1/16 bytes per ns
+localparam [4:0] WTS_TAS_HELD_RATE_1G = 5'd2;
+localparam [4:0] WTS_TAS_HELD_RATE_2G5 = 5'd5;
+localparam [4:0] WTS_TAS_HELD_RATE_5G = 5'd10;
+localparam [4:0] WTS_TAS_HELD_RATE_10G = 5'd20;
 // Lead of the linear count over the distributed time, in cycles
 localparam integer WTS_TAS_LIN_LEAD = 4;
 

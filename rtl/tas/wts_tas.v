@@ -27,6 +27,7 @@ module wts_tas (
     tx_frame_drop,
     mac_e_accept,
     mac_e_last,
+    mac_e_keep,
     pre_tc_pmac,
     csr_class_max_sdu,
     csr_class_idle_slope,
@@ -97,6 +98,7 @@ module wts_tas (
   input wire [NUM_PORTS-1:0] tx_frame_drop;
   input wire [NUM_PORTS-1:0] mac_e_accept;
   input wire [NUM_PORTS-1:0] mac_e_last;
+  input wire [NUM_PORTS * WTS_WORD_KEEP_W-1:0] mac_e_keep;
   input wire [NUM_PORTS * WTS_NUM_TC-1:0] pre_tc_pmac;
   input wire [NUM_PORTS * WTS_NUM_TC * WTS_LEN_W-1:0] csr_class_max_sdu;
   input wire [NUM_PORTS * WTS_NUM_TC * 32-1:0] csr_class_idle_slope;
@@ -168,6 +170,9 @@ module wts_tas (
   wire [NUM_PORTS-1:0] tas_push_bounded;
   wire [NUM_PORTS*WTS_TAS_ROOM_W-1:0] tas_push_slack;
   wire [NUM_PORTS*WTS_TAS_PEND_W-1:0] tas_reserve;
+  wire [NUM_PORTS*WTS_TAS_HELD_W-1:0] tas_held_bytes;
+  reg [WTS_TAS_LIN_W-1:0] tas_held_time_q;
+  reg [WTS_TAS_HELD_STEP_W-1:0] tas_held_step_q;
   wire [NUM_PORTS-1:0] tas_start_waiting;
   wire [2*NUM_PORTS-1:0] tas_start_full;
   wire [NUM_PORTS*WTS_TAS_COUNT_W-1:0] tas_late_count;
@@ -271,6 +276,17 @@ module wts_tas (
           .limit(tas_window_limit[CLASS_LSB*WTS_LEN_W+:WTS_NUM_TC*WTS_LEN_W])
       );
 
+      wts_tas_wire u_wire (
+          .clk(clk),
+          .rst_n(rst_n),
+          .time_step(tas_held_step_q),
+          .speed(csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W]),
+          .mac_accept(mac_e_accept[p]),
+          .mac_last(mac_e_last[p]),
+          .mac_keep(mac_e_keep[p*WTS_WORD_KEEP_W+:WTS_WORD_KEEP_W]),
+          .held_bytes(tas_held_bytes[p*WTS_TAS_HELD_W+:WTS_TAS_HELD_W])
+      );
+
       wts_tas_start u_start (
           .clk(clk),
           .rst_n(rst_n),
@@ -294,6 +310,7 @@ module wts_tas (
           .drop_busy(drop_pend_q[p] || tas_drop_valid[p]),
           .mac_accept(mac_e_accept[p]),
           .mac_last(mac_e_last[p]),
+          .held_bytes(tas_held_bytes[p*WTS_TAS_HELD_W+:WTS_TAS_HELD_W]),
           .start_ok(tas_start_ok[2*p+:2]),
           .start_drop(tas_start_drop[p]),
           .reserve(tas_reserve[p*WTS_TAS_PEND_W+:WTS_TAS_PEND_W]),
@@ -427,6 +444,22 @@ module wts_tas (
   // copy four cycles later
   assign tas_lead_lin = lin_lead_q;
   assign tas_time_lin = lin_delay_q[WTS_TAS_LIN_LEAD-1];
+
+  // Take the advance of the distributed time in the cycle before for the held
+  // counts. A larger advance than 15 ns saturates, which drains less and only
+  // overstates.
+  wire [WTS_TAS_LIN_W-1:0] tas_held_advance = tas_time_lin - tas_held_time_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tas_held_time_q <= {WTS_TAS_LIN_W{1'b0}};
+      tas_held_step_q <= {WTS_TAS_HELD_STEP_W{1'b0}};
+    end else begin
+      tas_held_time_q <= tas_time_lin;
+      tas_held_step_q <= (|tas_held_advance[WTS_TAS_LIN_W-1:WTS_TAS_HELD_STEP_W]) ?
+          {WTS_TAS_HELD_STEP_W{1'b1}} : tas_held_advance[WTS_TAS_HELD_STEP_W-1:0];
+    end
+  end
 
   // Lead time as a schedule offset. A wrap of the nanoseconds into the next
   // second adds 10^9, so a step moves the offset by an arbitrary amount, which

@@ -2,7 +2,7 @@ EGRESS_SRCS := rtl/common/wts_rr_arb.v rtl/common/wts_fifo_ram.v rtl/common/wts_
   rtl/common/wts_ram_1rw.v \
   rtl/qm/wts_qm.v rtl/tas/wts_tas.v rtl/tas/wts_tas_sel.v rtl/tas/wts_tas_cbs.v \
   rtl/tas/wts_tas_regs.v rtl/tas/wts_tas_gcl.v rtl/tas/wts_tas_gen.v rtl/tas/wts_tas_scan.v rtl/tas/wts_tas_offset.v rtl/tas/wts_tas_hold.v rtl/tas/wts_tas_track.v \
-  rtl/tas/wts_tas_guard.v rtl/tas/wts_tas_start.v rtl/tas/wts_tas_sdu.v \
+  rtl/tas/wts_tas_guard.v rtl/tas/wts_tas_start.v rtl/tas/wts_tas_sdu.v rtl/tas/wts_tas_wire.v \
   rtl/tas/wts_tas_div.v \
   rtl/pre/wts_pre.v \
   dv/checkers/wts_rr_arb_chk.sv dv/checkers/wts_fifo_ram_chk.sv dv/checkers/wts_ram_1r1w_chk.sv \
@@ -52,6 +52,14 @@ egress_late_start_TOP := tb_wts_egress
 egress_late_start_SRCS := $(EGRESS_SRCS)
 egress_late_start_BUILD := egress_queues
 egress_late_start_ARGS := +seed=6 +late_test
+
+# Express frames under a MAC that takes its 8-word burst ahead of the line end
+# on the line before their gate closes
+WTS_TESTS += egress_mac_burst
+egress_mac_burst_TOP := tb_wts_egress
+egress_mac_burst_SRCS := $(EGRESS_SRCS)
+egress_mac_burst_BUILD := egress_queues
+egress_mac_burst_ARGS := +seed=11 +burst_test
 
 # Preemptable frames granted before their gate closes wait for it to open
 WTS_TESTS += egress_pmac_gate

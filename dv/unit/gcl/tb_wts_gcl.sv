@@ -105,6 +105,7 @@ module tb_wts_gcl;
   logic [NUM_STREAMS-1:0] frame_start;
   logic [NUM_PORTS-1:0] mac_accept;
   logic [NUM_PORTS-1:0] mac_last;
+  logic [NUM_PORTS*WTS_WORD_KEEP_W-1:0] mac_keep;
   wire [NUM_STREAMS-1:0] deq_grant = tas_deq_req;
   wire [NUM_QUEUES-1:0] pre_tc_pmac;
   wire [NUM_PORTS-1:0] pre_active;
@@ -145,6 +146,7 @@ module tb_wts_gcl;
       .tx_frame_drop(frame_drop),
       .mac_e_accept(mac_accept),
       .mac_e_last(mac_last),
+      .mac_e_keep(mac_keep),
       .pre_tc_pmac('0),
       .csr_class_max_sdu(class_max_sdu),
       .csr_class_idle_slope('0),
@@ -226,11 +228,50 @@ module tb_wts_gcl;
     end
   end
 
+  // Bytes held by the express MAC of port 0 after the rule of the start
+  // control, in 1/16 bytes. A word adds its bytes and the first word of a
+  // frame 24 more for the FCS, preamble and gap. The word counts from the
+  // second cycle after it, and R / 8 bytes drain for every ns that the
+  // distributed time advanced three cycles earlier.
+  longint held_model;
+  longint held_time[6];
+  int held_add[3];
+  int held_words;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held_model = 0;
+      held_words = 0;
+      foreach (held_add[i]) held_add[i] = 0;
+    end else begin
+      automatic longint rate16 = (port_speed[1:0] == 0) ? 2 : (port_speed[1:0] == 1) ? 5 :
+          (port_speed[1:0] == 2) ? 10 : 20;
+      automatic longint step;
+      for (int i = 5; i > 0; i--) held_time[i] = held_time[i-1];
+      held_time[0] = time_hist_ns[LEAD];
+      for (int i = 2; i > 0; i--) held_add[i] = held_add[i-1];
+      held_add[0] = mac_accept[0] ? held_word_bytes(held_words, mac_keep[7:0]) : 0;
+      if (mac_accept[0]) held_words = mac_last[0] ? 0 : held_words + 1;
+      step = held_time[4] - held_time[5];
+      if (step > 15) step = 15;
+      if (step < 0) step = 0;
+      held_model = (held_model > step * rate16) ? held_model - step * rate16 : 0;
+      held_model += 16 * held_add[2];
+      if (held_model > 65535) held_model = 65535;
+    end
+  end
+
+  // Line bytes of an accepted word after the held count's rule
+  function automatic int held_word_bytes(int words_before, logic [7:0] keep);
+    return $countones(keep) + ((words_before == 0) ? 24 : 0);
+  endfunction
+
   always @(negedge clk) begin
     frame_start = '0;
     frame_drop  = '0;
     mac_accept  = '0;
     mac_last    = '0;
+    mac_keep    = '1;
     if (rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (end_in[p] != 0) begin
@@ -289,6 +330,7 @@ module tb_wts_gcl;
   // Guard band and hold model state
   localparam longint START_PS = 100000;
   localparam longint BYTE_PS[4] = '{8000, 3200, 1600, 800};
+  localparam longint ROOM_MAX = 4095;
   bit guard_checking;
   bit hold_checking;
   bit heads_random;
@@ -302,6 +344,7 @@ module tb_wts_gcl;
   bit long_hold_prev;
   int settle_at[NUM_PORTS];
   int best_prev[NUM_PORTS];
+  int pending_prev[NUM_PORTS];
   bit fits_prev[NUM_QUEUES];
   int len_prev[NUM_QUEUES];
   bit hold_known[NUM_PORTS];
@@ -483,6 +526,19 @@ module tb_wts_gcl;
     automatic longint wire_len = ((len + 4 < 64) ? 64 : len + 4) + 20;
     if (close < 0 || oper_open[p][tc]) return 1;
     return now * 1000 + START_PS + wire_len * BYTE_PS[port_speed[p*2+:2]] <= close * 1000;
+  endfunction
+
+  // Frame behind the waiting bytes fits the room to the true next close in
+  // whole wire bytes, saturated at 4,095, which a class that never closes gets
+  function automatic bit fits_queued_model(int p, int tc, longint now, int len);
+    automatic longint close = next_close(p, tc);
+    automatic longint wire_len = ((len + 4 < 64) ? 64 : len + 4) + 20;
+    automatic longint room;
+    if (close < 0 || oper_open[p][tc]) return wire_len <= ROOM_MAX;
+    room = (close * 1000 - now * 1000 - START_PS) / BYTE_PS[port_speed[p*2+:2]];
+    if (close * 1000 < now * 1000 + START_PS) return 0;
+    if (room > ROOM_MAX) room = ROOM_MAX;
+    return wire_len <= room;
   endfunction
 
   function automatic int wire_bytes_of(int len);
@@ -676,7 +732,8 @@ module tb_wts_gcl;
       len_prev[q] = len;
       // Only a discard passes a full start list or a frame waiting for room
       if (head_valid[q] && (oversize || (!probe_start_blocked[p] &&
-                                         fits_model(p, tc, now, len + EDIT_MAX + probe_pending[p]))))
+                                         fits_queued_model(p, tc, now, len + EDIT_MAX +
+                                                           probe_pending[p]))))
         best = tc;
     end
 
@@ -684,10 +741,12 @@ module tb_wts_gcl;
     if (guard_checking && cycle >= settle_at[p] && tas_deq_req[2*p] && !req_prev[2*p] &&
         best_prev[p] != -2) begin
       check(int'(tas_deq_tc[2*p*3+:3]) == best_prev[p], $sformatf(
-            "port %0d requests class %0d, model %0d", p, tas_deq_tc[2*p*3+:3], best_prev[p]));
+            "port %0d requests class %0d, model %0d, %0d bytes waiting", p, tas_deq_tc[2*p*3+:3],
+            best_prev[p], pending_prev[p]));
       count_requests++;
     end
     best_prev[p] = best;
+    pending_prev[p] = probe_pending[p];
   endtask
 
   // Time base helpers
@@ -1053,6 +1112,7 @@ module tb_wts_gcl;
     automatic longint request;
     automatic int busy_requests = 0;
     automatic int stall_bytes = 0;
+    automatic int held_bytes;
     addend = NOMINAL;
 
     // Drop whatever the earlier phases left pending
@@ -1093,12 +1153,15 @@ module tb_wts_gcl;
       if (tas_deq_req[0] && !tas_deq_drop[0]) busy_requests++;
     end
     foreach (sent_bytes[i]) stall_bytes += sent_bytes[i];
-    $display("gcl: %0d express sends while the MAC was stalled, %0d bytes waiting", busy_requests,
-             probe_pending[0]);
+    held_bytes = int'((held_model + 15) / 16);
+    $display("gcl: %0d express sends while the MAC was stalled, %0d bytes waiting, %0d of them held",
+             busy_requests, probe_pending[0], held_bytes);
     check(busy_requests <= WTS_TAS_START_DEPTH - 1, $sformatf(
           "%0d express sends while the MAC was stalled", busy_requests));
-    check(probe_pending[0] == stall_bytes, $sformatf(
-          "port 0 waiting bytes %0d, model %0d", probe_pending[0], stall_bytes));
+    check(probe_pending[0] >= stall_bytes + held_bytes - 1 &&
+          probe_pending[0] <= stall_bytes + held_bytes + 1, $sformatf(
+          "port 0 waiting bytes %0d, model %0d and %0d held", probe_pending[0], stall_bytes,
+          held_bytes));
     mac_stall[0] = 1'b0;
     heads_frozen = 0;
     run(3000);
