@@ -905,12 +905,49 @@ for its read-modify-write, and a management read takes the port for one
 cycle. A read whose ``arvalid`` is high in cycle ``r`` reaches its engine in
 cycle ``r + 4`` and answers in ``r + 7``. The slave starts the next read only
 after ``rvalid`` has been taken, so the next engine read comes in cycle
-``r + 11`` at the earliest, and reads take at most one cycle in 7. Runts at
-line rate end 0.93 frames per cycle, so a receive engine that must also serve
-reads needs 0.93 + 0.14 = 1.07 RAM reads per cycle. A plain event FIFO grows
-by 0.07 entries per cycle then and overflows within about 150 cycles. No
-finite FIFO helps, because the port is short of cycles, so the engines with
-few counters merge events instead.
+``r + 11`` at the earliest, and reads take at most one cycle in 7. An engine
+whose source can send an event in every cycle therefore needs
+1 + 1/7 = 1.14 RAM reads per cycle if the reads share its port. A plain event
+FIFO grows by 1/7 entry per cycle then, and no finite FIFO helps. The
+engines are built in one of three ways, chosen by what their source can send.
+
+Source rates
+^^^^^^^^^^^^
+
+The largest rate of each source follows from the RTL of the unit that drives
+it, not from the frame rate of the ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Largest rate
+     - Limit in the RTL
+   * - ``rx_stat``, ``tx_stat``, ``tas_overrun``, ``fdb_learn_fail``
+     - 1 event per cycle
+     - One registered valid, any counter in any cycle
+   * - Frame drops of ``bm_drop``
+     - 1 per cycle
+     - ``wts_bm_drop`` registers a drop of the admission decision or of
+       retirement. The two never meet in one cycle, but nothing keeps them
+       from following each other, and each names any port and reason.
+   * - ``psfp_stat``
+     - 1 in any 2 consecutive cycles
+     - ``psfp_stat_valid`` is ``prs_end_valid`` delayed by a fixed number of
+       cycles, and ``wts_rx`` places an end token only in the second cycle
+       of a header slot
+   * - ``frer_stat``
+     - 1 per cycle
+     - ``wts_frer_stat`` sends a generation event in the cycle it arrives,
+       and in every other cycle one event of the queued recovery record. A
+       record can arrive in every header slot and brings up to 6 counters of
+       its function plus a run of ``LOST``. Frames that each count a kind and
+       ``OUT_OF_ORDER`` on different functions already name a new counter in
+       every cycle.
+
+Each engine sees the events of one source. The rule of ``psfp_stat`` is
+asserted by ``a_filter_event_spacing`` of ``wts_csr_stat_chk``, and the
+spacing of the engine reads by ``a_engine_read_spacing``.
 
 Pending store
 ^^^^^^^^^^^^^
@@ -964,49 +1001,66 @@ that the event field can carry:
 The checker of the engine asserts that no count wraps and that the queue
 never overflows.
 
+Read copy
+^^^^^^^^^
+
+The drop and FRER engines have too many counters for a pending count each
+(384 and 3,328), and their sources name a new counter in every cycle. They
+keep a second RAM, written in the same cycle with the same word as the
+first, and management reads use only its read port. The update pipeline
+owns the read port of the first RAM, so it takes an event in every cycle
+whatever the reads do. A read of the copy in the cycle of a write to the
+same counter returns the old word, which is a value the counter has held.
+
+Events still pass the 16-entry event FIFO (see below), which holds the
+events that arrive during the sweep after reset. After the sweep the FIFO
+issues its oldest entry in every cycle in which it holds one, and it takes
+at most one new entry per cycle, so its level never rises above the larger
+of 1 and its level at the end of the sweep. An entry waits behind at most
+15 others, so ``L`` is 16 cycles.
+
 Event FIFO
 ^^^^^^^^^^
 
-The drop, filter and FRER engines have too many counters for a pending count
-each, and they keep the event FIFO. A new event for the counter of the newest
-entry is added to it, unless that entry is popped in the same cycle. The
-merged increment is 5 bits wider than the event increment, which covers the
-19 cycles that an entry of a 16-entry FIFO can wait. An event FIFO holds its
-backlog as long as, over any ``n`` consecutive cycles, its entries plus the
-reads, ``ceil(n / 7)``, exceed ``n`` by no more than its depth.
+The filter engines share the port and keep an 8-entry event FIFO. A new
+event for the counter of the newest entry is added to it, unless that entry
+is issued in the same cycle. The FIFO issues its oldest entry in every
+cycle without a read of the engine. Over any ``n`` consecutive cycles
+``psfp_stat`` brings at most ``ceil(n / 2)`` entries and the reads take at
+most ``ceil(n / 7)`` cycles, so the backlog is at most
+``ceil(n / 2) + ceil(n / 7) - n``, which is 1 for ``n = 1`` and never more.
+Step by step, an entry taken in cycle ``t`` is issued in ``t + 1``, or in
+``t + 2`` when a read takes ``t + 1``. The next event arrives in ``t + 2`` at
+the earliest, and the next read in ``t + 8``, so a filter FIFO that is empty
+after the sweep never holds more than one entry.
 
-* Filters: ``psfp_stat`` sends at most one event in two cycles, so the
-  backlog is at most ``ceil(n / 2) + ceil(n / 7) - n <= 1`` for every ``n``.
-  The 8 entries are never more than 2 full.
-* Drops: a frame is dropped at most once. 60 Gb/s of 64-byte frames (84 bytes
-  on the wire) end ``60e9 / (84 * 8) / 384e6 = 0.233`` frames per cycle, and a
-  run of ``n`` cycles can also hold the drops of the 24 frames in progress on
-  the receive streams and one more frame per port, so at most
-  ``0.233 * n + 36`` drops. With at most one event per cycle the backlog is
-  at most ``min(ceil(n / 7), 36 + 0.233 * n + ceil(n / 7) - n)``, which peaks
-  at 8 near ``n = 47``. The FIFO has 16 entries.
-* FRER: a recovered frame takes at most 3 entries (its kind,
-  ``OUT_OF_ORDER`` and one merged run of ``LOST``) and a generated frame 1,
-  so frames at line rate give at most 0.70 entries per cycle, and 0.84 with
-  the reads. A burst of the 16 frames that the recovery queue of ``wts_frer``
-  holds is 48 entries, which the reads lengthen by 7 cycles. The FIFO has 16
-  entries. The timer events (``RESET``, ``LATENT_ERROR`` and
-  ``LATENT_RESET``) are left out of this sum.
+``dv/formal/csr/wts_csr_evq.sby`` proves both results on ``wts_csr_evq``
+with 8 entries, a 5-bit merged increment and 4 counters, unbounded with
+``abc pdr``. Its ``shared`` task issues as a filter engine does, with events
+at least 2 cycles and reads at least 7 cycles apart, and its ``copy`` task
+issues in every cycle with an entry and takes an event in every cycle. In
+both, the increments taken and not yet issued never exceed 1, so the FIFO
+holds at most one entry and never loses an event. ``a_fifo_backlog`` of
+``wts_csr_stat_chk`` asserts the same level on all seven FIFOs in
+simulation, once each has drained after the sweep.
 
-The drop and FRER figures rest on the frame rate of the ports, not on a
-property of the sources at their ports, and are listed among the known
-issues.
+The merged increment is 5 bits wider than the event increment. An entry
+waits at most 16 cycles in the drop and FRER engines and 2 cycles in the
+filter engines, and it takes at most one event per cycle of its wait plus
+its first, so it never holds more than 17.
 
 Latency and cost
 ^^^^^^^^^^^^^^^^
 
-A counter read still takes 7 cycles from ``arvalid`` to ``rvalid``, against
-the bound of 8, because a read never waits for the event side. One RAM per
-engine remains, with no read copy. Counted from the widths at full size, the
+A counter read takes 7 cycles from ``arvalid`` to ``rvalid``, against the
+bound of 8, because a read never waits for the event side. The recovery
+counters are stored kind by kind, 256 of each of the 9 recovery kinds,
+followed by the 1,024 generated-frame counters, so the FRER engine has 3,328
+counters in place of 5,120 with 16 slots per function. At full size the
+read copies add 3 ``fakeregfile_128x64`` macros to the drop engine and 26 to
+the FRER engine, which needs 26 for its own counters against 40 before. The
 pending stores of the 26 small engines hold about 4,800 flops (1,650 of them
-in ``TX_OVERRUN``) in place of about 1,400 flops of 8-entry FIFOs, and the
-larger FIFOs of the drop and FRER engines and the wider entries of the
-filter engines add about 550.
+in ``TX_OVERRUN``).
 
 Per-port reset
 --------------

@@ -1624,23 +1624,39 @@ cycles per engine. All 33 engines take their turn.
    * - ``tx_stat``
      - An event in every cycle, with the outcome of the engine being read
    * - ``bm_drop``
-     - A copy drop on every port in every cycle, and frame drops from a
-       bucket of 36 filled at 0.233 per cycle
+     - A copy drop on every port and a frame drop in every cycle
    * - ``psfp_stat``
-     - An event in every second cycle with every flag set
+     - An event in every second cycle with every flag set, filters in turn,
+       one event in four on the previous filter and one in four on a random
+       one
    * - ``frer_stat``
-     - Events from a bucket of 48 filled at 0.70 per cycle, and runs of up to
-       23 ``LOST`` events to one counter in every cycle
+     - An event in every cycle, generation and recovery counters alike
    * - ``fdb_learn_fail``, ``tas_overrun``
      - A pulse in every cycle, the overruns on the queues in turn
 
+The frame drops and FRER events follow the cycle count in periods of 2,048
+cycles. For the first 1,024 each event names the next counter of a walk over
+the engine (ports first for the drops), so no two neighbours can merge. For
+the next 512 each counter of the walk gets a run of 1 to 12 events. In the
+last 512 the counters are random, one in eight with a short run, and for
+FRER a run of up to 40 ``LOST`` events to one function now and then takes
+every other cycle between the other events.
+
 Each read must lie between the model's count ``L`` cycles (the bound of the
 specification) before the read was accepted and the count at the response,
-and never go back. After each engine's turn its counters are compared
+and never go back, and each read must be answered within the bound of 8
+cycles, counted from the later of its address and the cycle after the
+previous response. After each engine's turn its counters are compared
 exactly, and at the end every counter that the model touched. The checkers
 of the stores assert that no event is lost (``a_queue_room``,
 ``a_no_event_lost``) and that every increment taken is issued or held
-(``a_increments_kept``).
+(``a_increments_kept``). ``wts_csr_stat_chk`` asserts the spacing of
+``psfp_stat`` and of the engine reads, and that no event FIFO holds more than
+one entry once it has drained after the sweep (``a_fifo_backlog``).
+
+With the drop and FRER engines built without their read copies, the
+test loses counts in the walk of the ``DROP`` engine
+(``a_no_event_lost``), as the design document predicts.
 
 .. list-table::
    :header-rows: 1
@@ -1649,12 +1665,14 @@ of the stores assert that no event is lost (``a_queue_room``,
      - Result
    * - Reads of each engine
      - 1,431 in 10,000 cycles, one in 7 cycles
+   * - Worst read
+     - 7 cycles in every engine (bound 8)
    * - Deepest backlog
-     - ``RX_RUNTS`` queue 11 of 12, ``TX_OVERRUN`` queue 40 of 96, ``DROP``
-       FIFO 8 of 16, FRER FIFO 11 of 16
+     - ``RX_RUNTS`` queue 10 of 12, ``TX_OVERRUN`` queue 40 of 96, ``DROP``
+       FIFO 1 of 16, FRER FIFO 1 of 16, ``METER_DROP`` FIFO 1 of 8
    * - Latest event left out of a read
-     - 36 cycles before the read for ``TX_OVERRUN`` (bound 112), at most 6
-       for the other engines (bound 16 or 19)
+     - 36 cycles before the read for ``TX_OVERRUN`` (bound 112), at most 5
+       for the other engines (bound 16)
    * - Counters compared at the end
      - 781, all exact, and no assertion failed
 

@@ -549,20 +549,23 @@ windows not listed here answer SLVERR.
 Counter engines
 ~~~~~~~~~~~~~~~
 
-Each counter kind has its own engine with one two-port RAM and a three-stage
+Each counter kind has its own engine with a two-port RAM and a three-stage
 read-modify-write pipeline with forwarding, which applies one update per
-cycle and writes the whole 64-bit value. A management read takes the RAM read
-port in the cycle it reaches the engine, so a counter read takes the same
-time at any event load, and the update due in that cycle waits. The slave
-starts a read only after the previous read response has been taken, so two
-counter reads reach the engines at least 7 cycles apart. Every source can
+cycle and writes the whole 64-bit value. A counter read reaches its engine 4
+cycles after ``arvalid`` and is answered 3 cycles later, 7 cycles in all,
+whatever the event load, because no engine lets an update take the RAM read
+port that a management read needs. The slave starts a read only after the
+previous read response has been taken, so two counter reads reach the
+engines at least 7 cycles apart. Every source except ``psfp_stat`` can
 deliver an event to any counter in any cycle, repeated counters included, in
-the same cycle as every other source. The queue drop counters have one
-engine per egress port, so one ``bm_drop`` event updates a queue of every
-port at once.
+the same cycle as every other source. ``psfp_stat`` delivers at most one
+event in any two consecutive cycles, as ``wts_psfp`` sends one per end token.
+The queue drop counters have one engine per egress port, so one ``bm_drop``
+event updates a queue of every port at once.
 
 Events wait for the pipeline in one of two stores, chosen by the number of
-counters of the engine:
+counters of the engine, and the drop and FRER engines answer reads from a
+copy of their RAM:
 
 .. list-table::
    :header-rows: 1
@@ -587,14 +590,14 @@ counters of the engine:
      - Pending store
    * - ``DROP[r]`` other than ``PORT_DOWN``
      - 32 * ``NUM_PORTS``
-     - Event FIFO of 16 entries
+     - Event FIFO of 16 entries, read copy
    * - ``MATCHING``, ``PASSING``, ``GATE_DROP``, ``SDU_DROP``,
        ``METER_DROP``
      - 1,024 each
      - Event FIFO of 8 entries
    * - Recovery and generation
-     - 5,120
-     - Event FIFO of 16 entries
+     - 3,328 (256 functions of 9 recovery kinds, 1,024 generators)
+     - Event FIFO of 16 entries, read copy
 
 A pending store keeps one pending count per counter and a queue of the
 counters whose count is not zero. An event adds its increment to the count of
@@ -607,22 +610,15 @@ has counters. A pending store therefore takes an event in every cycle, to any
 counter, whatever the sequence of reads, and no event is lost.
 
 An event FIFO keeps events in order of arrival and issues the oldest in every
-cycle without a read of the engine. An event for the counter of the newest
-entry is added to that entry, unless the entry is issued in that cycle, so a
-run of events to one counter takes one entry. Its sources stay below one
-entry per cycle over time:
-
-* ``psfp_stat`` sends at most one event in any two consecutive cycles, one
-  per end token, so the filter FIFOs never hold more than 2 entries.
-* ``bm_drop`` sends at most one frame drop per frame, and frames of 64 bytes
-  and more end at most 0.233 times per cycle at line rate.
-* ``frer_stat`` sends per frame at most one generation event and the events
-  of one recovery operation, of which a run of ``LOST`` events takes one
-  entry.
-
-The design document gives the arithmetic for each. The drop and FRER bounds
-are reasoned from the frame rate of the ports and are listed among the known
-issues.
+cycle in which the RAM read port is free. An event for the counter of the
+newest entry is added to that entry, unless the entry is issued in that
+cycle, so a run of events to one counter takes one entry. With a read copy
+the port is free in every cycle, so the FIFO issues an entry in every cycle
+and takes any sequence of events. The filter engines share the port with the
+reads, and their events come at most one in two cycles, so a filter FIFO
+never holds more than one entry. Once the sweep after reset has ended and a
+FIFO has drained, it therefore holds at most one entry, and no event is lost
+whatever the sequence of reads.
 
 Each update writes the whole 64-bit value in one RAM write, so a read returns
 a value the counter has held, never one with a carry half applied. A read
@@ -640,11 +636,11 @@ counter never go backwards.
      - The larger of 16 and ``N + ceil(N / 6)``, so 16 for every engine
        except ``TX_OVERRUN``, which has 112 at 12 ports
    * - Event FIFO of ``F`` entries
-     - The larger of 16 and ``F + ceil(F / 6)``, so 16 for the filter
-       engines and 19 for the drop and FRER engines
+     - 16 for every engine, the filter engines with 8 entries and the drop
+       and FRER engines with 16 entries and a read copy
 
 After ``rst_n`` every engine clears its RAM, one counter per cycle. The
-largest engine (FRER, 5,120 counters) takes 5,120 cycles, after which
+largest engine (FRER, 3,328 counters) takes 3,328 cycles, after which
 ``STATUS.CSR_INIT`` is set and counter reads are answered. A counter
 read issued earlier is answered when the sweep is done. Events that arrive
 during the sweep wait in the store of their engine. A pending store takes

@@ -1,8 +1,9 @@
 // Counter engine checker
 
 module wts_csr_counter_chk #(
-    parameter  int DEPTH  = 16,
-    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH     = 16,
+    parameter  int READ_PORT = 0,
+    localparam int ADDR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,14 +34,14 @@ module wts_csr_counter_chk #(
   assert property (read_ack |-> $past(read_valid))
   else $error("wts_csr_counter: read answered without a request");
 
-  // A read has the RAM port to itself
+  // A read has a shared RAM port to itself
   a_read_holds_event :
-  assert property (read_valid |-> !issue_event)
+  assert property (READ_PORT == 0 && read_valid |-> !issue_event)
   else $error("wts_csr_counter: event issued in the cycle of a read");
 
-  // Every free cycle applies an update
+  // Every free cycle applies an update, and a read copy frees every cycle
   a_issue_when_free :
-  assert property (sweep_done && issue_ready && !read_valid |-> issue_event)
+  assert property (sweep_done && issue_ready && (READ_PORT != 0 || !read_valid) |-> issue_event)
   else $error("wts_csr_counter: update held in a free cycle");
 
   c_read_under_load :
@@ -56,7 +57,8 @@ module wts_csr_counter_chk #(
 endmodule
 
 bind wts_csr_counter wts_csr_counter_chk #(
-    .DEPTH(DEPTH)
+    .DEPTH(DEPTH),
+    .READ_PORT(READ_PORT)
 ) u_wts_csr_counter_chk (
     .clk(clk),
     .rst_n(rst_n),

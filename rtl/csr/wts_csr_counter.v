@@ -19,6 +19,7 @@ module wts_csr_counter (
   parameter integer INC_W = 1;
   parameter integer STORE = WTS_CNT_STORE_PENDING;
   parameter integer ENTRIES = WTS_CNT_FIFO_DEPTH;
+  parameter integer READ_PORT = WTS_CNT_READ_SHARED;
 
   localparam integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam [ADDR_W-1:0] LAST_ADDR = DEPTH[ADDR_W-1:0] - 1'b1;
@@ -99,9 +100,16 @@ module wts_csr_counter (
     end
   endgenerate
 
-  // Issue one update per cycle. A management read takes the RAM read port in
-  // its own cycle, and the update due then waits in the store.
-  assign issue_event = sweep_done && issue_ready && !read_valid;
+  // Issue one update per cycle. With a shared read port a management read
+  // takes the RAM in its own cycle, and the update due then waits in the
+  // store. A read copy leaves the port to the updates.
+  generate
+    if (READ_PORT == WTS_CNT_READ_SHARED) begin : g_issue_shared
+      assign issue_event = sweep_done && issue_ready && !read_valid;
+    end else begin : g_issue_free
+      assign issue_event = sweep_done && issue_ready;
+    end
+  endgenerate
 
   // Answer management reads one cycle after the request
   always @(posedge clk or negedge rst_n) begin
@@ -192,10 +200,36 @@ module wts_csr_counter (
   wire [ADDR_W-1:0] ram_wr_addr = sweep_done ? op_addr_s2 : sweep_addr;
   wire [WTS_CNT_W-1:0] ram_wr_data = sweep_done ? {high_sum_s2, low_s2} : {WTS_CNT_W{1'b0}};
 
-  // Events and management reads share the read port. The write port stores
-  // whole 64-bit values, so a management read never sees a half-carried one.
-  wire ram_rd_en = issue_event || read_valid;
-  wire [ADDR_W-1:0] ram_rd_addr = read_valid ? read_addr : head_addr;
+  wire [ADDR_W-1:0] ram_rd_addr;
+  wire ram_rd_en;
+  wire [WTS_CNT_W-1:0] mgmt_rd_data;
+
+  // Serve management reads. The write port stores whole 64-bit values, so a
+  // management read never sees a half-carried one.
+  generate
+    if (READ_PORT == WTS_CNT_READ_SHARED) begin : g_read_shared
+      assign ram_rd_en = issue_event || read_valid;
+      assign ram_rd_addr = read_valid ? read_addr : head_addr;
+      assign mgmt_rd_data = ram_rd_data;
+    end else begin : g_read_copy
+      assign ram_rd_en = issue_event;
+      assign ram_rd_addr = head_addr;
+
+      // Write both copies in the same cycle, so they always agree
+      wts_ram_1r1w #(
+          .WIDTH(WTS_CNT_W),
+          .DEPTH(DEPTH)
+      ) u_read_copy (
+          .clk(clk),
+          .rd_en(read_valid),
+          .rd_addr(read_addr),
+          .rd_data(mgmt_rd_data),
+          .wr_en(ram_wr_en),
+          .wr_addr(ram_wr_addr),
+          .wr_data(ram_wr_data)
+      );
+    end
+  endgenerate
 
   wts_ram_1r1w #(
       .WIDTH(WTS_CNT_W),
@@ -211,7 +245,7 @@ module wts_csr_counter (
   );
 
   assign read_ack  = read_valid_s1;
-  assign read_data = ram_rd_data;
+  assign read_data = mgmt_rd_data;
   assign init_done = sweep_done;
 
 endmodule

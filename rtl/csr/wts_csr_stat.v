@@ -36,7 +36,7 @@ module wts_csr_stat (
   localparam integer DROP_DEPTH = NUM_PORTS * WTS_STAT_REASON_SLOTS;
   localparam integer DROP_ADDR_W = $clog2(DROP_DEPTH);
   localparam integer FILTER_ADDR_W = $clog2(WTS_STAT_FILTERS);
-  localparam integer FRER_RECOVERY_DEPTH = WTS_STAT_FRER_INDICES * WTS_STAT_FRER_SLOTS;
+  localparam integer FRER_RECOVERY_DEPTH = WTS_STAT_FRER_INDICES * WTS_STAT_RECOVERY_KINDS;
   localparam integer FRER_DEPTH = FRER_RECOVERY_DEPTH + WTS_NUM_HANDLES;
   localparam integer FRER_ADDR_W = $clog2(FRER_DEPTH);
   localparam integer SLOT_W = 7;
@@ -48,6 +48,8 @@ module wts_csr_stat (
   localparam [SLOT_W-1:0] NUM_TC_SLOTS = WTS_NUM_TC[SLOT_W-1:0];
   localparam [6:0] PORT_LIMIT = NUM_PORTS[6:0];
   localparam [3:0] FRER_KIND_LIMIT = WTS_STAT_FRER_KINDS[3:0];
+  localparam integer FRER_SLOT_W = 4;
+  localparam integer FRER_INDEX_W = $clog2(WTS_STAT_FRER_INDICES);
   localparam [2:0] FILTER_SLOT_LIMIT = 3'd5;
   localparam [WTS_PORT_W-1:0] EVENT_PORT_LIMIT = NUM_PORTS[WTS_PORT_W-1:0];
   localparam integer QUEUE_ADDR_W = PORT_IDX_W + WTS_TC_W;
@@ -123,7 +125,7 @@ module wts_csr_stat (
           (bm_drop[WTS_DROPS_PORT_LSB+:WTS_PORT_W] < EVENT_PORT_LIMIT);
       drop_queue_q <= {NUM_PORTS{bm_drop_valid}} & bm_drop[WTS_DROPS_QMASK_LSB+:NUM_PORTS];
       psfp_valid_q <= psfp_stat_valid;
-      frer_valid_q <= frer_stat_valid;
+      frer_valid_q <= frer_stat_valid && (frer_stat[WTS_FRERS_KIND_LSB+:4] < FRER_KIND_LIMIT);
       learn_fail_q <= fdb_learn_fail;
       overrun_valid_q <= tas_overrun_valid && (tas_overrun_port < EVENT_PORT_LIMIT);
     end
@@ -151,12 +153,16 @@ module wts_csr_stat (
     drop_q[WTS_DROPS_PORT_LSB+:PORT_IDX_W], drop_q[WTS_DROPS_REASON_LSB+:WTS_REASON_W]
   };
   wire [FILTER_ADDR_W-1:0] filter_addr = psfp_q[WTS_PSFPS_FILTER_LSB+:FILTER_ADDR_W];
-  // Generated-frame counters sit above the recovery counters, one per handle
-  wire frer_gen = (frer_q[WTS_FRERS_KIND_LSB+:4] == WTS_FRER_GEN_FRAME);
+  // Recovery counters are stored kind by kind, 256 of each, without room for
+  // the unused kinds. Generated-frame counters sit above them, one per handle.
+  wire [3:0] frer_kind_q = frer_q[WTS_FRERS_KIND_LSB+:4];
+  wire frer_gen = (frer_kind_q == WTS_FRER_GEN_FRAME);
+  wire [FRER_SLOT_W-1:0] frer_slot = frer_kind_q - 1'b1;
   wire [FRER_ADDR_W-1:0] frer_addr = frer_gen
       ? FRER_RECOVERY_DEPTH[FRER_ADDR_W-1:0] + {{(FRER_ADDR_W - WTS_FRERS_INDEX_W) {1'b0}},
         frer_q[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W]}
-      : {{(FRER_ADDR_W - 12) {1'b0}}, frer_q[WTS_FRERS_INDEX_LSB+:8], frer_q[WTS_FRERS_KIND_LSB+:4]};
+      : {{(FRER_ADDR_W - FRER_SLOT_W - FRER_INDEX_W) {1'b0}}, frer_slot,
+        frer_q[WTS_FRERS_INDEX_LSB+:FRER_INDEX_W]};
 
   wire [OVERRUN_ADDR_W-1:0] overrun_addr = {overrun_port_q, overrun_class_q};
 
@@ -361,12 +367,16 @@ module wts_csr_stat (
       .init_done(lane_init_done[WTS_LANE_PORT_DOWN])
   );
 
-  // Frame drops per ingress port and reason
+  // Frame drops per ingress port and reason. The drop and FRER sources can
+  // send an event for a new counter in every cycle, which one RAM read port
+  // cannot serve together with management reads, so these two engines answer
+  // reads from a copy of their RAM.
   wts_csr_counter #(
-      .DEPTH  (DROP_DEPTH),
-      .INC_W  (1),
-      .STORE  (WTS_CNT_STORE_FIFO),
-      .ENTRIES(WTS_CNT_FIFO_DEEP)
+      .DEPTH    (DROP_DEPTH),
+      .INC_W    (1),
+      .STORE    (WTS_CNT_STORE_FIFO),
+      .ENTRIES  (WTS_CNT_FIFO_DEEP),
+      .READ_PORT(WTS_CNT_READ_COPY)
   ) u_drops (
       .clk(clk),
       .rst_n(rst_n),
@@ -516,10 +526,11 @@ module wts_csr_stat (
 
   // Replication and elimination lane
   wts_csr_counter #(
-      .DEPTH  (FRER_DEPTH),
-      .INC_W  (1),
-      .STORE  (WTS_CNT_STORE_FIFO),
-      .ENTRIES(WTS_CNT_FIFO_DEEP)
+      .DEPTH    (FRER_DEPTH),
+      .INC_W    (1),
+      .STORE    (WTS_CNT_STORE_FIFO),
+      .ENTRIES  (WTS_CNT_FIFO_DEEP),
+      .READ_PORT(WTS_CNT_READ_COPY)
   ) u_frer (
       .clk(clk),
       .rst_n(rst_n),
@@ -593,6 +604,7 @@ module wts_csr_stat (
   wire [PORT_IDX_W-1:0] decode_port = stat_port[0+:PORT_IDX_W];
   wire [2:0] filter_slot = access_addr[5:3];
   wire [3:0] frer_kind = access_addr[6:3];
+  wire [FRER_SLOT_W-1:0] frer_kind_slot = frer_kind - 1'b1;
 
   reg decode_mapped;
   reg [WTS_LANE_ID_W-1:0] decode_lane;
@@ -665,7 +677,9 @@ module wts_csr_stat (
             + {{(WTS_CNT_ADDR_W - WTS_FRERS_INDEX_W) {1'b0}}, access_addr[3+:WTS_FRERS_INDEX_W]};
         decode_mapped = (access_addr[14:13] == 2'b00);
       end else begin
-        decode_lane_addr = {{(WTS_CNT_ADDR_W - 12) {1'b0}}, access_addr[14:7], frer_kind};
+        decode_lane_addr = {
+          {(WTS_CNT_ADDR_W - FRER_SLOT_W - FRER_INDEX_W) {1'b0}}, frer_kind_slot, access_addr[14:7]
+        };
         decode_mapped = (frer_kind != WTS_FRER_GEN_FRAME) && (frer_kind < FRER_KIND_LIMIT);
       end
     end

@@ -28,6 +28,7 @@ localparam integer WTS_STAT_FILTERS = 1024;
 localparam integer WTS_STAT_FRER_INDICES = 256;
 localparam integer WTS_STAT_FRER_KINDS = 10;
 localparam integer WTS_STAT_FRER_SLOTS = 16;
+localparam integer WTS_STAT_RECOVERY_KINDS = 9;
 localparam integer WTS_STAT_REASON_SLOTS = 32;
 
 // AXI4-Lite responses
@@ -47,12 +48,14 @@ localparam integer WTS_CNT_STORE_PENDING = 0;
 localparam integer WTS_CNT_STORE_FIFO = 1;
 localparam integer WTS_CNT_FIFO_DEPTH = 8;
 localparam integer WTS_CNT_FIFO_DEEP = 16;
+localparam integer WTS_CNT_READ_SHARED = 0;
+localparam integer WTS_CNT_READ_COPY = 1;
 localparam integer WTS_CNT_MERGE_W = 5;
 localparam integer WTS_CNT_PEND_SPAN = 3;
 localparam integer WTS_CNT_PEND_EXTRA = 8;
 localparam integer WTS_CNT_W = 64;
 localparam integer WTS_CNT_HALF_W = 32;
-localparam integer WTS_CNT_ADDR_W = 13;
+localparam integer WTS_CNT_ADDR_W = 12;
 localparam integer WTS_CNT_LANES = 22;
 localparam integer WTS_LANE_RX_FRAMES = 0;
 localparam integer WTS_LANE_RX_OCTETS = 1;

@@ -13,6 +13,8 @@ module tb_wts_csr;
   localparam int OWNERS = 5;
   localparam int TEST_FILTERS = 24;
   localparam int TEST_FRER = 12;
+  // Counters of the largest engine, which sweeps one per cycle after reset
+  localparam int FRER_COUNTERS = WTS_STAT_FRER_INDICES * (WTS_STAT_FRER_KINDS - 1) + WTS_NUM_HANDLES;
   localparam int COUNTER_READ_BOUND = 8;
   localparam int WRITE_BOUND = 8;
   localparam int QUEUED_BOUND = 16;
@@ -22,7 +24,6 @@ module tb_wts_csr;
   // The same under any load, by the store of the engine
   localparam int PENDING_INCLUDE = 16;
   localparam int OVERRUN_INCLUDE = NUM_PORTS * 8 + (NUM_PORTS * 8 + 5) / 6;
-  localparam int DEEP_FIFO_INCLUDE = 19;
   // Cycles of back-to-back reads of each engine under the worst load
   localparam int LOAD_CYCLES = 10000;
 
@@ -445,12 +446,14 @@ module tb_wts_csr;
     @(negedge clk);
   endtask
 
-  // Load generator state. The frame drop and FRER rates and bursts are the
-  // bounds of the counter engines section of the design document.
-  localparam real DROP_RATE = 0.233;
-  localparam real DROP_BURST = 36.0;
-  localparam real FRER_RATE = 0.70;
-  localparam real FRER_BURST = 48.0;
+  // Load generator state. The frame drop and FRER sources send in every
+  // cycle. For 1,024 cycles in 2,048 each event names the next counter of a
+  // walk over the engine, then runs of one counter follow, and a random
+  // choice of the two.
+  localparam int LOAD_WALK_CYCLES = 1024;
+  localparam int LOAD_SPAN_CYCLES = 2048;
+  localparam int DROP_LOAD_COUNTERS = NUM_PORTS * (WTS_NUM_REASONS - 1);
+  localparam int FRER_LOAD_COUNTERS = TEST_FRER * WTS_STAT_FRER_KINDS;
   bit load_on;
   int load_tx_kind;
   int load_rx_port;
@@ -459,10 +462,28 @@ module tb_wts_csr;
   int load_filter;
   int load_overrun;
   bit load_psfp_turn;
-  real drop_credit;
-  real frer_credit;
+  int drop_counter;
+  int drop_run;
+  int frer_counter;
+  int frer_run;
+  bit frer_lost_turn;
   int frer_lost_left;
   logic [7:0] frer_lost_index;
+
+  // Walk, runs or random, by the cycle
+  function automatic int load_mode();
+    if (cycle % LOAD_SPAN_CYCLES < LOAD_WALK_CYCLES) return 0;
+    return (cycle % LOAD_SPAN_CYCLES < LOAD_WALK_CYCLES + LOAD_WALK_CYCLES / 2) ? 1 : 2;
+  endfunction
+
+  // Extra events on the counter just named
+  function automatic int load_run();
+    case (load_mode())
+      0: return 0;
+      1: return $urandom % 12;
+      default: return ($urandom % 8 == 0) ? $urandom % 6 : 0;
+    endcase
+  endfunction
 
   function automatic bit fire();
     return traffic_on && !read_takes_port && (($urandom % 100) < traffic_rate);
@@ -606,8 +627,8 @@ module tb_wts_csr;
         end
       end
 
-      // Stream filters
-      if (fire()) begin
+      // Stream filters, never in two consecutive cycles as from wts_psfp
+      if (fire() && !psfp_stat_valid) begin
         filter = ($urandom % 2) ? last_filter : 10'($urandom % TEST_FILTERS);
         last_filter <= filter;
         ps = '0;
@@ -733,8 +754,7 @@ module tb_wts_csr;
           count(port_counter(port, WTS_STAT_TX_OCTETS), len + 4);
         end
 
-        // Drops: a copy drop on every port in every cycle, and frame drops
-        // as fast as the frame rate of the ports allows
+        // Drops: a copy drop on every port and a frame drop in every cycle
         drop = '0;
         for (int p = 0; p < NUM_PORTS; p++) begin
           drop[WTS_DROPS_QMASK_LSB+p] = 1'b1;
@@ -743,24 +763,31 @@ module tb_wts_csr;
           count(port_counter(p, WTS_STAT_QUEUE_DROP_BASE + drop[WTS_DROPS_QTC_LSB+3*p+:3] * 8), 1);
         end
         load_queue_tc <= (load_queue_tc + 1) % 8;
-        if (drop_credit >= 1.0) begin
-          drop[WTS_DROPS_PORT_LSB+:4] = 4'($urandom % NUM_PORTS);
-          drop[WTS_DROPS_REASON_LSB+:5] = 5'($urandom % WTS_NUM_REASONS);
-          if (drop[WTS_DROPS_REASON_LSB+:5] == WTS_DROP_PORT_DOWN) drop[WTS_DROPS_REASON_LSB+:5] = '0;
-          drop[WTS_DROPS_FRAME_LSB] = 1'b1;
-          count(port_counter(
-                drop[WTS_DROPS_PORT_LSB+:4], WTS_STAT_DROP_BASE + drop[WTS_DROPS_REASON_LSB+:5] * 8
-                ), 1);
-          drop_credit = drop_credit - 1.0;
+
+        // Walk the frame drop counters, ports first, or repeat one
+        if (drop_run > 0) begin
+          drop_run = drop_run - 1;
+        end else begin
+          drop_counter = (load_mode() == 2) ? $urandom % DROP_LOAD_COUNTERS :
+              (drop_counter + 1) % DROP_LOAD_COUNTERS;
+          drop_run = load_run();
         end
-        drop_credit = (drop_credit + DROP_RATE > DROP_BURST) ? DROP_BURST : drop_credit + DROP_RATE;
+        pick = drop_counter / NUM_PORTS;
+        if (pick >= WTS_DROP_PORT_DOWN) pick++;
+        drop[WTS_DROPS_PORT_LSB+:4] = 4'(drop_counter % NUM_PORTS);
+        drop[WTS_DROPS_REASON_LSB+:5] = 5'(pick);
+        drop[WTS_DROPS_FRAME_LSB] = 1'b1;
+        count(port_counter(drop_counter % NUM_PORTS, WTS_STAT_DROP_BASE + 10'(pick) * 8), 1);
         bm_drop_valid <= 1'b1;
         bm_drop <= drop;
         event_count++;
 
         // Stream filters: one event in two cycles, every flag set
         if (load_psfp_turn) begin
-          filter = ($urandom % 4 == 0) ? 10'($urandom % TEST_FILTERS) : 10'(load_filter);
+          pick = $urandom % 4;
+          filter = (pick == 0) ? 10'($urandom % TEST_FILTERS) : (pick == 1) ? last_filter :
+              10'(load_filter);
+          last_filter <= filter;
           load_filter <= (load_filter + 1) % TEST_FILTERS;
           ps = '0;
           ps[WTS_PSFPS_FILTER_LSB+:10] = filter;
@@ -777,34 +804,38 @@ module tb_wts_csr;
         end
         load_psfp_turn <= !load_psfp_turn;
 
-        // Replication and elimination: runs of LOST to one counter, and
-        // other events as fast as the frame rate allows
-        if (frer_lost_left > 0 || frer_credit >= 1.0) begin
-          if (frer_lost_left > 0) begin
-            index = frer_lost_index;
-            kind  = WTS_FRER_LOST;
-            frer_lost_left = frer_lost_left - 1;
+        // Replication and elimination in every cycle. Outside the walk, a
+        // run of LOST to one function now and then takes every other cycle
+        // between the other events.
+        if (frer_lost_left > 0 && frer_lost_turn) begin
+          index = frer_lost_index;
+          kind  = WTS_FRER_LOST;
+          frer_lost_left = frer_lost_left - 1;
+        end else begin
+          if (frer_run > 0) begin
+            frer_run = frer_run - 1;
           end else begin
-            index = 8'($urandom % TEST_FRER);
-            kind  = 4'(1 + $urandom % WTS_STAT_FRER_KINDS);
-            if (kind == WTS_STAT_FRER_KINDS) kind = WTS_FRER_GEN_FRAME;
-            if (kind == WTS_FRER_LOST) begin
-              frer_lost_index = index;
-              frer_lost_left  = $urandom % 24;
-            end
-            frer_credit = frer_credit - 1.0;
+            frer_counter = (load_mode() == 2) ? $urandom % FRER_LOAD_COUNTERS :
+                (frer_counter + 1) % FRER_LOAD_COUNTERS;
+            frer_run = load_run();
           end
-          fr = '0;
-          fr[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] = 10'(index);
-          fr[WTS_FRERS_RECOVERY_LSB] = (kind != WTS_FRER_GEN_FRAME);
-          fr[WTS_FRERS_KIND_LSB+:4] = kind;
-          frer_stat_valid <= 1'b1;
-          frer_stat <= fr;
-          event_count++;
-          if (kind == WTS_FRER_GEN_FRAME) count(WTS_WIN_STAT_GEN + index * WTS_STAT_GEN_STRIDE, 1);
-          else count(WTS_WIN_STAT_FRER + index * WTS_STAT_FRER_STRIDE + kind * 8, 1);
+          if (load_mode() != 0 && frer_lost_left == 0 && $urandom % 32 == 0) begin
+            frer_lost_index = 8'($urandom % TEST_FRER);
+            frer_lost_left  = 1 + $urandom % 40;
+          end
+          index = 8'(frer_counter % TEST_FRER);
+          kind  = 4'(frer_counter / TEST_FRER);
         end
-        frer_credit = (frer_credit + FRER_RATE > FRER_BURST) ? FRER_BURST : frer_credit + FRER_RATE;
+        frer_lost_turn = !frer_lost_turn;
+        fr = '0;
+        fr[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] = 10'(index);
+        fr[WTS_FRERS_RECOVERY_LSB] = (kind != WTS_FRER_GEN_FRAME);
+        fr[WTS_FRERS_KIND_LSB+:4] = kind;
+        frer_stat_valid <= 1'b1;
+        frer_stat <= fr;
+        event_count++;
+        if (kind == WTS_FRER_GEN_FRAME) count(WTS_WIN_STAT_GEN + index * WTS_STAT_GEN_STRIDE, 1);
+        else count(WTS_WIN_STAT_FRER + index * WTS_STAT_FRER_STRIDE + kind * 8, 1);
 
         // Learning failures in every cycle
         fdb_learn_fail <= 1'b1;
@@ -896,7 +927,7 @@ module tb_wts_csr;
     axil_read(port_counter(0, WTS_STAT_RX_FRAMES), data, resp);
     check(dut.stat_init_done === 1'b1, "counter answered before the counter sweep ended");
     check(resp == WTS_AXI_OKAY && data == 0, $sformatf("counter after sweep 0x%08x", data));
-    check(($time - start) / 2 > 4000, $sformatf(
+    check(($time - start) / 2 > FRER_COUNTERS - 100, $sformatf(
           "counter read took only %0d cycles", ($time - start) / 2));
     expect_read({8'h00, WTS_REG_STATUS}, 32'h0000_0160, WTS_AXI_OKAY, "STATUS with units in sweep");
   endtask
@@ -1377,10 +1408,17 @@ module tb_wts_csr;
   // in the cycle after each one is accepted. Every value must lie between the
   // count of the events that reached the inputs include cycles before its
   // request was accepted and the count at the response, and never go back.
+  // Each read is timed as a master with one read open would see it, from the
+  // later of its address and the edge after the previous response.
   task automatic read_stream(input logic [19:0] addrs[$], input int cycles, input int include_cycles,
                              input string name);
     logic [19:0] sent[$];
     longint unsigned sent_at[$];
+    longint unsigned shown_at[$];
+    longint unsigned address_at;
+    longint unsigned last_response = 0;
+    int worst_read = 0;
+    int late = 0;
     longint unsigned last_value[logic [19:0]];
     longint unsigned stop_at;
     bit next_address = 1'b0;
@@ -1393,11 +1431,13 @@ module tb_wts_csr;
     s_axil_rready  = 1'b1;
     s_axil_araddr  = addrs[0];
     s_axil_arvalid = 1'b1;
+    address_at = cycle;
     while (s_axil_arvalid || sent.size() != 0) begin
       // Note an address taken at the coming edge
       if (s_axil_arvalid && s_axil_arready) begin
         sent.push_back(s_axil_araddr);
         sent_at.push_back(cycle);
+        shown_at.push_back(address_at);
         next_address = 1'b1;
       end
       @(negedge clk);
@@ -1410,6 +1450,14 @@ module tb_wts_csr;
         longint unsigned high_bound;
         addr = sent.pop_front();
         start = sent_at.pop_front();
+        begin
+          longint unsigned from;
+          from = shown_at.pop_front();
+          if (last_response != 0 && last_response + 1 > from) from = last_response + 1;
+          if (int'(cycle - from) > worst_read) worst_read = int'(cycle - from);
+          if (int'(cycle - from) > COUNTER_READ_BOUND) late++;
+          last_response = cycle;
+        end
         value = {32'd0, s_axil_rdata};
         low_bound = model_at(addr, start - longint'(include_cycles) - 1);
         high_bound = model.exists(addr) ? model[addr] : 0;
@@ -1437,6 +1485,7 @@ module tb_wts_csr;
         next_address = 1'b0;
         pick = (pick + 1) % addrs.size();
         s_axil_araddr = addrs[pick];
+        address_at = cycle;
         if (cycle >= stop_at) s_axil_arvalid = 1'b0;
       end
     end
@@ -1447,7 +1496,9 @@ module tb_wts_csr;
              reads, cycles, worst_lag);
     $display("  (bound %0d), closest two reads of any engine so far %0d cycles apart", include_cycles,
              port_gap_min);
+    $display("  worst read %0d cycles (bound %0d)", worst_read, COUNTER_READ_BOUND);
     check(wrong == 0, $sformatf("%s: %0d reads outside the counted events", name, wrong));
+    check(late == 0, $sformatf("%s: %0d reads over their bound", name, late));
     check(reads * 8 >= cycles, $sformatf("%s: only %0d reads", name, reads));
   endtask
 
@@ -1456,6 +1507,7 @@ module tb_wts_csr;
   int overrun_queue_max;
   int drop_fifo_max;
   int frer_fifo_max;
+  int filter_fifo_max;
 
   always @(posedge clk) begin
     if (load_on) begin
@@ -1467,6 +1519,8 @@ module tb_wts_csr;
         drop_fifo_max <= int'(dut.u_stat.u_drops.g_fifo.u_store.entry_count);
       if (int'(dut.u_stat.u_frer.g_fifo.u_store.entry_count) > frer_fifo_max)
         frer_fifo_max <= int'(dut.u_stat.u_frer.g_fifo.u_store.entry_count);
+      if (int'(dut.u_stat.u_filter_meter_drop.g_fifo.u_store.entry_count) > filter_fifo_max)
+        filter_fifo_max <= int'(dut.u_stat.u_filter_meter_drop.g_fifo.u_store.entry_count);
     end
   end
 
@@ -1477,8 +1531,6 @@ module tb_wts_csr;
     int mismatches = 0;
     $display("test: %s read back to back under the worst event load", name);
     load_tx_kind = tx_kind;
-    drop_credit = DROP_BURST;
-    frer_credit = FRER_BURST;
     frer_lost_left = 0;
     keep_history = 1'b1;
     load_on = 1'b1;
@@ -1573,7 +1625,7 @@ module tb_wts_csr;
         if (r != WTS_DROP_PORT_DOWN) addrs.push_back(port_counter(p, WTS_STAT_DROP_BASE + 10'(r) * 8));
       end
     end
-    load_phase(addrs, 3, DEEP_FIFO_INCLUDE, "DROP");
+    load_phase(addrs, 3, PENDING_INCLUDE, "DROP");
     for (int k = 0; k < 5; k++) begin
       addrs.delete();
       for (int f = 0; f < TEST_FILTERS; f++) begin
@@ -1588,22 +1640,30 @@ module tb_wts_csr;
       end
       addrs.push_back(WTS_WIN_STAT_GEN + 20'(i) * WTS_STAT_GEN_STRIDE);
     end
-    load_phase(addrs, 3, DEEP_FIFO_INCLUDE, "FRER");
+    load_phase(addrs, 3, PENDING_INCLUDE, "FRER");
 
     wait_cycles(200);
     compare_counters("worst load");
     $display("  deepest backlog: RX_RUNTS queue %0d of %0d, TX_OVERRUN queue %0d of %0d,",
              rx_queue_max, NUM_PORTS, overrun_queue_max, NUM_PORTS * 8);
-    $display("  DROP FIFO %0d of 16, FRER FIFO %0d of 16", drop_fifo_max, frer_fifo_max);
+    $display("  DROP FIFO %0d of 16, FRER FIFO %0d of 16, METER_DROP FIFO %0d of 8", drop_fifo_max,
+             frer_fifo_max, filter_fifo_max);
   endtask
 
   // Read a counter whose low word is all ones while one event carries into
   // the high word, with the event moved across the read cycle by cycle. Each
   // read returns the value before or after the carry, never one half of it,
   // and the high word comes from the snapshot of the same value.
+  // Preset one recovery counter in both RAMs of its engine
+  function automatic void frer_preset(input int index, input int kind, input longint unsigned preset);
+    int slot = (kind - 1) * WTS_STAT_FRER_INDICES + index;
+    dut.u_stat.u_frer.u_counters.g_behavioural.mem[slot] = preset;
+    dut.u_stat.u_frer.g_read_copy.u_read_copy.g_behavioural.mem[slot] = preset;
+  endfunction
+
   task automatic test_counter_read_carry();
     logic [19:0] addr = WTS_WIN_STAT_FRER + 5 * WTS_STAT_FRER_STRIDE + 8 * WTS_FRER_LOST;
-    int slot = 5 * WTS_STAT_FRER_SLOTS + WTS_FRER_LOST;
+    int slot = (WTS_FRER_LOST - 1) * WTS_STAT_FRER_INDICES + 5;
     longint unsigned preset = 64'h0000_0002_FFFF_FFFF;
     int old_value = 0;
     int new_value = 0;
@@ -1614,7 +1674,7 @@ module tb_wts_csr;
     for (int offset = -12; offset < 6; offset++) begin
       bit carry_seen = 1'b0;
       wait_cycles(20);
-      dut.u_stat.u_frer.u_counters.g_behavioural.mem[slot] = preset;
+      frer_preset(5, WTS_FRER_LOST, preset);
       model[addr] = preset + 1;
       fork
         begin
@@ -1632,7 +1692,7 @@ module tb_wts_csr;
             @(posedge clk);
             if (dut.u_stat.u_frer.read_valid && (dut.u_stat.u_frer.op_valid_s2 &&
                 dut.u_stat.u_frer.carry_s2 || dut.u_stat.u_frer.op_valid_s1 &&
-                dut.u_stat.u_frer.op_addr_s1 == 13'(slot)))
+                dut.u_stat.u_frer.op_addr_s1 == 12'(slot)))
               carry_seen = 1'b1;
           end
         end
@@ -1681,8 +1741,8 @@ module tb_wts_csr;
     logic [63:0] first;
     logic [31:0] high;
     $display("test: high-word snapshot");
-    dut.u_stat.u_frer.u_counters.g_behavioural.mem[3*16+2] = 64'h1111_2222_3333_4444;
-    dut.u_stat.u_frer.u_counters.g_behavioural.mem[4*16+2] = 64'h5555_6666_7777_8888;
+    frer_preset(3, 2, 64'h1111_2222_3333_4444);
+    frer_preset(4, 2, 64'h5555_6666_7777_8888);
     axil_read(WTS_WIN_STAT_FRER + 3 * WTS_STAT_FRER_STRIDE + 16, data, resp);
     check(data == 32'h3333_4444, "low word");
     axil_read(WTS_WIN_STAT_FRER + 4 * WTS_STAT_FRER_STRIDE + 16, data, resp);
@@ -1691,8 +1751,8 @@ module tb_wts_csr;
     axil_read(port_counter(1, WTS_STAT_TX_ERRORS), data, resp);
     axil_read(WTS_WIN_STAT_FRER + 4 * WTS_STAT_FRER_STRIDE + 20, high, resp);
     check(high == 32'h5555_6666, "other windows keep their own snapshot");
-    dut.u_stat.u_frer.u_counters.g_behavioural.mem[3*16+2] = 64'h0;
-    dut.u_stat.u_frer.u_counters.g_behavioural.mem[4*16+2] = 64'h0;
+    frer_preset(3, 2, 64'h0);
+    frer_preset(4, 2, 64'h0);
   endtask
 
   task automatic test_order();

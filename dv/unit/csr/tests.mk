@@ -3,7 +3,7 @@ CSR_RTL := rtl/common/wts_fifo.v rtl/common/wts_ram_1r1w.v \
   rtl/csr/wts_csr_pend.v rtl/csr/wts_csr_evq.v rtl/csr/wts_csr_counter.v rtl/csr/wts_csr_stat.v \
   rtl/csr/wts_csr.v
 CSR_CHECKERS := dv/checkers/wts_csr_chk.sv dv/checkers/wts_csr_counter_chk.sv \
-  dv/checkers/wts_csr_pend_chk.sv dv/checkers/wts_csr_evq_chk.sv
+  dv/checkers/wts_csr_pend_chk.sv dv/checkers/wts_csr_evq_chk.sv dv/checkers/wts_csr_stat_chk.sv
 
 # The shared include files declare every field of the design and each module
 # reads only the ones it needs. The unit testbench leaves the configuration
