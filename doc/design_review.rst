@@ -504,17 +504,24 @@ that covers it. A test named here as not written yet is listed in
      - The engines of up to 8 * ``NUM_PORTS`` counters keep a pending count
        per counter and a queue of the counters with a count, so each update
        carries every event of its counter since the last one and the queue
-       never holds more than the engine's counters. The drop, filter and FRER
-       engines keep an event FIFO (16, 8 and 16 entries) that merges a run of
-       events to one counter, sized from the frame rate of the ports. The
-       read path is unchanged, so a counter read still takes 7 cycles.
+       never holds more than the engine's counters. The drop and FRER
+       sources can name a new counter in every cycle, so their engines
+       answer reads from a copy of their RAM and the updates keep the read
+       port of the first RAM. The filter engines keep the shared port and an
+       8-entry event FIFO, because ``psfp_stat`` sends at most one event in
+       two cycles, which holds the FIFO to one entry. A counter read still
+       takes 7 cycles.
      - ``csr_counter_load`` reads each of the 33 engines back to back for
-       10,000 cycles while every source sends its worst pattern (an event
-       with every flag in every cycle on the receive, transmit, queue drop,
-       overrun and learning inputs), checks every value against the events
-       sent and every counter exactly, and passes with no store overflow
-       (``a_queue_room``, ``a_no_event_lost``). Checker faults C09 and C10
-       drop a merged event and fire ``a_increments_kept``.
+       10,000 cycles while every source sends at its largest rate (an event
+       in every cycle on every input but ``psfp_stat``, which sends in every
+       second cycle), walking distinct counters and repeating one. It checks
+       every value against the events sent, every read against the bound of
+       8 cycles and every counter exactly, and passes with no store
+       overflow (``a_queue_room``, ``a_no_event_lost``) and no FIFO above one
+       entry (``a_fifo_backlog``). Without the read copies it loses drop
+       counts. ``dv/formal/csr/wts_csr_evq.sby`` proves the one-entry level
+       of both FIFO uses, unbounded. Checker faults C09 and C10 drop a merged
+       event and fire ``a_increments_kept``.
    * - K2
      - Twelve aligned cut-through express frames reach byte 64 while a 64-byte
        preemptable frame on every port ends in the same cycle, so all 24

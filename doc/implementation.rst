@@ -258,11 +258,11 @@ must change.
      - 983
    * - ``wts_csr``
      - ``make synth-csr``
-     - 116,176
-     - 19,028
-     - 81
-     - 551
-     - 1,357
+     - 117,166
+     - 19,011
+     - 94
+     - 454
+     - 1,443
    * - ``wts_fdb``
      - ``make synth-units``
      - 20,586
@@ -290,26 +290,31 @@ buffered. Before buffering, ``wts_prs`` and ``wts_bm`` fail
 only on nets into macro pins, such as the write enable and address of the
 stream identification table in ``wts_prs``, which reach 112 and 56 macros.
 The layout build carried 697 macros in all before the read copies of
-``wts_csr`` were removed, which saves 81, and ``wts_bm`` and ``wts_prs`` hold
-more than 100 each. ``wts_tas`` was measured on the present RTL, with its
+``wts_csr`` were removed, which saved 81. The read copies of the drop and
+FRER engines and the denser FRER counters add 13 of them back (``make
+synth-csr``), and ``wts_bm`` and ``wts_prs`` hold more than 100 each. ``wts_tas`` was measured on the present RTL, with its
 times held as offsets. It maps 25,133 flops, against 47,514 when its times
 were full schedule times, and its worst buffered path is still the one into
 the start control.
 
-Each counter engine of ``wts_csr`` keeps its counters in one RAM. At layout
-size its 81 macros are ``fakeregfile_128x64``: 40 for the per-filter
-counters, 40 for the recovery and generation counters and one for the drop
-counters. The per-port, queue drop, overrun and learning counters (7,232 bits)
-stay in flops. Against the engines with a read copy, ``make synth-csr`` counts
-81 fewer macros and 1,214 more flops: the 2,048 counter bits of
-``TX_OVERRUN`` and its engine are added, and the read registers of the copies
-(64 flops in each of 17 small engines) are gone. In the full build the copies
-held 695,360 bits.
+Each counter engine of ``wts_csr`` keeps its counters in one RAM, and the
+drop and FRER engines keep a second one that serves management reads. At
+layout size its 94 macros are ``fakeregfile_128x64``: 40 for the per-filter
+counters, 26 for the recovery and generation counters and 26 for their
+copy, and one for the drop counters and one for their copy. The per-port,
+queue drop, overrun and learning counters (7,232 bits) stay in flops. An
+earlier build had a read copy in every engine, and against it ``make
+synth-csr`` counted 81 fewer macros and 1,214 more flops: the 2,048 counter
+bits of ``TX_OVERRUN`` and its engine were added, and the read registers of
+the copies (64 flops in each of 17 small engines) were gone. In the full
+build those copies held 695,360 bits.
 The pending stores of the small engines, which keep a merged count per
 counter so that no event is lost under back-to-back reads, raised ``make
 synth-csr`` from 104,748 cells and 17,625 flops to 116,176 cells and 19,028
 flops, with the same 81 macros, and the worst buffered slack went from 1,553
-to 1,357 ps.
+to 1,357 ps. The read copies of the drop and FRER engines and the recovery
+counters stored kind by kind (3,328 counters in place of 5,120) then gave
+117,166 cells, 19,011 flops and 94 macros, with 1,443 ps of buffered slack.
 
 Flops of wts_rx
 ~~~~~~~~~~~~~~~

@@ -207,15 +207,6 @@ Weaknesses
   ``ADMIN_BASE_SEC_LO`` = time / 2,000,000 and ``ADMIN_BASE_NS`` = time mod
   2,000,000, which is right only for base times below 2 ms. The tests that use
   it stay below that.
-- The drop, filter and FRER counter engines keep an event FIFO, and their
-  bounds rest on the frame rate of the ports (see the counter engines section
-  of the design document). The filter bound follows from one end token per
-  slot. The drop bound is reasoned and not run at its worst case. For FRER,
-  the timer events are left out, and frames that are both generated and
-  recovered out of order with losses, or latent error tests of many
-  functions with a period of a few microseconds, can reach one entry per
-  cycle, so back-to-back reads of the FRER window could then overflow its
-  FIFO. The engine checker flags such a loss.
 - While a stream identification or MAC table command waits, the management
   slot takes one header slot in 16, so the header slots carry at most 15/32
   headers per cycle, and it adds up to 2 cycles to the header slot wait of a

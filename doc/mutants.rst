@@ -680,8 +680,8 @@ unread event of a class in place of its held close once the class has opened
 again. Both let the guard band see a close later than the true one. C06
 holds every close found 1 ns early, so the report of a class moves back
 from the event it reads to the close it holds. C07 lets a counter engine
-issue an event in the cycle of a management read, so the event reads the
-counter that the read asked for. C08 drops the latent error reset event.
+that shares its RAM read port issue an event in the cycle of a management
+read, so the event reads the counter that the read asked for. C08 drops the latent error reset event.
 C09 drops an event that reaches a pending store in the cycle its counter's
 count leaves, and C10 drops every event merged into the newest entry of an
 event FIFO. Both lose counts, which ``a_increments_kept`` of the store's

@@ -1751,7 +1751,7 @@ implementation document).
 Formal proofs
 -------------
 
-SymbiYosys runs five proofs at small sizes, on logic where random simulation
+SymbiYosys runs six proofs at small sizes, on logic where random simulation
 is least likely to reach a fault. Each proof has a harness under
 ``dv/formal/<unit>`` that drives the unit's own RTL from free inputs. The
 harness states its properties as clocked immediate assertions, because the
@@ -1803,6 +1803,16 @@ system tests at the size of the build.
        switchover
      - ``wts_tas_gcl_chk.sv`` at 256 entries, ``a_bank_only_at_switch`` and
        ``a_copy_keeps_writes``
+   * - ``dv/formal/csr/wts_csr_evq.sby``
+     - ``wts_csr_evq``, 8 entries, 5-bit merged increment, 4 counters
+     - Increments taken and not yet issued never exceed 1, so the FIFO holds
+       at most one entry and never loses an event. The ``shared`` task
+       issues in every cycle without a read, with events at least 2 and
+       reads at least 7 cycles apart, and the ``copy`` task issues in every
+       cycle with an entry and takes an event in every cycle.
+     - ``wts_csr_stat_chk.sv``, ``a_fifo_backlog`` on all seven event FIFOs,
+       with ``a_filter_event_spacing`` and ``a_engine_read_spacing`` for the
+       premises, and ``a_no_event_lost`` of ``wts_csr_evq_chk.sv``
 
 Running the proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1842,7 +1852,8 @@ Results
 These times were measured with one run of ``make formal`` on the shared
 8-core build machine under a load of 25 to 33, which is about twice the load
 of the earlier runs. The whole target took about 19 minutes, and no task
-took more than 250 s.
+took more than 250 s. The two tasks of ``wts_csr_evq`` were added later and
+run alone with ``make formal FORMAL_SBY=dv/formal/csr/wts_csr_evq.sby``.
 
 .. list-table::
    :header-rows: 1
@@ -1852,6 +1863,16 @@ took more than 250 s.
      - Bound
      - Result
      - Time
+   * - ``wts_csr_evq`` ``shared``
+     - ``abc pdr``
+     - Unbounded
+     - Pass
+     - 3 s
+   * - ``wts_csr_evq`` ``copy``
+     - ``abc pdr``
+     - Unbounded
+     - Pass
+     - 2 s
    * - ``wts_bm_cells`` ``bmc``
      - ``abc bmc3``
      - 14 steps

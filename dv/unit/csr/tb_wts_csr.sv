@@ -14,7 +14,7 @@ module tb_wts_csr;
   localparam int TEST_FILTERS = 24;
   localparam int TEST_FRER = 12;
   // Counters of the largest engine, which sweeps one per cycle after reset
-  localparam int FRER_COUNTERS = WTS_STAT_FRER_INDICES * (WTS_STAT_FRER_KINDS - 1) + WTS_NUM_HANDLES;
+  localparam int FRER_COUNTERS = WTS_STAT_FRER_INDICES * WTS_STAT_RECOVERY_KINDS + WTS_NUM_HANDLES;
   localparam int COUNTER_READ_BOUND = 8;
   localparam int WRITE_BOUND = 8;
   localparam int QUEUED_BOUND = 16;
@@ -435,6 +435,11 @@ module tb_wts_csr;
 
   // One event sent by a test outside the random traffic, counted by the test
   bit inject_frer;
+  bit inject_drop;
+  logic [3:0] inject_drop_port;
+  logic [4:0] inject_drop_reason;
+  bit inject_psfp;
+  logic [9:0] inject_filter;
   logic [7:0] inject_index;
   logic [3:0] inject_kind;
 
@@ -679,6 +684,25 @@ module tb_wts_csr;
         inject_frer = 1'b0;
       end
 
+      if (inject_drop) begin
+        drop = '0;
+        drop[WTS_DROPS_PORT_LSB+:4] = inject_drop_port;
+        drop[WTS_DROPS_REASON_LSB+:5] = inject_drop_reason;
+        drop[WTS_DROPS_FRAME_LSB] = 1'b1;
+        bm_drop_valid <= 1'b1;
+        bm_drop <= drop;
+        inject_drop = 1'b0;
+      end
+
+      if (inject_psfp) begin
+        ps = '0;
+        ps[WTS_PSFPS_FILTER_LSB+:10] = inject_filter;
+        ps[WTS_PSFPS_MATCH_LSB] = 1'b1;
+        psfp_stat_valid <= 1'b1;
+        psfp_stat <= ps;
+        inject_psfp = 1'b0;
+      end
+
       // Learning failures
       if (fire()) begin
         fdb_learn_fail <= 1'b1;
@@ -919,6 +943,70 @@ module tb_wts_csr;
 
   // ---------------------------------------------------------------------
   // Tests
+
+  // Send runs of events to two counters of each event FIFO engine while the
+  // sweep holds the FIFOs, so each run merges into one entry. The FIFOs
+  // issue in every cycle after the sweep, so only here do events merge.
+  localparam int SWEEP_EVENTS = 8;
+  logic [19:0] sweep_counters[$];
+
+  task automatic sweep_events_send();
+    logic [19:0] drop_addr[2];
+    logic [19:0] frer_addr[2];
+    logic [19:0] filter_addr[2];
+    $display("test: event runs during the counter sweep");
+    drop_addr[0] = port_counter(1, WTS_STAT_DROP_BASE + 8 * WTS_DROP_ADMIT_CELLS);
+    drop_addr[1] = port_counter(2, WTS_STAT_DROP_BASE + 8 * WTS_DROP_ADMIT_CELLS);
+    frer_addr[0] = WTS_WIN_STAT_FRER + 2 * WTS_STAT_FRER_STRIDE + 8 * WTS_FRER_LOST;
+    frer_addr[1] = WTS_WIN_STAT_GEN + 3 * WTS_STAT_GEN_STRIDE;
+    filter_addr[0] = WTS_WIN_STAT_FILTER + 1 * WTS_STAT_FILTER_STRIDE;
+    filter_addr[1] = WTS_WIN_STAT_FILTER + 2 * WTS_STAT_FILTER_STRIDE;
+    wait_cycles(2);
+    for (int k = 0; k < SWEEP_EVENTS; k++) begin
+      int run = (k < SWEEP_EVENTS - 3) ? 0 : 1;
+      inject_drop_port = 4'(1 + run);
+      inject_drop_reason = WTS_DROP_ADMIT_CELLS;
+      inject_drop = 1'b1;
+      count(drop_addr[run], 1);
+      inject_index = 8'(run ? 3 : 2);
+      inject_kind = run ? WTS_FRER_GEN_FRAME : WTS_FRER_LOST;
+      inject_frer = 1'b1;
+      count(frer_addr[run], 1);
+      if (k % 2 == 0) begin
+        inject_filter = 10'(1 + run);
+        inject_psfp = 1'b1;
+        count(filter_addr[run], 1);
+      end
+      @(posedge clk);
+      @(negedge clk);
+    end
+    wait_cycles(3);
+    check(!dut.u_stat.init_done_q, "events sent before the sweep ended");
+    check(dut.u_stat.u_drops.g_fifo.u_store.entry_count == 2 &&
+          dut.u_stat.u_frer.g_fifo.u_store.entry_count == 2 &&
+          dut.u_stat.u_filter_matching.g_fifo.u_store.entry_count == 2,
+          $sformatf("runs held as 2 entries each: DROP %0d, FRER %0d, MATCHING %0d",
+                    dut.u_stat.u_drops.g_fifo.u_store.entry_count,
+                    dut.u_stat.u_frer.g_fifo.u_store.entry_count,
+                    dut.u_stat.u_filter_matching.g_fifo.u_store.entry_count));
+    sweep_counters = '{drop_addr[0], drop_addr[1], frer_addr[0], frer_addr[1], filter_addr[0],
+                       filter_addr[1]};
+  endtask
+
+  // Read the counters of the runs once the sweep has ended
+  task automatic sweep_events_check();
+    int mismatches = 0;
+    foreach (sweep_counters[i]) begin
+      axil_read64(sweep_counters[i], value, resp);
+      if (resp != WTS_AXI_OKAY || value != model[sweep_counters[i]]) begin
+        mismatches++;
+        $display("  counter 0x%05x read %0d, model %0d", sweep_counters[i], value,
+                 model[sweep_counters[i]]);
+      end
+    end
+    check(mismatches == 0, $sformatf("%0d of %0d counters of the sweep runs differ", mismatches,
+                                     sweep_counters.size()));
+  endtask
 
   task automatic test_init_wait();
     longint start;
@@ -1862,9 +1950,12 @@ module tb_wts_csr;
     wait_cycles(5);
     rst_n = 1'b1;
 
+    sweep_events_send();
+
     // The load test runs alone
     if ($test$plusargs("load")) begin
-      wait (dut.u_stat.init_done_q);
+      while (!dut.u_stat.init_done_q) @(negedge clk);
+      sweep_events_check();
       wait_cycles(1);
       test_counter_load();
       $display("tb_wts_csr: %0d events injected", event_count);
@@ -1873,6 +1964,7 @@ module tb_wts_csr;
     end
 
     test_init_wait();
+    sweep_events_check();
     test_order();
     test_bus();
     test_class_registers();

@@ -61,7 +61,7 @@ also be run one by one.
 | `make test-long` | The long runs that repeat a check of `make test` at length, left out of CI to keep it within its budget: aging over two periods (`top_aging`), whose rules `fdb_aging` checks at unit level, and ten more seeds of the random gate-list test (`top_sched_random_long_*`) |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make mutants` | The mutant rows of the landed units, each against its test |
-| `make formal` | Every SymbiYosys proof under `dv/formal`: the free list, the cell accounting of the buffer manager and the queue order (both bounded), vector recovery with latent error detection, and the gate-list copy-back |
+| `make formal` | Every SymbiYosys proof under `dv/formal`: the free list, the cell accounting of the buffer manager and the queue order (both bounded), vector recovery with latent error detection, the gate-list copy-back, and the level of the counter event FIFOs |
 | `make checker-faults` | Deliberate test bugs applied to a copy of the RTL, each of which must fire a named assertion (the no-duplicate and latent error checks of recovery, the announced close of the gate lists, the freeing of a cell at zero references, the queue order) |
 | `make linerate` | The line-rate runs (express, express and preemptable, gate lists on every port) at twice the traffic of `make test`, with their figures, left out of CI because `make test` runs the same checks on shorter traffic |
 | `make coverage` | The tests of `make test` in builds with Verilator line, branch and cover point coverage, merged and reported. Fails below 90 % of the lines or branches of the RTL or of one unit, or when a cover point of the test plan is not hit. Not yet part of `make ci`, because two units are below 90 % |
@@ -90,7 +90,7 @@ and the full-size timing of the present RTL.
 | `wts_tas` | Gate control lists with double-buffered banks and copy-back, configuration change at a set time, re-anchoring on every time step, queueMaxSDU guard bands with a latest start time for every guarded frame, classes open in every entry never closing, the next close of every class tracked ahead of time, express frames planned behind the bytes still on the MAC, hold and release at any advance, strict priority, credit-based shapers, a preemptable start decided on the gate of the cycle of its first word, a head above queueMaxSDU discarded at the head of its queue and counted as a transmission overrun, an operational maximum SDU per class from its longest window in the running list, with heads and late express frames above it discarded and counted, a class map change that drains only the stream that loses a class |
 | `wts_pre` | Preemptable classes on the preemptable stream while preemption is active, changed at frame boundaries, a preemptable frame started only under an open gate |
 | `wts_tx` | Tag push, pop and rewrite, R-TAG insert and strip, one-step correction, two-step timestamp FIFO, error marker, MAC transmit contract, a held express frame for the prefetch, one edit of a shared beat for every stream that takes it, output beats and timestamp records written once into shared RAMs with a reader count per entry |
-| `wts_csr` | AXI4-Lite slave, register map, table engine, 64-bit statistics counters in one RAM per engine, where a read takes the RAM port for a cycle of its own so that every access has a bound and pending stores merge the events held back so that none is lost, transmission overrun and latent error reset counters, management slots for the header-time tables, interrupts, a generated register header |
+| `wts_csr` | AXI4-Lite slave, register map, table engine, 64-bit statistics counters in one RAM per engine, where a read takes the RAM port for a cycle of its own so that every access has a bound, pending stores merge the events held back and the drop and FRER engines read a copy of their RAM so that no event is lost, transmission overrun and latent error reset counters, management slots for the header-time tables, interrupts, a generated register header |
 
 ## Results
 
@@ -112,14 +112,14 @@ unless the row says otherwise.
 | Management accesses during 64-byte frames at line rate on every port, request valid to response valid | counter read 7, register read 5, register write 8, MAC table command 40, stream identification command 46 cycles at most | 16 cycles for a register or counter access, 88 for a table command | `make test TESTS=system_mgmt_bound` |
 | 64-byte cut-through frames at line rate on every port | 9,340 copies, none lost or reordered, every first word within 55 cycles of byte 64, release walker busy in 52.2 % of the cycles | none lost or reordered | `make test TESTS=system_ct_walker` |
 | Twelve aligned express frames, last header token after the first | 11 slots, 12 while a table command waits for its management slot | 11 slots | `make test TESTS=rx_unit` |
-| Every unit alone at the layout size (4 ports, 1,024 cells), worst slack at 2,604 ps after buffering, slow corner, before placement | 237 ps or more (`wts_tas`). `wts_tas`, `wts_psfp` (419.7 ps) and `wts_csr` (1,357.3 ps, `make synth-csr`) were measured on the present RTL, the other units before the latest changes of their neighbours | 0 ps or more | `make synth-units` |
+| Every unit alone at the layout size (4 ports, 1,024 cells), worst slack at 2,604 ps after buffering, slow corner, before placement | 237 ps or more (`wts_tas`). `wts_tas`, `wts_psfp` (419.7 ps) and `wts_csr` (1,442.7 ps, `make synth-csr`) were measured on the present RTL, the other units before the latest changes of their neighbours | 0 ps or more | `make synth-units` |
 | Whole switch at full size, worst slack after buffering, slow corner, before placement | 191.4 ps, on the RTL before the close tracker, the read-side fixes and the split of `wts_bm_read`. A run on the present RTL passed the check pass that used to stop it but had not finished when the work stopped, so the present RTL is not measured at full size | 0 ps or more | `make synth` |
 | Layout of the units at both corners (WC, BC), routed, router DRC, worst setup and hold slack | `wts_pre`: routed, 0 DRC, setup 1,937.0 ps (WC) and 2,017.2 ps (BC), hold 116.1 ps (WC) and 55.4 ps (BC). The other units are not laid out yet | every net routed, no DRC, no negative slack | `make pnr` |
 | Whole switch at layout size, synthesized netlist, control outputs known after reset from unknown state (Icarus) and the test `netlist_gates` (Verilator) | Synthesized, 1,250,113 cells in 59 minutes. Neither simulation fitted in 8 GB (Icarus compile past 5.5 GB, Verilator build past 6.5 GB), so both are not run. The test passes on the RTL at layout size (`make netlist-rtl`) | known outputs, test passes | `make netlist` |
 | `wts_tx` flops at full size, before mapping | 48,501 | 50,000 | `yosys -s syn/tx_flops.ys` (see the implementation document) |
 | `wts_rx` flops at full size, before mapping | 80,041 (missed) | 50,000 | `yosys -s syn/rx_flops.ys` (see the implementation document) |
 | `wts_tas` flops per port at layout size, before mapping | 7,434 with the window limits of the operational maximum SDU (missed), 6,741 before them | 7,000 | `make flops-tas` |
-| Formal proofs: free list (unbounded), cell accounting (14 steps), queue order (8 steps), vector recovery, gate-list copy-back | 10 of 10 tasks pass | all pass | `make formal` |
+| Formal proofs: free list (unbounded), cell accounting (14 steps), queue order (8 steps), vector recovery, gate-list copy-back, counter event FIFO level (unbounded) | 10 of 10 tasks pass, and the 2 tasks of the event FIFO run alone | all pass | `make formal` |
 | Mutants: 30 one-line faults | 28 killed, 1 proved equivalent, 1 waived | each killed, proved or waived | `make mutants` |
 | Lint and elaboration of both builds | clean | clean | `make lint elab` |
 | CI on two cores with a cold compiler cache | 85 minutes, 161 minutes of CPU time, on a shared machine before the close tracker and the read-side fixes were added (missed) | 60 minutes | `.ci/run` under `taskset -c 4,5` |
