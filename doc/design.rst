@@ -1044,10 +1044,14 @@ holds at most one entry and never loses an event. ``a_fifo_backlog`` of
 ``wts_csr_stat_chk`` asserts the same level on all seven FIFOs in
 simulation, once each has drained after the sweep.
 
-The merged increment is 5 bits wider than the event increment. An entry
-waits at most 16 cycles in the drop and FRER engines and 2 cycles in the
-filter engines, and it takes at most one event per cycle of its wait plus
-its first, so it never holds more than 17.
+The merged increment is 5 bits wider than the event increment. After the
+sweep an entry of the drop and FRER engines is issued in the cycle after it
+was taken, which is the earliest cycle of the next event. A filter entry can
+wait one more cycle under a read, and the next event of ``psfp_stat`` comes
+no earlier than that. Events therefore merge only during the sweep. The specification allows at most 8
+events before ``csr_init_done``, which the 5 bits hold (``a_merge_fits``).
+The unit tests therefore send their runs of events to one counter during
+the sweep.
 
 Latency and cost
 ^^^^^^^^^^^^^^^^

@@ -1613,6 +1613,13 @@ once, and the AXI4-Lite master reads the low words of one engine's counters
 back to back, a new read accepted while the previous one runs, for 10,000
 cycles per engine. All 33 engines take their turn.
 
+Before the load starts, runs of events to two counters of the ``DROP``, FRER
+and ``MATCHING`` engines are sent while the sweep after reset holds the
+FIFOs (8, 8 and 4 events). Each FIFO must hold them as 2 entries, and the
+counters must read exactly once the sweep has ended. After the sweep an
+event FIFO never merges, so these runs are the only test of the merge, and
+checker fault C10 fires on them. ``csr_unit`` sends the same runs.
+
 .. list-table::
    :header-rows: 1
 
