@@ -1598,10 +1598,11 @@ The system tests were run on the full build with the seeds in
        table request and 46 for a stream identification request, against
        16 and 88
    * - ``system_counter_flood``
-     - Fail
-     - In the fourth phase of 1-byte runts the event FIFO of the
-       ``RX_RUNTS`` engine fills and loses counts (see the known issues), and
-       the run stops at the assertion limit
+     - Pass
+     - About 500 frames in the 64-byte phases and 1,830 runts in the runt
+       phases on every port, the statistics counters checked with no
+       failure, all 8,192 cells free at the end (run on the read copies of
+       the drop and FRER engines)
 
 Counter engine load
 -------------------
