@@ -1647,10 +1647,11 @@ The system tests were run on the full build with the seeds in
        table request and 46 for a stream identification request, against
        16 and 88
    * - ``system_counter_flood``
-     - Fail
-     - In the fourth phase of 1-byte runts the event FIFO of the
-       ``RX_RUNTS`` engine fills and loses counts (see the known issues), and
-       the run stops at the assertion limit
+     - Pass
+     - About 500 frames in the 64-byte phases and 1,830 runts in the runt
+       phases on every port, the statistics counters checked with no
+       failure, all 8,192 cells free at the end (run on the read copies of
+       the drop and FRER engines)
 
 Counter engine load
 -------------------
@@ -1661,6 +1662,13 @@ source, so ``csr_counter_load`` does it in the unit testbench of ``wts_csr``
 once, and the AXI4-Lite master reads the low words of one engine's counters
 back to back, a new read accepted while the previous one runs, for 10,000
 cycles per engine. All 33 engines take their turn.
+
+Before the load starts, runs of events to two counters of the ``DROP``, FRER
+and ``MATCHING`` engines are sent while the sweep after reset holds the
+FIFOs (8, 8 and 4 events). Each FIFO must hold them as 2 entries, and the
+counters must read exactly once the sweep has ended. After the sweep an
+event FIFO never merges, so these runs are the only test of the merge, and
+checker fault C10 fires on them. ``csr_unit`` sends the same runs.
 
 .. list-table::
    :header-rows: 1
@@ -1673,23 +1681,39 @@ cycles per engine. All 33 engines take their turn.
    * - ``tx_stat``
      - An event in every cycle, with the outcome of the engine being read
    * - ``bm_drop``
-     - A copy drop on every port in every cycle, and frame drops from a
-       bucket of 36 filled at 0.233 per cycle
+     - A copy drop on every port and a frame drop in every cycle
    * - ``psfp_stat``
-     - An event in every second cycle with every flag set
+     - An event in every second cycle with every flag set, filters in turn,
+       one event in four on the previous filter and one in four on a random
+       one
    * - ``frer_stat``
-     - Events from a bucket of 48 filled at 0.70 per cycle, and runs of up to
-       23 ``LOST`` events to one counter in every cycle
+     - An event in every cycle, generation and recovery counters alike
    * - ``fdb_learn_fail``, ``tas_overrun``
      - A pulse in every cycle, the overruns on the queues in turn
 
+The frame drops and FRER events follow the cycle count in periods of 2,048
+cycles. For the first 1,024 each event names the next counter of a walk over
+the engine (ports first for the drops), so no two neighbours can merge. For
+the next 512 each counter of the walk gets a run of 1 to 12 events. In the
+last 512 the counters are random, one in eight with a short run, and for
+FRER a run of up to 40 ``LOST`` events to one function now and then takes
+every other cycle between the other events.
+
 Each read must lie between the model's count ``L`` cycles (the bound of the
 specification) before the read was accepted and the count at the response,
-and never go back. After each engine's turn its counters are compared
+and never go back, and each read must be answered within the bound of 8
+cycles, counted from the later of its address and the cycle after the
+previous response. After each engine's turn its counters are compared
 exactly, and at the end every counter that the model touched. The checkers
 of the stores assert that no event is lost (``a_queue_room``,
 ``a_no_event_lost``) and that every increment taken is issued or held
-(``a_increments_kept``).
+(``a_increments_kept``). ``wts_csr_stat_chk`` asserts the spacing of
+``psfp_stat`` and of the engine reads, and that no event FIFO holds more than
+one entry once it has drained after the sweep (``a_fifo_backlog``).
+
+With the drop and FRER engines built without their read copies, the
+test loses counts in the walk of the ``DROP`` engine
+(``a_no_event_lost``), as the design document predicts.
 
 .. list-table::
    :header-rows: 1
@@ -1698,12 +1722,14 @@ of the stores assert that no event is lost (``a_queue_room``,
      - Result
    * - Reads of each engine
      - 1,431 in 10,000 cycles, one in 7 cycles
+   * - Worst read
+     - 7 cycles in every engine (bound 8)
    * - Deepest backlog
-     - ``RX_RUNTS`` queue 11 of 12, ``TX_OVERRUN`` queue 40 of 96, ``DROP``
-       FIFO 8 of 16, FRER FIFO 11 of 16
+     - ``RX_RUNTS`` queue 10 of 12, ``TX_OVERRUN`` queue 40 of 96, ``DROP``
+       FIFO 1 of 16, FRER FIFO 1 of 16, ``METER_DROP`` FIFO 1 of 8
    * - Latest event left out of a read
-     - 36 cycles before the read for ``TX_OVERRUN`` (bound 112), at most 6
-       for the other engines (bound 16 or 19)
+     - 36 cycles before the read for ``TX_OVERRUN`` (bound 112), at most 5
+       for the other engines (bound 16)
    * - Counters compared at the end
      - 781, all exact, and no assertion failed
 
@@ -1782,7 +1808,7 @@ implementation document).
 Formal proofs
 -------------
 
-SymbiYosys runs five proofs at small sizes, on logic where random simulation
+SymbiYosys runs six proofs at small sizes, on logic where random simulation
 is least likely to reach a fault. Each proof has a harness under
 ``dv/formal/<unit>`` that drives the unit's own RTL from free inputs. The
 harness states its properties as clocked immediate assertions, because the
@@ -1834,6 +1860,16 @@ system tests at the size of the build.
        switchover
      - ``wts_tas_gcl_chk.sv`` at 256 entries, ``a_bank_only_at_switch`` and
        ``a_copy_keeps_writes``
+   * - ``dv/formal/csr/wts_csr_evq.sby``
+     - ``wts_csr_evq``, 8 entries, 5-bit merged increment, 4 counters
+     - Increments taken and not yet issued never exceed 1, so the FIFO holds
+       at most one entry and never loses an event. The ``shared`` task
+       issues in every cycle without a read, with events at least 2 and
+       reads at least 7 cycles apart, and the ``copy`` task issues in every
+       cycle with an entry and takes an event in every cycle.
+     - ``wts_csr_stat_chk.sv``, ``a_fifo_backlog`` on all seven event FIFOs,
+       with ``a_filter_event_spacing`` and ``a_engine_read_spacing`` for the
+       premises, and ``a_no_event_lost`` of ``wts_csr_evq_chk.sv``
 
 Running the proofs
 ~~~~~~~~~~~~~~~~~~
@@ -1873,7 +1909,8 @@ Results
 These times were measured with one run of ``make formal`` on the shared
 8-core build machine under a load of 25 to 33, which is about twice the load
 of the earlier runs. The whole target took about 19 minutes, and no task
-took more than 250 s.
+took more than 250 s. The two tasks of ``wts_csr_evq`` were added later and
+run alone with ``make formal FORMAL_SBY=dv/formal/csr/wts_csr_evq.sby``.
 
 .. list-table::
    :header-rows: 1
@@ -1883,6 +1920,16 @@ took more than 250 s.
      - Bound
      - Result
      - Time
+   * - ``wts_csr_evq`` ``shared``
+     - ``abc pdr``
+     - Unbounded
+     - Pass
+     - 3 s
+   * - ``wts_csr_evq`` ``copy``
+     - ``abc pdr``
+     - Unbounded
+     - Pass
+     - 2 s
    * - ``wts_bm_cells`` ``bmc``
      - ``abc bmc3``
      - 14 steps
