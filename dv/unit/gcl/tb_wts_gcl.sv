@@ -1259,6 +1259,85 @@ module tb_wts_gcl;
     end
   endtask
 
+  // Change times whole seconds ahead, against CHANGE_TIME
+  localparam longint LONG_CYCLE = 64'd4250000000;
+
+  task automatic read_change_time(int p, output longint change_time);
+    automatic int status;
+    automatic int ns;
+    automatic int sec;
+    automatic int waited = 0;
+    do begin
+      reg_read(p, int'(WTS_TAS_REG_STATUS), status);
+      waited++;
+    end while (((status >> WTS_TAS_STATUS_CHANGE_KNOWN) & 1) == 0 && waited < 200);
+    check(((status >> WTS_TAS_STATUS_CHANGE_KNOWN) & 1) != 0, $sformatf(
+          "port %0d change time known", p));
+    reg_read(p, int'(WTS_TAS_REG_CHANGE_TIME_NS), ns);
+    reg_read(p, int'(WTS_TAS_REG_CHANGE_TIME_SEC_LO), sec);
+    change_time = longint'(unsigned'(sec)) * NS + longint'(ns);
+  endtask
+
+  task automatic divide_phase();
+    automatic longint change_at;
+    automatic longint request;
+    automatic longint change_time;
+    automatic longint ahead[5] = '{
+        64'd500000000, 64'd1500000000, 64'd2500000000, 64'd3500000000, 64'd4200000000};
+    automatic longint extension[5] = '{
+        64'd1000000000, 64'd2000000000, 64'd3000000000, 64'd4000000000, 64'd0};
+
+    // Place each change k seconds into the future with a past base time
+    for (int k = 0; k < 5; k++) begin
+      random_list(0, 3, 200, 900, LONG_CYCLE, extension[k]);
+      set_base(0, lead_ns + SETUP + 200 + ahead[k] - LONG_CYCLE);
+      config_change(0, change_at, request);
+      read_change_time(0, change_time);
+      $display("gcl: cycle %0d ns, extension %0d ns, change %0d ns after the request", LONG_CYCLE,
+               extension[k], change_at - request);
+      check(change_time == change_at, $sformatf("change time %0d, model %0d", change_time,
+                                                change_at));
+      if (k < 4) begin
+        disable_port(0);
+        run(20);
+      end
+    end
+
+    // Step to 20 us before the last change so that it takes effect
+    $display("gcl: step of %0d ns up to the change", change_at - lead_ns - 20000);
+    time_step(change_at - lead_ns - 20000);
+    run(LEAD + 40);
+    read_change_time(0, change_time);
+    check(change_time == pend_change[0], $sformatf("change time after the step %0d, model %0d",
+                                                   change_time, pend_change[0]));
+    run_until(pend_change[0] + 20000);
+    check(oper_valid[0], "list running after the change");
+    wait_idle(0);
+    check_oper_readback(0, 3, "change after the step");
+    disable_port(0);
+    run(20);
+
+    // Request in the last 2 us of a second, so the setup time carries a second
+    random_list(0, 2, 200, 900, 5000, 0);
+    begin
+      automatic longint boundary = (lead_ns / NS + 1) * NS;
+      set_base(0, boundary + 3000);
+      time_step(boundary - 1500 - lead_ns);
+      run(LEAD + 2);
+    end
+    config_change(0, change_at, request);
+    $display("gcl: request at %0d ns into its second, change at %0d", request % NS, change_at);
+    check(request % NS + SETUP >= NS, "request within the setup time of the next second");
+    read_change_time(0, change_time);
+    check(change_time == change_at, $sformatf("change time %0d, model %0d", change_time,
+                                              change_at));
+    run_until(change_at + 10000);
+    wait_idle(0);
+    check_errors(0, "divide");
+    disable_port(0);
+    run(20);
+  endtask
+
   task automatic check_errors(int p, string what);
     automatic int rdata;
     reg_read(p, int'(WTS_TAS_REG_CHANGE_ERRORS), rdata);
@@ -1387,6 +1466,14 @@ module tb_wts_gcl;
     if ($test$plusargs("long")) begin
       $display("gcl: long lists, next close and hold advance");
       long_phase();
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+      forever @(negedge clk);
+    end
+
+    if ($test$plusargs("divide")) begin
+      $display("gcl: change times up to 4 s ahead and across a second");
+      divide_phase();
       $display("%0d passed, %0d failed", passed, failed);
       $finish;
       forever @(negedge clk);

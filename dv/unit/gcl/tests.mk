@@ -46,3 +46,9 @@ tas_gcl_seed6_TOP := tb_wts_gcl
 tas_gcl_seed6_SRCS := $(GCL_SRCS)
 tas_gcl_seed6_BUILD := tas_gcl
 tas_gcl_seed6_ARGS := +seed=6
+
+WTS_TESTS += tas_gcl_divide
+tas_gcl_divide_TOP := tb_wts_gcl
+tas_gcl_divide_SRCS := $(GCL_SRCS)
+tas_gcl_divide_BUILD := tas_gcl
+tas_gcl_divide_ARGS := +seed=8 +divide
