@@ -2195,13 +2195,21 @@ then be updated.
    * - The constant functions of ``wts_ram_1rw``
      - They choose the macro tiling during elaboration and never run in
        simulation
+   * - ``wts_tas_time_norm`` in ``rtl/include/wts_tas_time.vh``
+     - No module calls it, so it never runs in simulation. The other two
+       functions of that file are called by ``wts_tas_div`` at run time and
+       are counted
 
 ``make coverage`` and ``make coverage-report`` fail when the line or the
 branch figure of the whole RTL or of one unit is below 90%, when a cover
 point of the table below was not collected or never hit, when any collected
 cover point was never hit or none exists, when a test that passed left no
-data, or when a step fails. The report reads the table below from this
-document, so a cover point is added to the test plan by adding its row, and
+data, or when a step fails. It also stops on any line that it cannot parse
+in a test's data, in the summary of ``verilator_coverage``, in the
+exclusions or in the rows of the table below. ``verilator_coverage`` itself
+skips such lines of its input silently, so the report reads every input
+once before the merge. The report reads the table below from this document,
+so a cover point is added to the test plan by adding its row, and
 a collected point without a row is reported.
 
 Cover points
