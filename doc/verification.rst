@@ -2180,7 +2180,8 @@ unit, and ``rtl/wts_top.v`` as ``top``.
 
 Exclusions are listed in ``dv/coverage/exclusions.txt``, one rule per line,
 as a path pattern with an optional line or line range, followed by ``#`` and
-the reason. A rule without a reason stops the report. A rule that matches no
+the reason. A rule on a checker's line drops the cover point there, which
+is only done for a point that the design cannot reach. A rule without a reason stops the report. A rule that matches no
 point is reported, because its lines have probably moved and the rule must
 then be updated.
 
@@ -2195,6 +2196,11 @@ then be updated.
    * - The constant functions of ``wts_ram_1rw``
      - They choose the macro tiling during elaboration and never run in
        simulation
+   * - ``c_own_dequeue_while_waiting`` of ``wts_bm_open_chk``
+     - The opening of a cut-through copy ends at most 5 cycles after its
+       decision and the first dequeue of a copy comes at least 7 cycles after
+       it, so the present queue manager never reaches the point (review
+       finding E1). The assertion of that checker stays
    * - ``wts_tas_time_norm`` in ``rtl/include/wts_tas_time.vh``
      - No module calls it, so it never runs in simulation. The other two
        functions of that file are called by ``wts_tas_div`` at run time and
@@ -2220,8 +2226,8 @@ that it watches, so it is collected in every build that binds that checker.
 A point in a generate loop (one per port or stream) counts once, and it is
 hit when any instance hits it. For that reason an arbiter's grants are
 covered by a record of the requesters granted since reset and not by one
-point per requester. The last column names the unit tests that hit each
-point in the run under Results.
+point per requester. The last column names unit tests that hit each
+point. Many points are hit by the whole-switch tests as well.
 
 .. list-table::
    :header-rows: 1
@@ -2308,6 +2314,26 @@ point in the run under Results.
      - ``c_hold_after_step``
      - The gates are held after a step
      - ``tas_gcl``, ``tas_gcl_full``, ``tas_gcl_seed4``
+   * - ``wts_tas_gcl_chk``
+     - ``c_class_never_closes``
+     - The scan of a new list finds a class that no entry closes
+     - The gcl tests, every egress test
+   * - ``wts_tas_close_chk``
+     - ``c_close_announced``
+     - A gate closes on a class with an announced close
+     - The gcl tests, the egress tests but ``egress_express_gap``
+   * - ``wts_tas_track_chk``
+     - ``c_close_found``
+     - A fresh report of the tracker gives a close while the class is closed
+     - The gcl tests, the egress tests but ``egress_express_gap``
+   * - ``wts_tas_track_chk``
+     - ``c_open_after_found``
+     - A fresh report of the tracker gives a close while the class is open
+     - The gcl tests, the egress tests but ``egress_express_gap``
+   * - ``wts_tas_track_chk``
+     - ``c_barrier_wait``
+     - A close is reported while the tracker waits at its barrier
+     - The gcl tests but ``tas_gcl_divide``, ``egress_window_late``
    * - ``wts_pre_chk``
      - ``c_hold_request``
      - ``mac_hold_req`` is asserted on a port
@@ -2393,6 +2419,26 @@ point in the run under Results.
      - ``c_table_waits_for_sweep``
      - A table command waits for its owner's sweep
      - ``csr_unit``
+   * - ``wts_csr_counter_chk``
+     - ``c_read_under_load``
+     - A counter read comes in a cycle with a counter event
+     - ``csr_unit``, ``csr_counter_load``
+   * - ``wts_csr_counter_chk``
+     - ``c_read_with_backlog``
+     - A counter read takes a cycle in which an update was ready to issue
+     - ``csr_unit``, ``csr_counter_load``
+   * - ``wts_csr_evq_chk``
+     - ``c_merge_tail``
+     - A counter event merges into the tail of the event FIFO
+     - ``csr_unit``, ``csr_counter_load``
+   * - ``wts_csr_pend_chk``
+     - ``c_merge_head``
+     - An increment merges into the head of the pending store
+     - ``csr_unit``, ``csr_counter_load``
+   * - ``wts_csr_pend_chk``
+     - ``c_queue_full``
+     - The queue of the pending store is full
+     - ``csr_unit``, ``csr_counter_load``
 
 No cover point needs a whole-switch test. The sweep points of
 ``wts_fdb_chk`` and ``wts_frer_chk`` are hit only by their unit testbenches,
@@ -2417,17 +2463,46 @@ instead of 31 s.
 Results
 ~~~~~~~
 
-The first run of the folded whole-switch build with coverage was cut short
-by the time available. ``make coverage-report`` over the 115 tests that had
-finished gave the figures below: 33 top-level tests, all 20 tests of the
-system build and 62 unit tests. All passed except ``top_gate_list`` (see the
-known issues). The 12 top-level tests of the recovery, meter, cut-through
-multicast and schedule groups and 44 unit tests, among them those of the
-gate-list, egress, hdr, ptp, rx and tx benches, had not run. ``frer`` (89.5%
-of branches) and ``include``, the shared functions of ``rtl/include`` (57.8%
-of lines), were below 90%, and 9 cover points of the test plan were not hit,
-most of them by tests that had not run. ``make coverage`` fails on these
-figures.
+The figures below were measured with ``make coverage``. The result folders
+of two runs were put together in one ``BUILD_DIR/test`` and merged with
+``make coverage-report``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Tests
+     - Outcome
+   * - ``make coverage JOBS=4`` over the default selection, before
+       ``tas_gcl_divide`` was added
+     - The 80 whole-switch tests (top-level and system tests,
+       ``csr_top_regs`` and ``top_table_reset``), of which 45 had
+       finished when the data was taken
+     - All passed except ``top_psfp_frer_random``, which timed out after
+       1,500 s on a machine at a load of about 20 and left no data
+   * - ``make coverage TESTS=...`` over the 120 unit tests of the default
+       selection, ``tas_gcl_divide`` among them, with the unit builds of the
+       first run where their sources were unchanged
+     - 120 unit tests
+     - All passed. ``csr_regs_header`` compiles no RTL and no checker, so
+       its data holds no point
+
+Every unit and the whole RTL are above 90% of their lines and branches,
+all 49 cover points of the table above were hit, and
+``make coverage-report`` passed.
+These 35 whole-switch tests had not finished and are not in the figures:
+``top_sched_pmac_close``, ``top_sched_random``, ``top_stored_bcast_bursts``,
+``top_frer_latent_reset``, ``top_sched_random_2``, ``top_sched_random_3``,
+``top_sched_mac_burst``, ``top_sched_pmac_start``, ``top_sched_map_change``,
+``top_sched_prefetch_change``, ``top_tx_overrun``, ``top_sched_long_cycle``,
+``top_sched_window_sdu``, ``system_linerate``, ``system_linerate_pmac``,
+``system_linerate_gcl``, ``system_linerate_65``, ``system_cells``,
+``system_core_reset``, ``system_port_reset``, ``system_split_exhaust``,
+``system_split_hold``, ``system_headroom``, ``system_sched_bulk``,
+``system_sid_linerate``, ``system_axil``, ``system_reg_map``,
+``system_irq``, ``system_init``, ``system_counter_read``,
+``system_ct_walker``, ``system_mgmt_bound``, ``system_counter_flood``,
+``csr_top_regs``, ``top_table_reset``. Their data can only add hits.
 
 .. list-table::
    :header-rows: 1
@@ -2436,81 +2511,23 @@ figures.
      - Line
      - Branch
    * - ``bm``
-     - 100.0% (141 of 141)
+     - 100.0% (143 of 143)
      - 98.9% (352 of 356)
    * - ``common``
      - 100.0% (25 of 25)
      - 100.0% (50 of 50)
    * - ``csr``
-     - 98.8% (163 of 165)
-     - 100.0% (164 of 164)
+     - 95.9% (164 of 171)
+     - 100.0% (194 of 194)
    * - ``fdb``
      - 99.0% (95 of 96)
      - 100.0% (146 of 146)
    * - ``frer``
-     - 90.6% (87 of 96)
-     - 89.5% (145 of 162)
+     - 100.0% (97 of 97)
+     - 98.1% (159 of 162)
    * - ``include``
-     - 57.8% (26 of 45)
+     - 100.0% (14 of 14)
      - 100.0% (0 of 0)
-   * - ``pre``
-     - 100.0% (4 of 4)
-     - 100.0% (2 of 2)
-   * - ``prs``
-     - 94.5% (52 of 55)
-     - 98.2% (55 of 56)
-   * - ``psfp``
-     - 94.7% (143 of 151)
-     - 90.8% (247 of 272)
-   * - ``ptp``
-     - 98.8% (85 of 86)
-     - 92.6% (63 of 68)
-   * - ``qm``
-     - 100.0% (26 of 26)
-     - 100.0% (36 of 36)
-   * - ``rx``
-     - 92.2% (47 of 51)
-     - 96.6% (112 of 116)
-   * - ``tas``
-     - 96.0% (291 of 303)
-     - 92.6% (363 of 392)
-   * - ``tx``
-     - 97.0% (161 of 166)
-     - 97.8% (178 of 182)
-   * - All
-     - 95.5% (1,346 of 1,410)
-     - 95.6% (1,913 of 2,002)
-
-The table below is from an earlier tree, before the fold.
-
-The figures below come from ``make coverage-report`` over 123 of the 140
-tests, which were run with ``COVERAGE=1``. The system tests,
-``csr_top_regs`` and ``top_table_reset`` were not run, because their three
-whole-switch builds were not compiled with coverage. The unit builds were
-compiled about an hour after ``top_full`` while the RTL was being changed,
-so a statement that moved in between is counted at both places.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Line
-     - Branch
-   * - ``bm``
-     - 100.0% (106 of 106)
-     - 98.2% (322 of 328)
-   * - ``common``
-     - 100.0% (25 of 25)
-     - 100.0% (50 of 50)
-   * - ``csr``
-     - 94.6% (158 of 167)
-     - 100.0% (170 of 170)
-   * - ``fdb``
-     - 99.0% (95 of 96)
-     - 100.0% (146 of 146)
-   * - ``frer``
-     - 100.0% (96 of 96)
-     - 98.0% (145 of 148)
    * - ``pre``
      - 100.0% (4 of 4)
      - 100.0% (2 of 2)
@@ -2518,40 +2535,43 @@ so a statement that moved in between is counted at both places.
      - 98.2% (54 of 55)
      - 98.2% (55 of 56)
    * - ``psfp``
-     - 96.5% (251 of 260)
-     - 93.6% (494 of 528)
+     - 99.4% (154 of 155)
+     - 98.2% (275 of 280)
    * - ``ptp``
-     - 85.3% (99 of 116)
-     - 95.4% (103 of 108)
+     - 91.9% (79 of 86)
+     - 100.0% (68 of 68)
    * - ``qm``
-     - 100.0% (19 of 19)
-     - 100.0% (32 of 32)
+     - 100.0% (26 of 26)
+     - 100.0% (36 of 36)
    * - ``rx``
-     - 96.1% (49 of 51)
-     - 99.1% (113 of 114)
+     - 97.0% (64 of 66)
+     - 100.0% (188 of 188)
    * - ``tas``
-     - 90.8% (246 of 271)
-     - 95.5% (276 of 289)
+     - 97.8% (357 of 365)
+     - 98.5% (463 of 470)
    * - ``tx``
-     - 99.5% (198 of 199)
-     - 98.8% (241 of 244)
+     - 99.5% (206 of 207)
+     - 99.2% (244 of 246)
    * - All
-     - 95.6% (1,400 of 1,465)
-     - 97.0% (2,149 of 2,215)
+     - 98.1% (1,482 of 1,510)
+     - 99.0% (2,232 of 2,254)
 
-The 35 top-level tests alone, all from one build, reach 90.3% of the lines
-and 93.4% of the branches. That run predates the cover points.
+The whole-switch tests alone reach 93.8% of the lines and 95.9% of the
+branches, and the unit tests alone 95.8% and 98.6%. The points that
+no test hit are listed in ``uncovered.txt`` of the report.
 
-The cover points were then checked with ``make coverage`` over 50 unit tests
-and no whole-switch build. These were the 14 bm tests, ``tas_gcl``,
-``tas_gcl_full``, ``tas_gcl_seed4``, ``egress_queues``,
-``egress_queues_seed2``, the tests of the ``fdb`` build except
-``fdb_random_long``, the nine hdr tests, the eight tests of the ``tx_unit``
-build, ``common_fifo_depth1``, ``common_fifo_depth5``,
-``common_fifo_ram_depth2``, ``common_fifo_ram_depth7``,
-``common_rr_arb_n5``, ``common_rr_arb_n12`` and ``csr_unit``. Every test
-passed, all 29 cover points were hit and ``make coverage`` passed, with
-93.5% of the lines (1,043 of 1,115) and 98.4% of the branches (1,550 of
-1,576). These figures count only the RTL that the unit builds compile,
-which leaves out ``wts_rx`` and most of ``wts_ptp``, and they do not
-replace the table above.
+An earlier run over 115 of the tests left ``frer`` at 89.5% of its
+branches, the functions of ``rtl/include`` at 57.8% of their lines and 9
+cover points of the test plan unhit. The ``frer`` branches and the 9 points
+belonged to unit tests that had not run in it, the hdr, gcl and egress
+tests among them. The
+functions of ``wts_tas_time.vh`` were a real hole. Without
+``tas_gcl_divide`` all other tests together reach 71.4% of their lines,
+because no test puts a change time or skip point 1 to 4 whole seconds past
+the second of its reference, and the arms of ``wts_tas_ns_rest`` for those
+carries never run. ``tas_gcl_divide`` uses a cycle time of 4.25 s and
+extensions of 0 to 4 s to place five changes 0.5 to 4.2 s after their
+request, and compares each ``CHANGE_TIME`` with the model. It then steps
+the time to 20 us before the last change and checks the switchover, and it
+requests one more change in the last 2 us of a second, so that the setup
+time carries a second. On its own it hits every counted line of the file.
