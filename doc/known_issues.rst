@@ -29,13 +29,12 @@ Not built
   191.4 ps of worst slack after buffering, belongs to the RTL before the
   close tracker of ``wts_tas``, and the flop budget of the full build
   (320,000) is not measured on the present RTL.
-- ``make coverage`` is not part of ``make ci``. A run of 115 tests in the
-  single whole-switch build and the unit benches (see the coverage section
-  of the verification document) reached 95.5 % of the lines and 95.6 % of
-  the branches, but ``frer`` (89.5 % of its branches) and the functions of
-  ``rtl/include`` (57.8 % of their lines) were below 90 %, and 9 cover
-  points of the test plan were not hit, most of them by unit tests that did
-  not run. No test was added for the holes yet.
+- ``make coverage`` is not part of ``make ci``. The last coverage figures
+  (see the coverage section of the verification document) merge all 120
+  unit tests with 45 of the 80 whole-switch tests, because the whole run
+  had not finished. Every unit is above 90 % of its lines and branches
+  there, and every cover point of the test plan is hit, but a complete run
+  of ``make coverage`` has not been seen to pass.
 - The proofs of the cell accounting of ``wts_bm`` and of the queue order of
   ``wts_qm`` are bounded, at 14 and 8 steps from reset. ``abc pdr`` ran for
   25 minutes on each without closing the proof, a deeper bounded run does not

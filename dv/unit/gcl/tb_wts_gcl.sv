@@ -1260,7 +1260,7 @@ module tb_wts_gcl;
   endtask
 
   // Change times whole seconds ahead, against CHANGE_TIME
-  localparam longint LONG_CYCLE = 64'd4250000000;
+  localparam longint DIVIDE_CYCLE = 64'd4250000000;
 
   task automatic read_change_time(int p, output longint change_time);
     automatic int status;
@@ -1289,11 +1289,11 @@ module tb_wts_gcl;
 
     // Place each change k seconds into the future with a past base time
     for (int k = 0; k < 5; k++) begin
-      random_list(0, 3, 200, 900, LONG_CYCLE, extension[k]);
-      set_base(0, lead_ns + SETUP + 200 + ahead[k] - LONG_CYCLE);
+      random_list(0, 3, 200, 900, DIVIDE_CYCLE, extension[k]);
+      set_base(0, lead_ns + SETUP + 200 + ahead[k] - DIVIDE_CYCLE);
       config_change(0, change_at, request);
       read_change_time(0, change_time);
-      $display("gcl: cycle %0d ns, extension %0d ns, change %0d ns after the request", LONG_CYCLE,
+      $display("gcl: cycle %0d ns, extension %0d ns, change %0d ns after the request", DIVIDE_CYCLE,
                extension[k], change_at - request);
       check(change_time == change_at, $sformatf("change time %0d, model %0d", change_time,
                                                 change_at));
