@@ -31,8 +31,8 @@ Not built
   (320,000) is not measured on the present RTL.
 - ``make coverage`` is not part of ``make ci``. The last coverage figures
   (see the coverage section of the verification document) merge all 120
-  unit tests with 45 of the 80 whole-switch tests, because the whole run
-  had not finished. Every unit is above 90 % of its lines and branches
+  unit tests with 48 of the 80 whole-switch tests, because the whole run
+  had not finished and ``top_psfp_frer_random`` timed out in it. Every unit is above 90 % of its lines and branches
   there, and every cover point of the test plan is hit, but a complete run
   of ``make coverage`` has not been seen to pass.
 - The proofs of the cell accounting of ``wts_bm`` and of the queue order of

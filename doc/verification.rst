@@ -2476,7 +2476,7 @@ of two runs were put together in one ``BUILD_DIR/test`` and merged with
    * - ``make coverage JOBS=4`` over the default selection, before
        ``tas_gcl_divide`` was added
      - The 80 whole-switch tests (top-level and system tests,
-       ``csr_top_regs`` and ``top_table_reset``), of which 45 had
+       ``csr_top_regs`` and ``top_table_reset``), of which 49 had
        finished when the data was taken
      - All passed except ``top_psfp_frer_random``, which timed out after
        1,500 s on a machine at a load of about 20 and left no data
@@ -2490,10 +2490,9 @@ of two runs were put together in one ``BUILD_DIR/test`` and merged with
 Every unit and the whole RTL are above 90% of their lines and branches,
 all 49 cover points of the table above were hit, and
 ``make coverage-report`` passed.
-These 35 whole-switch tests had not finished and are not in the figures:
-``top_sched_pmac_close``, ``top_sched_random``, ``top_stored_bcast_bursts``,
-``top_frer_latent_reset``, ``top_sched_random_2``, ``top_sched_random_3``,
-``top_sched_mac_burst``, ``top_sched_pmac_start``, ``top_sched_map_change``,
+These 31 whole-switch tests had not finished and are not in the figures:
+``top_sched_random_2``, ``top_sched_random_3``, ``top_sched_mac_burst``,
+``top_sched_pmac_start``, ``top_sched_map_change``,
 ``top_sched_prefetch_change``, ``top_tx_overrun``, ``top_sched_long_cycle``,
 ``top_sched_window_sdu``, ``system_linerate``, ``system_linerate_pmac``,
 ``system_linerate_gcl``, ``system_linerate_65``, ``system_cells``,
@@ -2556,7 +2555,7 @@ These 35 whole-switch tests had not finished and are not in the figures:
      - 98.1% (1,482 of 1,510)
      - 99.0% (2,232 of 2,254)
 
-The whole-switch tests alone reach 93.8% of the lines and 95.9% of the
+The whole-switch tests alone reach 93.9% of the lines and 95.9% of the
 branches, and the unit tests alone 95.8% and 98.6%. The points that
 no test hit are listed in ``uncovered.txt`` of the report.
 
