@@ -38,14 +38,3 @@ function [WTS_TAS_NS_W-1:0] wts_tas_ns_rest;
     wts_tas_ns_rest = rest[WTS_TAS_NS_W-1:0];
   end
 endfunction
-
-// Normalized time from seconds and a nanosecond sum
-function [WTS_TAS_TIME_W-1:0] wts_tas_time_norm;
-  input [WTS_TAS_SEC_W-1:0] sec;
-  input [WTS_TAS_NS_SUM_W-1:0] ns_sum;
-  reg [2:0] carry;
-  begin
-    carry = wts_tas_sec_carry(ns_sum);
-    wts_tas_time_norm = {sec + {45'd0, carry}, wts_tas_ns_rest(ns_sum, carry)};
-  end
-endfunction
