@@ -2297,10 +2297,6 @@ then be updated.
        decision and the first dequeue of a copy comes at least 7 cycles after
        it, so the present queue manager never reaches the point (review
        finding E1). The assertion of that checker stays
-   * - ``wts_tas_time_norm`` in ``rtl/include/wts_tas_time.vh``
-     - No module calls it, so it never runs in simulation. The other two
-       functions of that file are called by ``wts_tas_div`` at run time and
-       are counted
 
 ``make coverage`` and ``make coverage-report`` fail when the line or the
 branch figure of the whole RTL or of one unit is below 90%, when a cover
