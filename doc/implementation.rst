@@ -774,12 +774,25 @@ out of buffers.
      - 55.4
      - 0
      - yes
+   * - ``wts_ptp``
+     - 19,040
+     - 0
+     - 2,655.1
+     - 44.7 %
+     - 830.3
+     - 51.2
+     - 1,573.9
+     - 18.5
+     - 0
+     - yes
 
-The other units have not been laid out with the present constraints. A run
-of ``wts_ptp`` with the port delays still referred to the clock port routed
-with no DRC violation and positive slack at both corners (834 ps setup at
-WC, 18.7 ps hold at BC) in 134 minutes on a shared machine. It is left out
-of the table because the constraints changed after it.
+``make pnr-ptp`` took 87 minutes on a machine shared with a full-size
+synthesis and the test runs. The other units have not been laid out with
+the present constraints. Detailed routing needs far more memory than the
+cell count suggests: ``wts_ptp`` held 5.5 GB and ``wts_frer`` 8.1 GB in
+their first routing iteration, and a run of ``make pnr-frer`` beside the
+full-size synthesis was stopped by the kernel for lack of memory at 8.1 GB,
+so only one or two units can be routed at a time on a 24 GB machine.
 
 Netlist simulation
 ------------------
