@@ -34,17 +34,45 @@ ELAB_DIR := $(BUILD_DIR)/elab
 # accept -G inside a -f file. A testbench top has no such parameters, so
 # simulation builds read rtl/wts_rtl.f instead, which holds only the sources.
 
-.PHONY: ci lint elab test test-long sim-results clean FORCE
+.PHONY: ci lint elab test test-long test-builds sim-results clean FORCE
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
-# Run every check even when an earlier one fails. The tests run once, in
-# builds with coverage, so make coverage is the test step.
+# Run every check even when an earlier one fails. The tests run once, in the
+# coverage builds, with JOBS jobs. The other checks run beside them one at a
+# time on CI_CHECK_JOBS jobs, each into its own log under build/ci, which is
+# printed when the tests are done so that the two outputs do not mix.
+CI_CHECKS := lint elab formal checker-faults mutants
+CI_CHECK_JOBS ?= 1
+CI_DIR := $(BUILD_DIR)/ci
+
 ci:
-	@status=0; \
-	for step in lint test elab formal mutants checker-faults; do \
-	  $(MAKE) --no-print-directory -k $$step || status=1; \
+	@mkdir -p $(CI_DIR)
+	@rm -f $(CI_DIR)/*.status
+	@start=$$(date +%s); \
+	( for step in $(CI_CHECKS); do \
+	    step_start=$$(date +%s); \
+	    echo "ci: $$step started, log $(CI_DIR)/$$step.log"; \
+	    $(MAKE) --no-print-directory -k $$step JOBS=$(CI_CHECK_JOBS) > $(CI_DIR)/$$step.log 2>&1; \
+	    code=$$?; \
+	    echo $$code > $(CI_DIR)/$$step.status; \
+	    echo "ci: $$step $$( ((code == 0)) && echo passed || echo failed) after $$(( $$(date +%s) - step_start )) s"; \
+	  done ) & \
+	checks=$$!; \
+	$(MAKE) --no-print-directory -k coverage; \
+	echo $$? > $(CI_DIR)/coverage.status; \
+	echo "ci: tests with coverage done after $$(( $$(date +%s) - start )) s"; \
+	wait $$checks; \
+	status=0; \
+	for step in $(CI_CHECKS); do \
+	  echo "ci: output of make $$step"; \
+	  cat $(CI_DIR)/$$step.log; \
 	done; \
-	echo "ci: lint, test, elab, formal, mutants and checker faults $$( ((status == 0)) && echo passed || echo failed)"; \
+	for step in coverage $(CI_CHECKS); do \
+	  code=$$(cat $(CI_DIR)/$$step.status 2>/dev/null || echo 1); \
+	  ((code == 0)) || status=1; \
+	  echo "ci: $$step $$( ((code == 0)) && echo passed || echo failed)"; \
+	done; \
+	echo "ci: $$( ((status == 0)) && echo passed || echo failed) after $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 
 # ---------------------------------------------------------------------------
@@ -207,6 +235,12 @@ $(foreach t,$(WTS_TESTS),$(eval $(call SIM_TEST_RULE,$(t))))
 comma := ,
 LONG_TESTS := $(foreach t,$(WTS_TESTS),$(if $($(t)_LONG),$(t)))
 SELECTED := $(if $(TESTS),$(subst $(comma), ,$(TESTS)),$(filter-out $(LONG_TESTS),$(WTS_TESTS)))
+
+# Start the tests with the longest time limits first, so that on few cores the
+# run does not end on one long test. Make starts ready targets in this order,
+# and the whole-switch build, which the first of them need, starts first.
+SELECTED := $(shell printf '%s\n' $(foreach t,$(SELECTED),$(or $($(t)_TIME_LIMIT),600):$(t)) \
+  | sort -s -t : -k 1,1nr | cut -d : -f 2)
 UNKNOWN_TESTS := $(filter-out $(WTS_TESTS),$(SELECTED))
 
 test:
@@ -214,11 +248,15 @@ ifneq ($(UNKNOWN_TESTS),)
 	@echo "test: unknown test $(UNKNOWN_TESTS)"; exit 1
 endif
 	@echo "test: running $(words $(SELECTED)) tests with $(JOBS) jobs"
-	@rm -f $(addprefix $(RESULT_DIR)/,$(addsuffix .result,$(SELECTED)))
+	@rm -f $(addprefix $(RESULT_DIR)/,$(addsuffix .result,$(SELECTED)) $(addsuffix .time,$(SELECTED)))
 	@$(MAKE) --no-print-directory -k -j$(JOBS) sim-results TESTS='$(TESTS)'; \
 	  scripts/test_summary $(RESULT_DIR) $(SELECTED)
 
 sim-results: $(addprefix $(RESULT_DIR)/,$(addsuffix .result,$(SELECTED)))
+
+# Print each registered test with its build, for the mutant runner
+test-builds:
+	@$(foreach t,$(WTS_TESTS),echo "$(t) $(call test_build,$(t))";)
 
 test-long:
 	@$(MAKE) --no-print-directory test TESTS='$(subst $(eval) ,$(comma),$(strip $(LONG_TESTS)))'

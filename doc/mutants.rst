@@ -132,14 +132,20 @@ can run other rows with ``make mutants MUTANTS=M03,M07`` or every row with
 ``MUTANTS=all``. ``JOBS`` sets how many faults run at once and ``BUILD_DIR``
 where the copies go (``BUILD_DIR/mutants``).
 
-The runner first copies the RTL unchanged to ``BUILD_DIR/mutants/base`` and
-runs every named test there with ``make test``. A test that fails on the
-unchanged RTL cannot judge its rows, so they fail. Each row then gets its own
-folder with a copy of ``rtl/`` and links to the rest of the repository. The
-runner replaces the row's line in the copy and runs ``make test
-TESTS=<test>`` in that folder, which builds the test from the copied sources
-exactly as the normal flow does and shares the ccache of the main build.
-Mutant builds add ``-Wno-fatal`` to Verilator on top of the normal flags,
+The runner takes the named tests one at a time. It copies the RTL unchanged
+to ``BUILD_DIR/mutants/base_<test>`` and runs the test there with ``make
+test``, and then runs the test's rows. A test that fails on the unchanged RTL
+cannot judge its rows, so they fail. Tests on builds that few other tests
+share go first, so the rows of the unit benches are done before the row of
+the whole switch. Each row gets its own folder with a copy of ``rtl/`` and
+links to the rest of the repository. The runner replaces the row's line in
+the copy and runs ``make test TESTS=<test> COVERAGE=1`` in that folder, which
+builds the test from the copied sources exactly as the test step of ``make
+ci`` does, with coverage and at the optimization level of the build. The
+generated C++ then differs from that of the test step only in the files
+that the fault touches, and the shared ccache compiles only those.
+``BUILD_DIR/mutants/base`` keeps an unchanged copy for the equivalence
+proofs. Mutant builds add ``-Wno-fatal`` to Verilator on top of the normal flags,
 because a fault often leaves a signal unused, and a lint warning is not what
 the flow measures. The compiled model is deleted after each run, and
 ``build.log``, ``run.log`` and the test log stay in the row's folder.
@@ -150,7 +156,7 @@ reports the line it used. The ``line`` column keeps the drawn number.
 
 Each simulation gets fifteen times the duration of its unchanged run plus
 300 seconds. A mutant can run much longer than the unchanged run before the
-bench's own watchdog ends it, more so because mutants are built at ``-O0``.
+bench's own watchdog ends it.
 On a busy machine ``M02`` and ``M14`` ran 9 times as long as their unchanged
 runs before the watchdog killed them, past the earlier limit of five times
 plus 120 seconds, which counts as a failure and not as a kill.
@@ -571,7 +577,9 @@ part of the product and never rows of the mutation table. ``make
 checker-faults`` applies each one to a copy of the RTL in
 ``BUILD_DIR/checker_faults/<id>``, runs its test there and passes the fault
 only when the test log holds a failure of the named assertion. A fault whose
-test fails for another reason, or passes, fails the run.
+test fails for another reason, or passes, fails the run. The copies are
+built with coverage, like the mutants, so that ccache compiles only the
+files that the fault changes.
 
 .. list-table:: Checker faults (deliberate test bugs)
    :header-rows: 1

@@ -50,9 +50,10 @@ tshark and scapy. The test command is:
 .ci/run
 ```
 
-It installs tshark and scapy where they are missing and runs `make ci`, which
-is `make lint test elab formal mutants checker-faults`. The targets can
-also be run one by one.
+It installs tshark and scapy where they are missing and runs `make ci`. That
+runs the tests once, in builds with coverage (`make coverage`), and beside
+them `make lint elab formal checker-faults mutants` one after the other. The
+targets can also be run one by one.
 
 | Target | What it does |
 |---|---|
@@ -64,7 +65,7 @@ also be run one by one.
 | `make formal` | Every SymbiYosys proof under `dv/formal`: the free list, the cell accounting of the buffer manager and the queue order (both bounded), vector recovery with latent error detection, and the gate-list copy-back |
 | `make checker-faults` | Deliberate test bugs applied to a copy of the RTL, each of which must fire a named assertion (the no-duplicate and latent error checks of recovery, the announced close of the gate lists, the freeing of a cell at zero references, the queue order) |
 | `make linerate` | The line-rate runs (express, express and preemptable, gate lists on every port) at twice the traffic of `make test`, with their figures, left out of CI because `make test` runs the same checks on shorter traffic |
-| `make coverage` | The tests of `make test` in builds with Verilator line, branch and cover point coverage, merged and reported. Fails below 90 % of the lines or branches of the RTL or of one unit, or when a cover point of the test plan is not hit. Not yet part of `make ci`, because two units are below 90 % |
+| `make coverage` | The tests of `make test` in builds with Verilator line, branch and cover point coverage, merged and reported. Fails below 90 % of the lines or branches of the RTL or of one unit, or when a cover point of the test plan is not hit. This is the test step of `make ci` |
 | `make synth`, `make synth-units` | Synthesis for ASAP7 with the OpenROAD flow scripts and timing at the slow corner, see `doc/implementation.rst` |
 | `make netlist-synth`, `make netlist` | Synthesis of the whole switch at layout size (4 ports, 1,024 cells, `rtl/wts_layout.f`) into one netlist, `build/netlist/syn/results/asap7/wts_top/base/1_2_yosys.v`, then on that netlist the reset from unknown state in Icarus (`dv/netlist/tb_wts_netlist_reset.v`) and the store-and-forward and cut-through test `netlist_gates` in Verilator (`dv/netlist/tb_wts_netlist.sv`). Left out of CI because synthesis alone takes about an hour. Neither simulation of the layout netlist fits in 8 GB yet, see `doc/implementation.rst` |
 | `make flops-UNIT` | Flop bits of every module instance of a unit at layout size, before mapping |
@@ -124,5 +125,5 @@ unless the row says otherwise.
 | Lint and elaboration of both builds | clean | clean | `make lint elab` |
 | CI on two cores with a cold compiler cache | 85 minutes, 161 minutes of CPU time, on a shared machine before the close tracker and the read-side fixes were added (missed) | 60 minutes | `.ci/run` under `taskset -c 4,5` |
 
-Most units are not laid out yet, and coverage is not yet part of CI (see
-`doc/known_issues.rst`).
+Most units are not laid out yet, and the coverage goals are not yet met
+(see `doc/known_issues.rst`).
