@@ -29,7 +29,7 @@ Not built
   191.4 ps of worst slack after buffering, belongs to the RTL before the
   close tracker of ``wts_tas``, and the flop budget of the full build
   (320,000) is not measured on the present RTL.
-- ``make coverage`` is not part of ``make ci``. A run of 115 tests in the
+- ``make coverage``, the test step of ``make ci``, fails. A run of 115 tests in the
   single whole-switch build and the unit benches (see the coverage section
   of the verification document) reached 95.5 % of the lines and 95.6 % of
   the branches, but ``frer`` (89.5 % of its branches) and the functions of

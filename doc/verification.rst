@@ -800,8 +800,9 @@ Test plan
        ``mac_hold_req`` against the model in every cycle (low while the
        verify status is failed), ``gate_state`` against the model
      - Suspended preemptable frame at gate close, hold and release
-   * - ``top_sched_random``, ``top_sched_random_2``, ``top_sched_random_3``,
-       and ``top_sched_random_long_1`` to ``_10`` in ``make test-long``
+   * - ``top_sched_random``, and ``top_sched_random_2``,
+       ``top_sched_random_3`` and ``top_sched_random_long_1`` to ``_10`` in
+       ``make test-long``
      - Random lists on four ports and none on a fifth: 100 to 256 entries of
        mostly 100 ns on a 10 Gb/s port, 2 to 8 entries of 0.5 to 5 us on a 10
        Gb/s port with classes 0 to 3 preemptable, 2 to 16 entries of 64 ns to 5

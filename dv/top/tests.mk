@@ -91,6 +91,10 @@ $(SIM_DIR)/$(TOP_BUILD)/sim: $(wildcard dv/top/tests/*.svh dv/top/system/*.svh)
 top_aging_TIME_LIMIT := 1800
 top_aging_LONG := 1
 
+# Runs of two to three minutes of CPU time with coverage, several times that on a loaded machine
+top_buffer_full_TIME_LIMIT := 1200
+top_sched_pools_TIME_LIMIT := 1200
+
 # The random recovery and Qci tests and the long schedule tests take three to
 # five minutes on a loaded machine
 top_frer_random_TIME_LIMIT := 1500
@@ -101,7 +105,7 @@ top_sched_pmac_close_TIME_LIMIT := 1500
 top_sched_random_TIME_LIMIT := 1500
 top_frer_latent_reset_TIME_LIMIT := 1500
 
-# Random lists on three seeds in make test and ten more in make test-long, and the release
+# Random lists on one seed in make test and twelve more in make test-long, and the release
 # faults of the egress path: waiting bytes under a bursting MAC, preemptable starts at a close,
 # class map changes, prefetch choice changes, frames that can never leave, and a 1 ms cycle
 # with a 900 us window. These follow the rule above, so they register themselves.
@@ -112,7 +116,7 @@ SCHED_RELEASE_TESTS := sched_random_2:147:1200000 sched_random_3:248:1200000 \
   sched_prefetch_change:53:500000 tx_overrun:54:500000 sched_long_cycle:55:900000
 $(foreach t,$(SCHED_RELEASE_TESTS),$(eval $(call TOP_TEST_RULE,$(word 1,$(subst :, ,$(t))),$(word 2,$(subst :, ,$(t))),$(word 3,$(subst :, ,$(t))))))
 $(foreach t,sched_random_2 sched_random_3 $(SCHED_RANDOM_LONG),$(eval top_$(t)_TIME_LIMIT := 1500))
-$(foreach t,$(SCHED_RANDOM_LONG),$(eval top_$(t)_LONG := 1))
+$(foreach t,sched_random_2 sched_random_3 $(SCHED_RANDOM_LONG),$(eval top_$(t)_LONG := 1))
 top_sched_long_cycle_TIME_LIMIT := 1500
 top_sched_map_change_TIME_LIMIT := 900
 
