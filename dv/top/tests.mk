@@ -91,9 +91,10 @@ $(SIM_DIR)/$(TOP_BUILD)/sim: $(wildcard dv/top/tests/*.svh dv/top/system/*.svh)
 top_aging_TIME_LIMIT := 1800
 top_aging_LONG := 1
 
-# Runs of two to three minutes of CPU time with coverage, several times that on a loaded machine
+# Runs of two to four minutes of CPU time with coverage, several times that on a loaded machine
 top_buffer_full_TIME_LIMIT := 1200
 top_sched_pools_TIME_LIMIT := 1200
+top_stored_bcast_bursts_TIME_LIMIT := 1200
 
 # The random recovery and Qci tests and the long schedule tests take three to
 # five minutes on a loaded machine
