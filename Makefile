@@ -167,10 +167,10 @@ test_build = $(or $($(1)_BUILD),$(1))
 # C++ optimization of each build. Unit benches run for seconds, so they build
 # at -O0. A build whose tests simulate long sets NAME_OPT on the test that
 # declares it. SIM_OPT_ALL sets every build, for runs that compile far more
-# than they simulate, such as the mutants. scripts/sim_build.mk compiles the
-# long initial processes of a testbench at -O0 in every build, because
-# Verilator inlines a bench's tasks into coroutines of up to 80,000 lines,
-# which GCC takes a quarter of an hour to compile at -O1 or -Os.
+# than they simulate. scripts/sim_build.mk compiles the long initial processes
+# of a testbench at -O0 in every build, because Verilator inlines a bench's
+# tasks into coroutines of up to 80,000 lines, which GCC takes a quarter of an
+# hour to compile at -O1 or -Os.
 SIM_OPT ?= -O0
 SIM_OPT_ALL ?=
 sim_opt = $(or $(SIM_OPT_ALL),$($(1)_OPT),$(SIM_OPT))

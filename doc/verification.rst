@@ -463,13 +463,24 @@ its output folder and fails when they differ from the committed files.
 CI run time
 -----------
 
-``.ci/run`` installs what it needs and runs ``make ci``: lint, the tests
-with coverage (``make coverage``), elaboration, the formal proofs, the
-mutants and the checker faults. The tests run once, in builds with
-coverage, so CI has no separate ``make test`` step. There are 171 tests on
-47 simulation builds. One build holds the whole switch (``top_full``), and
-all 65 top-level and system tests of CI run in it. The budget is 60 minutes on a
-machine with two cores.
+``.ci/run`` installs what it needs and runs ``make ci``. The budget is 60
+minutes on two cores, with an empty ``HOME`` and a cold compiler cache,
+coverage included.
+
+``make ci`` runs the tests once, in builds with coverage (``make
+coverage``), on ``JOBS`` jobs, which is the number of cores by default.
+Beside them it runs ``make lint``, ``make elab``, ``make formal``, ``make
+checker-faults`` and ``make mutants`` one after the other on one job
+(``CI_CHECK_JOBS``), each into its own log in ``build/ci``. A line marks
+the start and the end of each of these checks, and their logs are printed
+after the tests, so that the two outputs do not mix. Every check runs even
+when another one fails.
+
+The tests are started in the order of their time limits, longest first, so
+that the run does not end on one long whole-switch test. Make starts every
+simulation build before it runs a test. The whole-switch build
+(``top_full``) comes first, because it and the whole-switch tests behind it
+form the longest path, and the unit builds fill the other core meanwhile.
 
 Most of the C++ of a build is the evaluation of the RTL, which for the whole
 switch comes in functions of 10,000 to 17,000 lines. GCC optimizes such a
@@ -478,8 +489,9 @@ the whole-switch build with coverage compiled in 128 s at ``-Os``, 17.6 s
 at ``-O1`` and 9.1 s at ``-O0``, one compile at a time on the shared
 machine. The whole switch and the gate-list and egress benches, whose tests
 simulate for minutes, are therefore compiled at ``-O1``, and the other unit
-benches, whose tests run for seconds, at ``-O0`` (``SIM_OPT``). The mutant
-runner builds everything at ``-O0`` (``SIM_OPT_ALL``).
+benches, whose tests run for seconds, at ``-O0`` (``SIM_OPT``). ``-O2``
+is not used. It doubled the CPU time of the ``tas_gcl_full`` build (396 s
+against 178 s) and did not make its test faster.
 
 The initial process of a testbench holds every module task that it calls,
 because Verilator inlines a task that waits on the clock. In
@@ -487,54 +499,84 @@ because Verilator inlines a task that waits on the clock. In
 in 89 s at ``-O0`` and had not finished after 110 s at ``-O1``.
 ``scripts/sim_build.mk``, which every build reads after its generated
 makefile, compiles each file with such a process (over 5,000 lines) at the
-level of the slow files (``-O0``), with their own precompiled header. The
-process runs once per test, so its speed does not matter.
+level of the slow files (``-O0``), with their own precompiled header. A
+profile of ``top_smoke`` (``perf record -e cpu-clock``) spends nearly all
+of its time in the evaluation of the RTL and the assertion checks, and none
+of note in that process.
 
-Each build prints its wall and CPU time. Without a compiler cache, the
+Each build prints its wall and CPU time, and each test its wall and CPU
+time, which ``make test`` also sums. Without a compiler cache, the
 Verilator run-time files take about 45 s of each unit build, so ``.ci/run``
-installs ccache, which compiles them once per set of flags.
+installs ccache, which compiles them once per set of flags. The mutants and
+the checker faults build their copies of the RTL with coverage and at the
+optimization level of each build, as the test step does. Their generated
+C++ then differs from that of the test step only in the files that a fault
+touches, and ccache compiles only those. A checker fault builds in 10 to 30
+s of CPU time this way, against 40 to 200 s for a cold build of its bench.
+
+Measured figures
+~~~~~~~~~~~~~~~~
+
+.. list-table:: CPU time of each step, with coverage and a compiler cache that was empty at the start
+   :header-rows: 1
+
+   * - Step
+     - CPU time
+     - Wall time
+   * - ``make lint``, both builds
+     - 49 s
+     - 52 s
+   * - ``make elab``, both builds
+     - 76 s
+     - 107 s
+   * - ``make formal``, 10 tasks
+     - 120 s
+     - 256 s
+   * - ``top_full`` build at ``-O1``
+     - 839 s, of which the Verilator front end 63 s
+     - 1,476 s with three compile jobs
+   * - The 48 unit builds
+     - 1,796 s in all. ``egress_queues_full`` 217 s, ``ptp_unit`` 199 s
+       (mostly in Verilator), ``tas_gcl_full`` 175 s, ``egress_queues`` 111
+       s, ``tas_gcl`` 106 s, the others 2 to 76 s
+     - 
+   * - @@TOPROW@@
+   * - @@UNITROW@@
+   * - Coverage report over 35 whole-switch tests
+     - 4 s
+     - 15 s
+   * - ``make checker-faults``, 12 faults
+     - 435 s. Builds of 12 to 60 s each, and ``csr_counter_load`` runs 60 s
+       before its assertion fires
+     - 1,012 s
+   * - @@MUTROW@@
+
+The build figures are the lines that every build prints, from a cold ``make
+coverage JOBS=4 SIM_BUILD_JOBS=3`` of the same RTL and testbench, which
+started with an empty compiler cache. The other figures come from single
+runs with ``/usr/bin/time`` under ``taskset -c N nice``, one core each, in
+the same tree and with the compiler cache that the coverage run had filled,
+as in CI. The whole-switch tests ran on the ``top_full`` build of that
+coverage run. All ran on the shared machine of eight cores while it carried
+a full-size synthesis, two layout runs and other builds, at a load of 12 to
+26. On such a core a run took about twice its CPU time in wall time, and a
+CPU second does less work than on an idle machine: ``top_smoke`` took 21 s
+of CPU time for 21,127 cycles, about 1,000 cycles a second.
+
+@@ESTIMATE@@
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - Measured
-   * - ``top_full`` with coverage at ``-O1``, one compile job
-     - About 28 minutes of wall time, in two parts, as the run was restarted
-       to add ccache. The CPU time was not recorded.
-   * - 40 of the 65 whole-switch tests with coverage, two at a time
-     - 36 minutes of CPU time in all (2,164 s), from 13 s
-       (``top_smoke``) to 324 s (``system_linerate_gcl``)
-   * - A unit build with coverage at ``-O0`` and ccache
-     - 13 to 15 s of wall time for a RAM or FIFO bench, 88 to 182 s for the
-       csr and fdb benches
-   * - ``make lint``, ``make elab``, ``make formal``, ``make mutants``,
-       ``make checker-faults``
-     - Not measured again. Before the fold they took 1, 1, 4, 15 and 2
-       minutes on two cores.
+   * - Run
+     - Result
+   * - ``.ci/run`` from a clean clone on two cores (``taskset -c 4,5``),
+       empty ``HOME`` and compiler cache
+     - Not measured yet. The figure of that run goes here.
 
-These figures come from ``make coverage JOBS=2 SIM_BUILD_JOBS=1`` with an
-empty compiler cache, on a shared machine at a load of 18 to 23 on eight
-cores, where a test took about 2.8 times its CPU time in wall time. The run
-was restarted twice, to add ccache and to take up the ``-O1`` unit builds,
-and did not finish within the time available. A whole cold run of
-``.ci/run`` on two cores has not been measured since the fold, so it is not
-known whether CI now meets its budget. The 36 minutes of CPU time for 40 of
-the 65 whole-switch tests, with the longest recovery and schedule tests
-still to come, suggest that the tests with coverage alone need more than an
-hour of CPU time, which two cores cannot fit into 60 minutes together with
-the builds, the mutants and the proofs.
-
-The last whole run of ``.ci/run`` was made on a clean clone with an empty
-``HOME`` and an empty compiler cache, with all eight cores of a machine
-that was running other builds and layout runs at a load of 13 to 20. It
-took 62 minutes: about 44 minutes for lint and the 199 tests (``top_full`` built
-in 23 minutes), then elaboration, the proofs, 11 minutes of mutants and
-the checker faults. A run on two cores has not been measured.
-
-``make test-long`` holds the runs that repeat a covered check at length
-(aging over two periods), and ``make linerate`` the line-rate runs at twice
-the traffic of ``make test``, so neither is part of CI.
+``make test-long`` holds the runs that repeat a covered check at length, and
+``make linerate`` the line-rate runs at twice the traffic of ``make test``,
+so neither is part of CI. The README names them with the reason.
 
 Test plan
 ---------
