@@ -62,13 +62,15 @@ Failing tests and missed targets
   windows. The full build has not been synthesized, so its 84,000 at full
   size is not measured, and ``make synth-tas`` has not been run on the
   window limits, so their timing is not known.
-- ``.ci/run`` is not shown to meet its budget of 60 minutes on two cores
-  with a cold compiler cache. The last cold run, before the two whole-switch
-  benches were folded into one, took 85 minutes and 161 minutes of CPU time
-  (see the CI run time section of the verification document). The whole
-  switch is now built once, at ``-O1``, and ``make test`` holds 12 more
-  whole-switch tests (about 40 minutes of CPU time), and no cold run on two
-  cores has been measured since.
+- ``.ci/run`` does not meet its budget of 60 minutes on two cores with a
+  cold compiler cache, as far as it was measured. With the tests in the
+  coverage builds, its steps measured one at a time on the shared machine
+  come to about 9,000 s of CPU time, with 32 whole-switch tests, 38 unit
+  tests and 19 mutant rows still to add, against the 7,200 s of two cores in
+  an hour. The whole-switch tests take about 60 % of it, at about 1,000
+  cycles per second of CPU time under that load (see the CI run time section
+  of the verification document). No cold run of ``.ci/run`` on two cores has
+  been made since the tests moved into the coverage builds.
 - ``system_linerate_gcl`` fails with some seeds. Each whole-switch test now
   draws its own seed of the random initial values, which also drives the
   random patterns of the MAC models. With that seed (42041) and with seed 2,
