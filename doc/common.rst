@@ -377,7 +377,7 @@ Running tests
    * - ``make elab``
      - Yosys elaboration of both builds, failing on any latch, logic loop, undriven net or conflicting drivers
    * - ``make ci``
-     - ``lint``, ``test`` and ``elab``, all run even when one fails
+     - ``coverage``, and beside it ``lint``, ``elab``, ``formal``, ``checker-faults`` and ``mutants``, all run even when one fails
 
 ``make test`` prints ``PASS``, ``FAIL``, ``XFAIL`` or ``XPASS`` for each test
 and ends with the line ``N passed, N failed``. It fails if a test fails or
