@@ -65,8 +65,8 @@ Failing tests and missed targets
 - ``.ci/run`` does not meet its budget of 60 minutes on two cores with a
   cold compiler cache, as far as it was measured. With the tests in the
   coverage builds, its steps measured one at a time on the shared machine
-  come to about 9,000 s of CPU time, with 32 whole-switch tests, 38 unit
-  tests and 19 mutant rows still to add, against the 7,200 s of two cores in
+  come to about 10,800 s of CPU time, with 30 whole-switch tests, 21 unit
+  tests and 17 mutant rows still to add, against the 7,200 s of two cores in
   an hour. The whole-switch tests take about 60 % of it, at about 1,000
   cycles per second of CPU time under that load (see the CI run time section
   of the verification document). No cold run of ``.ci/run`` on two cores has

@@ -244,7 +244,9 @@ the 13 active rows took 15 minutes on a loaded machine, and the 17 other rows
 took under 5 minutes on a quieter one. Each fault costs one build of its
 test, which takes 10 to 40 seconds with a warm ccache, except
 ``top_table_reset``, which builds the whole switch in 5 to 20 minutes,
-depending on the load.
+depending on the load. The copies are now built like the test step of ``make ci``, so
+after that step the whole-switch build of a fault compiles only the files
+that the fault changes.
 
 The rows that did not pass were then closed as the next section describes and
 run again with ``make mutants MUTANTS=<ids>``. M24 left the table because its

@@ -542,16 +542,17 @@ Measured figures
        (mostly in Verilator), ``tas_gcl_full`` 175 s, ``egress_queues`` 111
        s, ``tas_gcl`` 106 s, the others 2 to 76 s
      - 3 to 903 s each, four builds at a time
-   * - 46 of the 78 whole-switch tests of CI
-     - 4,610 s in all. ``system_linerate_gcl`` 501 s, ``top_sched_random``
-       485 s, ``top_frer_random`` 443 to 479 s, ``top_split_recovery`` 455
-       s, ``top_stored_bcast_bursts`` 224 s, ``top_sched_pools`` 186 s,
+   * - 48 of the 78 whole-switch tests of CI
+     - 5,554 s in all. ``system_linerate_gcl`` 501 s, ``top_sched_long_cycle``
+       491 s, ``top_sched_random`` 485 s, ``top_frer_random`` 443 to 479 s,
+       ``top_split_recovery`` 455 s, ``top_psfp_frer_random`` 453 s,
+       ``top_stored_bcast_bursts`` 224 s, ``top_sched_pools`` 186 s,
        ``top_buffer_full`` 153 s, ``system_linerate`` 126 s, and 21 to 115 s
        for the other 38
-     - About twice the CPU time on one core, and three to five times with
-       four tests at a time
-   * - 81 of the 119 unit tests
-     - 332 s in all, 0 to 63 s each (``egress_queues_full`` 63 s,
+     - About twice to three times the CPU time on one core, and three to
+       five times with four tests at a time
+   * - 98 of the 119 unit tests
+     - 585 s in all, 0 to 63 s each (``egress_queues_full`` 63 s,
        ``csr_counter_load`` 59 s, ``tas_gcl_long`` 35 s)
      - 1 to 225 s
    * - Coverage report over 35 whole-switch tests
@@ -561,12 +562,16 @@ Measured figures
      - 435 s. Builds of 12 to 60 s each, and ``csr_counter_load`` runs 60 s
        before its assertion fires
      - 1,012 s
-   * - ``make mutants``, 11 of the 30 rows with the baselines of their 3
-       tests
-     - About 760 s. Builds of 7 to 48 s, except 146 to 164 s for
-       ``ptp_unit``, mostly in Verilator, and test runs of 0 to 90 s, because
-       a bench that counts its failed checks runs to its end
-     - 1,900 s
+   * - ``make mutants``, 12 of the 29 unit rows with the baselines of
+       their 4 tests
+     - 1,059 s. Builds of 7 to 48 s, except about 150 s for ``ptp_unit``,
+       mostly in Verilator, and test runs of 0 to 90 s, because a bench that
+       counts its failed checks runs to its end
+     - 2,990 s
+   * - ``make mutants MUTANTS=M08``, the whole-switch row
+     - 251 s. ``top_full`` built in 94 s for the baseline and 88 s for the
+       fault, and ``top_table_reset`` ran for 31 s
+     - 662 s
 
 The build figures are the lines that every build prints, from a cold ``make
 coverage JOBS=4 SIM_BUILD_JOBS=3`` of the same RTL and testbench, which
@@ -580,20 +585,19 @@ a full-size synthesis, two layout runs and other builds, at a load of 12 to
 CPU second does less work than on an idle machine: ``top_smoke`` took 21 s
 of CPU time for 21,127 cycles, about 1,000 cycles a second.
 
-Summed, the measured steps come to about 9,000 s of CPU time, against the
-7,200 s that two cores give in 60 minutes. The 32 whole-switch tests, 38
-unit tests and 19 mutant rows that were not measured add about 6,000 s
-more, by the figures of similar tests, among them ``top_psfp_frer_random``
-and the long schedule tests with their time limit of 1,500 s, and the
-whole-switch row of the mutants (``M08``, ``top_table_reset``). Under this
-load CI therefore needs about twice its budget. The whole-switch tests take
-about 60 % of the CPU time and the builds about 18 %. An idle machine will
-give lower CPU figures, by a factor that was not measured.
+Summed, the measured steps come to about 10,800 s of CPU time, against the
+7,200 s that two cores give in 60 minutes. The 30 whole-switch tests, 21
+unit tests and 17 mutant rows that were not measured add about 3,700 s
+more, by the figures of similar tests, among them the long schedule tests
+with their time limit of 1,500 s. Under this load CI therefore needs about
+twice its budget. The whole-switch tests take about 60 % of the CPU time and
+the builds about 18 %. An idle machine will give lower CPU figures, by a
+factor that was not measured.
 
 On two cores the longest path is the ``top_full`` build and then the
 whole-switch tests, which share both cores with the unit builds and tests
 and with the checks beside them. The checks beside the tests need about
-2,400 s of CPU time by the figures above, so on one job they end before the
+2,600 s of CPU time by the figures above, so on one job they end before the
 tests when the tests take most of the run. The run ends with the last of
 the long whole-switch tests, which start first, so that no test of 500 s
 is left alone at the end.
