@@ -29,7 +29,7 @@ Not built
   191.4 ps of worst slack after buffering, belongs to the RTL before the
   close tracker of ``wts_tas``, and the flop budget of the full build
   (320,000) is not measured on the present RTL.
-- ``make coverage`` is not part of ``make ci``. The last coverage figures
+- ``make coverage`` is the test step of ``make ci``. The last coverage figures
   (see the coverage section of the verification document) merge all 120
   unit tests with 48 of the 80 whole-switch tests, because the whole run
   had not finished and ``top_psfp_frer_random`` timed out in it. Every unit is above 90 % of its lines and branches
@@ -59,13 +59,15 @@ Failing tests and missed targets
   but it has not been synthesized since its output queues moved into RAM.
   The flops of ``wts_tas`` at full size (budget 84,000) are not measured,
   because the full build has not been synthesized.
-- ``.ci/run`` is not shown to meet its budget of 60 minutes on two cores
-  with a cold compiler cache. The last cold run, before the two whole-switch
-  benches were folded into one, took 85 minutes and 161 minutes of CPU time
-  (see the CI run time section of the verification document). The whole
-  switch is now built once, at ``-O1``, and ``make test`` holds 12 more
-  whole-switch tests (about 40 minutes of CPU time), and no cold run on two
-  cores has been measured since.
+- ``.ci/run`` does not meet its budget of 60 minutes on two cores with a
+  cold compiler cache, as far as it was measured. With the tests in the
+  coverage builds, its steps measured one at a time on the shared machine
+  come to about 10,800 s of CPU time, with 30 whole-switch tests, 21 unit
+  tests and 17 mutant rows still to add, against the 7,200 s of two cores in
+  an hour. The whole-switch tests take about 60 % of it, at about 1,000
+  cycles per second of CPU time under that load (see the CI run time section
+  of the verification document). No cold run of ``.ci/run`` on two cores has
+  been made since the tests moved into the coverage builds.
 - ``system_linerate_gcl`` fails with some seeds. Each whole-switch test
   draws its own seed of the random initial values, which also drives the
   random traffic, so the two phases and every seed offer different frames.
