@@ -1325,6 +1325,42 @@ Tests
        at least 0.875 receive events per cycle in the runt phases (more than
        a reader that takes one cycle in 8 leaves), every counter of every
        port against the model at the end, cells at rest
+   * - ``system_counter_flood_frer``
+     - 24,000 cycles of 64-byte frames at line rate on every express stream,
+       unicast between ports of equal speed. Each port feeds 16 recovery
+       functions of its own (192 in all), each stream identified by its
+       source, with vector recovery of history 2 to 8 or match recovery, a
+       reset timeout of 10 us on a quarter of them and tagless frames passed
+       on a third. Most numbers come in order, the rest are repeated, held
+       back and sent late, skipped, sent 20,000 away or sent without an
+       R-TAG, and a timed function pauses for 22 us now and then. One frame
+       in ten goes to one of two generators of its port. Meanwhile a random
+       recovery or generated-frame counter is read back to back, low word
+       then high word
+     - Every read within 8 cycles (no write runs meanwhile) and never
+       backwards or above the model, every kind from ``PASSED`` to
+       ``RESET`` moved, every recovery counter of every function (kinds 1
+       to 9) and every generated-frame counter against the model at the
+       end, all frames delivered as the model expects, every port counter
+       against the model, cells at rest
+   * - ``system_counter_flood_drop``
+     - 24,000 cycles of 64-byte frames at line rate on every express stream
+       in phases of 3,000 cycles. In the even phases 60 % of the frames go
+       to ports 0 and 8 with a C-tag of a random priority, where the
+       ``CLASS_CELL_LIMIT`` of classes 0 to 3 is 40 and the
+       ``CLASS_DESC_LIMIT`` of classes 4 to 7 is 6. The other frames, and
+       every frame of the odd phases, are dropped: over the maximum SDU of
+       their stream filter, red at a meter with empty buckets, at a closed
+       stream gate, by ingress filtering, for no destination, as link-local
+       or for a bad FCS. Meanwhile ``QUEUE_DROP`` of the hot ports,
+       ``DROP[r]`` of every port and the drop counters of the filters are
+       read back to back
+     - Every read within 8 cycles and never backwards or above the model
+       (the copies offered to a queue bound its ``QUEUE_DROP``), every
+       copy to another port delivered, every refused copy counted in
+       ``QUEUE_DROP`` of its port and class, the flood's frame drops, queue
+       drops and transmitted frames adding up to the frames offered, every
+       port and filter counter against the model at the end, cells at rest
 
 The high word of a counter cannot reach a carry in simulation, because the
 fastest counter needs about 2^32 bytes, so ``system_counter_read`` checks

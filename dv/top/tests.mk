@@ -119,3 +119,16 @@ top_sched_map_change_TIME_LIMIT := 900
 # Window limits of the operational maximum SDU: a head longer than every window of its class, a
 # window joined across the cycle end, and OPER_MAX_SDU of every class
 $(eval $(call TOP_TEST_RULE,sched_window_sdu,56,600000))
+
+# Recovery and drop counters read back to back under full event load, run as system tests
+define COUNTER_FLOOD_TEST
+WTS_TESTS += system_$(1)
+system_$(1)_TOP := tb_wts_system
+system_$(1)_SRCS := $(TOP_TB_SRCS)
+system_$(1)_FLAGS := $(TOP_TB_FLAGS)
+system_$(1)_BUILD := $(TOP_BUILD)
+system_$(1)_ARGS := +system +test=$(1) $(2) +verilator+error+limit+100
+endef
+
+$(eval $(call COUNTER_FLOOD_TEST,counter_flood_frer,+seed=74 +max_cycles=1500000))
+$(eval $(call COUNTER_FLOOD_TEST,counter_flood_drop,+seed=75 +max_cycles=1000000))

@@ -195,6 +195,8 @@ package wts_model_pkg;
     longint tx_errors[MAX_PORTS];
     longint drops[MAX_PORTS][WTS_NUM_REASONS];
     longint queue_drops[MAX_PORTS][8];
+    // Copies offered to each egress queue, refused ones included
+    longint queue_offered[MAX_PORTS][8];
     longint filter_matching[NUM_HANDLES];
     longint filter_passing[NUM_HANDLES];
     longint filter_sdu_drop[NUM_HANDLES];
@@ -299,6 +301,7 @@ package wts_model_pkg;
         tx_errors[p] = 0;
         for (int r = 0; r < WTS_NUM_REASONS; r++) drops[p][r] = 0;
         for (int tc = 0; tc < 8; tc++) queue_drops[p][tc] = 0;
+        for (int tc = 0; tc < 8; tc++) queue_offered[p][tc] = 0;
       end
       foreach (filter_matching[f]) begin
         filter_matching[f] = 0;
@@ -967,6 +970,7 @@ package wts_model_pkg;
         copy.ingress_stream = stream;
         copy.frame_id = frame.id;
         copy.cut_through = cut_through;
+        queue_offered[egress][copy.tc]++;
         if (!cut_through && class_max_sdu[egress][copy.tc] != 0 &&
             stored.size() > class_max_sdu[egress][copy.tc]) begin
           queue_drops[egress][copy.tc]++;

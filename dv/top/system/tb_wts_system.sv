@@ -590,6 +590,8 @@ module tb_wts_system;
   `include "system_counter_flood.svh"
   `include "system_gate_lists.svh"
   `include "system_storage.svh"
+  `include "system_counter_flood_frer.svh"
+  `include "system_counter_flood_drop.svh"
 
   task automatic run_test(input string name);
     case (name)
@@ -615,6 +617,8 @@ module tb_wts_system;
       "ct_walker": test_ct_walker();
       "mgmt_bound": test_mgmt_bound();
       "counter_flood": test_counter_flood();
+      "counter_flood_frer": test_counter_flood_frer();
+      "counter_flood_drop": test_counter_flood_drop();
       default: check(0, {"unknown test ", name});
     endcase
   endtask
