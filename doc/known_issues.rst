@@ -325,3 +325,8 @@ Weaknesses
 - ``syn/share.tcl`` names by hand the modules whose instances share one
   netlist in hierarchical synthesis. A module that gains a parameter must
   leave that list.
+- ``system_counter_flood_frer`` and ``system_counter_flood_drop`` pass
+  Verilator lint in the whole-switch testbench, but neither has been run on
+  the full build yet, so their stimulus has not been shown to move every
+  counter kind and neither the read bound nor the counts have been checked
+  under their load.

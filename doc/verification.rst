@@ -1372,6 +1372,28 @@ every table command against 88 cycles. A table command is timed from the
 first valid channel of its ``TBL_CMD`` write to the rise of ``irq``, less
 one cycle, with only ``TABLE_DONE`` enabled.
 
+The two counter flood tests of the recovery and drop counters read while
+no write runs, so they hold every counter read to the 8-cycle bound of an
+access that waits for no other. In ``system_counter_flood_frer`` every
+recovery function is fed from one ingress port only, so its frames reach it
+in the order of offering without the placement of the recovery tests, and
+the model runs them at offering. A frame is taken to reach its function 200
+cycles after it is offered, and a frame of a timed function whose outcome
+is in doubt is held back while the port sends a frame of another function.
+A read of ``RESET`` of a timed function may be one above the model, because
+the background scan can reset an idle function before its next frame. At
+the end the test waits 9,680 cycles and counts the reset of every expired
+timer, as in the recovery timing above.
+
+In ``system_counter_flood_drop`` the model cannot tell which copies to the
+hot ports are refused, so the scoreboard lets copies on those two egress
+streams go missing. After the drain every missing copy is handed to the
+model as a refused copy of its queue, which moves it from ``TX_FRAMES`` and
+``TX_OCTETS`` to ``QUEUE_DROP`` of its class. Frames that are dropped at
+their end (maximum SDU, meter and FCS) go to a port that no congested copy
+reaches, because admission runs before the end and a frame whose every copy
+was refused counts only as a copy drop.
+
 The design documents name no busy signal of the release walker, so
 ``system_ct_walker`` reaches into ``wts_bm`` through a hierarchical reference
 to the count RAM request of its release stage (``u_bm.u_release.c0_valid``,
