@@ -210,7 +210,9 @@ Weaknesses
 - The drop, filter and FRER counter engines keep an event FIFO, and their
   bounds rest on the frame rate of the ports (see the counter engines section
   of the design document). The filter bound follows from one end token per
-  slot. The drop bound is reasoned and not run at its worst case. For FRER,
+  slot. The drop bound is reasoned, and
+  ``system_counter_flood_drop`` drops every 64-byte frame at line rate in
+  its odd phases. For FRER,
   the timer events are left out, and frames that are both generated and
   recovered out of order with losses, or latent error tests of many
   functions with a period of a few microseconds, can reach one entry per
@@ -325,8 +327,9 @@ Weaknesses
 - ``syn/share.tcl`` names by hand the modules whose instances share one
   netlist in hierarchical synthesis. A module that gains a parameter must
   leave that list.
-- ``system_counter_flood_frer`` and ``system_counter_flood_drop`` pass
-  Verilator lint in the whole-switch testbench, but neither has been run on
-  the full build yet, so their stimulus has not been shown to move every
-  counter kind and neither the read bound nor the counts have been checked
-  under their load.
+- ``system_counter_flood_frer`` moves recovery kinds 1 to 7 and the
+  generated-frame counters only. ``LATENT_ERROR`` and ``LATENT_RESET`` are
+  checked at 0, because no function has latent detection on, and its
+  frames lose at most three numbers at a time, so the long ``LOST`` runs
+  that the counter engines section names as the FRER worst case are not
+  reached.

@@ -1660,6 +1660,18 @@ The system tests were run on the full build with the seeds in
      - In the fourth phase of 1-byte runts the event FIFO of the
        ``RX_RUNTS`` engine fills and loses counts (see the known issues), and
        the run stops at the assertion limit
+   * - ``system_counter_flood_frer``
+     - Pass
+     - 5,612 frames in 24,000 cycles (0.234 a cycle), 3,200 counter reads,
+       worst 7 cycles. The model counted 1,882 ``PASSED``, 1,053
+       ``DISCARDED``, 811 ``OUT_OF_ORDER``, 1,917 ``ROGUE``, 127 ``LOST``,
+       205 ``TAGLESS`` and 152 ``RESET`` events, and every counter matched
+   * - ``system_counter_flood_drop``
+     - Pass
+     - 5,612 frames in 24,000 cycles, 3,200 counter reads, worst 7 cycles.
+       3,903 frame drops, 483 refused copies (446 at port 0 and 37 at port
+       8, of 1,709 frames sent to them) and 1,226 transmitted frames add up
+       to the frames offered
 
 Counter engine load
 -------------------
