@@ -331,3 +331,9 @@ Weaknesses
 - ``syn/share.tcl`` names by hand the modules whose instances share one
   netlist in hierarchical synthesis. A module that gains a parameter must
   leave that list.
+- ``system_counter_flood_frer`` moves recovery kinds 1 to 7 and the
+  generated-frame counters only. ``LATENT_ERROR`` and ``LATENT_RESET`` are
+  checked at 0, because no function has latent detection on, and its
+  frames lose at most three numbers at a time, so the long ``LOST`` runs
+  that the counter engines section names as the FRER worst case are not
+  reached.

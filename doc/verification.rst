@@ -1406,6 +1406,42 @@ Tests
        at least 0.875 receive events per cycle in the runt phases (more than
        a reader that takes one cycle in 8 leaves), every counter of every
        port against the model at the end, cells at rest
+   * - ``system_counter_flood_frer``
+     - 24,000 cycles of 64-byte frames at line rate on every express stream,
+       unicast between ports of equal speed. Each port feeds 16 recovery
+       functions of its own (192 in all), each stream identified by its
+       source, with vector recovery of history 2 to 8 or match recovery, a
+       reset timeout of 10 us on a quarter of them and tagless frames passed
+       on a third. Most numbers come in order, the rest are repeated, held
+       back and sent late, skipped, sent 20,000 away or sent without an
+       R-TAG, and a timed function pauses for 22 us now and then. One frame
+       in ten goes to one of two generators of its port. Meanwhile a random
+       recovery or generated-frame counter is read back to back, low word
+       then high word
+     - Every read within 8 cycles (no write runs meanwhile) and never
+       backwards or above the model, every kind from ``PASSED`` to
+       ``RESET`` moved, every recovery counter of every function (kinds 1
+       to 9) and every generated-frame counter against the model at the
+       end, all frames delivered as the model expects, every port counter
+       against the model, cells at rest
+   * - ``system_counter_flood_drop``
+     - 24,000 cycles of 64-byte frames at line rate on every express stream
+       in phases of 3,000 cycles. In the even phases 60 % of the frames go
+       to ports 0 and 8 with a C-tag of a random priority, where the
+       ``CLASS_CELL_LIMIT`` of classes 0 to 3 is 40 and the
+       ``CLASS_DESC_LIMIT`` of classes 4 to 7 is 6. The other frames, and
+       every frame of the odd phases, are dropped: over the maximum SDU of
+       their stream filter, red at a meter with empty buckets, at a closed
+       stream gate, by ingress filtering, for no destination, as link-local
+       or for a bad FCS. Meanwhile ``QUEUE_DROP`` of the hot ports,
+       ``DROP[r]`` of every port and the drop counters of the filters are
+       read back to back
+     - Every read within 8 cycles and never backwards or above the model
+       (the copies offered to a queue bound its ``QUEUE_DROP``), every
+       copy to another port delivered, every refused copy counted in
+       ``QUEUE_DROP`` of its port and class, the flood's frame drops, queue
+       drops and transmitted frames adding up to the frames offered, every
+       port and filter counter against the model at the end, cells at rest
 
 The high word of a counter cannot reach a carry in simulation, because the
 fastest counter needs about 2^32 bytes, so ``system_counter_read`` checks
@@ -1416,6 +1452,28 @@ cycles, the bound of an access queued behind one of the other channel, and
 every table command against 88 cycles. A table command is timed from the
 first valid channel of its ``TBL_CMD`` write to the rise of ``irq``, less
 one cycle, with only ``TABLE_DONE`` enabled.
+
+The two counter flood tests of the recovery and drop counters read while
+no write runs, so they hold every counter read to the 8-cycle bound of an
+access that waits for no other. In ``system_counter_flood_frer`` every
+recovery function is fed from one ingress port only, so its frames reach it
+in the order of offering without the placement of the recovery tests, and
+the model runs them at offering. A frame is taken to reach its function 200
+cycles after it is offered, and a frame of a timed function whose outcome
+is in doubt is held back while the port sends a frame of another function.
+A read of ``RESET`` of a timed function may be one above the model, because
+the background scan can reset an idle function before its next frame. At
+the end the test waits 9,680 cycles and counts the reset of every expired
+timer, as in the recovery timing above.
+
+In ``system_counter_flood_drop`` the model cannot tell which copies to the
+hot ports are refused, so the scoreboard lets copies on those two egress
+streams go missing. After the drain every missing copy is handed to the
+model as a refused copy of its queue, which moves it from ``TX_FRAMES`` and
+``TX_OCTETS`` to ``QUEUE_DROP`` of its class. Frames that are dropped at
+their end (maximum SDU, meter and FCS) go to a port that no congested copy
+reaches, because admission runs before the end and a frame whose every copy
+was refused counts only as a copy drop.
 
 The design documents name no busy signal of the release walker, so
 ``system_ct_walker`` reaches into ``wts_bm`` through a hierarchical reference
@@ -1733,6 +1791,18 @@ The system tests were run on the full build with the seeds in
        phases on every port, the statistics counters checked with no
        failure, all 8,192 cells free at the end (run on the read copies of
        the drop and FRER engines)
+   * - ``system_counter_flood_frer``
+     - Pass
+     - 5,612 frames in 24,000 cycles (0.234 a cycle), 3,200 counter reads,
+       worst 7 cycles. The model counted 1,882 ``PASSED``, 1,053
+       ``DISCARDED``, 811 ``OUT_OF_ORDER``, 1,917 ``ROGUE``, 127 ``LOST``,
+       205 ``TAGLESS`` and 152 ``RESET`` events, and every counter matched
+   * - ``system_counter_flood_drop``
+     - Pass
+     - 5,612 frames in 24,000 cycles, 3,200 counter reads, worst 7 cycles.
+       3,903 frame drops, 483 refused copies (446 at port 0 and 37 at port
+       8, of 1,709 frames sent to them) and 1,226 transmitted frames add up
+       to the frames offered
 
 Counter engine load
 -------------------
