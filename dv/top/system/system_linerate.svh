@@ -45,7 +45,7 @@ endtask
 // Traffic at line rate on every port with its figures, and the line busy share of each egress port
 task automatic linerate_phase(input bit pmac, input bit all_classes, input longint run_cycles,
                               input string streams, ref int route[MAX_PORTS],
-                              ref real busy_share[MAX_PORTS]);
+                              ref real busy_share[MAX_PORTS], input int unsigned seed = 0);
   longint start;
   longint total_offered = 0;
   longint total_delivered = 0;
@@ -69,6 +69,9 @@ task automatic linerate_phase(input bit pmac, input bit all_classes, input longi
           automatic int port = p;
           begin
             wts_length_mix mix = new(6);
+
+            // Reseed each feeder, so phases given one seed offer the same frames
+            if (seed != 0) process::self().srandom(seed + port);
             feed_port(port, route[port], pmac, start + run_cycles, mix, pmac_percent,
                       all_classes);
           end
@@ -124,6 +127,7 @@ task automatic test_linerate(input bit pmac, input bit gate_lists = 0);
   real busy_with[MAX_PORTS];
   longint run_cycles;
   string streams = "express streams";
+  int unsigned traffic_seed = $urandom_range(1, 32'h7fff_ffff);
 
   if (!$value$plusargs("run_cycles=%d", run_cycles)) run_cycles = 250_000;
   bench.wait_init();
@@ -148,10 +152,10 @@ task automatic test_linerate(input bit pmac, input bit gate_lists = 0);
   end else begin
     // The same traffic of all eight classes without and then with the lists
     linerate_phase(0, 1, run_cycles, "express streams, eight classes, no gate list", route,
-                   busy_without);
+                   busy_without, traffic_seed);
     start_gate_lists();
     linerate_phase(0, 1, run_cycles, "express streams, eight classes, gate lists", route,
-                   busy_with);
+                   busy_with, traffic_seed);
     stop_gate_lists();
     $display("Line busy share of the express frames with gate lists against the run without");
     $display("port  without %%  with %%");
