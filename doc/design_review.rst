@@ -484,8 +484,9 @@ that covers it. A test named here as not written yet is listed in
      - medium
      - ``wts_tas`` at most 7,000 flops a port, the full build at most 320,000,
        and an itemised flop count per unit in the implementation document.
-     - ``make flops-tas`` counts 6,795 flops a port of ``wts_tas`` at
-       layout size with the window limits of the operational maximum SDU
+     - ``make flops-tas`` counts 6,899 flops a port of ``wts_tas`` at
+       layout size with the window limits of the operational maximum SDU and
+       the count of the bytes the express MAC holds
        (11,804 with full schedule times), within its budget, and
        ``make synth-tas`` maps 26,721 flops for four ports and meets
        2,604 ps with 196 ps of slack after buffering. ``syn/tx_flops.ys``

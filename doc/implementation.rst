@@ -484,12 +484,13 @@ window, 360 flops a port). Keeping only one would need a second pass over
 the list for the window across the cycle end, which would delay
 ``STATUS.CHANGE_KNOWN``.
 
-The count of the bytes that the express MAC holds came after that. On the
-tree just before it ``make flops-tas`` counts 29,540 flops at layout size
-(7,385 a port), and with it 29,956 (7,489 a port), 104 more a port: 34 in
-``wts_tas_wire``, 61 in the start control for the bytes ahead of the oldest
-express frame and their line time, and 10 for the shared advance of the
-distributed time.
+The count of the bytes that the express MAC holds was added beside these
+changes. Measured on a tree without the reductions, it adds 104 flops a port
+(29,540 against 29,956 flops at layout size): 34 in ``wts_tas_wire``, 61 in
+the start control for the bytes ahead of the oldest express frame and their
+line time, and 10 for the shared advance of the distributed time. With both,
+``make flops-tas`` counts 27,594 flops at layout size, 6,899 a port, within
+the budget of 7,000.
 
 Before the window limits ``make flops-tas`` counted 26,964 flops of
 ``wts_tas`` in all at layout size, against 47,214 before the offsets. Most of

@@ -47,13 +47,6 @@ Not built
 Failing tests and missed targets
 --------------------------------
 
-- The whole-switch tests have not been run since the receive timestamps moved
-  to one shared pipeline and a timestamp RAM. Only ``rx_unit`` and
-  ``rx_unit_seed2`` ran on this RTL (both pass), so the cut-through figures
-  (``top_ct_aligned``, ``top_ct_multicast`` and their ``_streams``
-  variants), ``system_linerate_65``, ``system_ct_walker`` and the timestamp
-  tests (``top_one_step``, ``top_one_step_step``) are not confirmed on it.
-
 - ``wts_tx`` meets its flop budget by a Yosys count before
   mapping (see the flops of ``wts_tx`` in the implementation document),
   but it has not been synthesized since its output queues moved into RAM.
