@@ -488,8 +488,9 @@ that covers it. A test named here as not written yet is listed in
        layout size with the window limits of the operational maximum SDU and
        the count of the bytes the express MAC holds
        (11,804 with full schedule times), within its budget, and
-       ``make synth-tas`` maps 26,721 flops for four ports and meets
-       2,604 ps with 196 ps of slack after buffering. ``syn/tx_flops.ys``
+       ``make synth-tas``, run before the held-byte count was added, maps
+       26,721 flops for four ports and meets 2,604 ps with 196 ps of slack
+       after buffering. ``syn/tx_flops.ys``
        counts 48,501 flops of ``wts_tx`` at full size, within its budget of
        50,000. ``make synth`` has not been run on the present RTL, and the
        budget of ``wts_rx`` is missed (see the known issues).

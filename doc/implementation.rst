@@ -293,8 +293,9 @@ The layout build carried 697 macros in all before the read copies of
 ``wts_csr`` were removed, which saved 81. The read copies of the drop and
 FRER engines and the denser FRER counters add 13 of them back (``make
 synth-csr``), and ``wts_bm`` and ``wts_prs`` hold
-more than 100 each. ``wts_tas`` was measured on the present RTL, with the
-window limits of the operational maximum SDU. It maps 26,721 flops, against
+more than 100 each. ``wts_tas`` was measured with the window limits of the
+operational maximum SDU, before the count of the bytes the express MAC holds
+was added. It maps 26,721 flops, against
 25,133 before the window limits and 47,514 when its times were full schedule
 times. Its worst buffered path is still the one into the start control, and
 every endpoint in the scan, the generators, the gate list control and the
