@@ -279,11 +279,11 @@ must change.
      - 497
    * - ``wts_top``
      - ``make synth``
-     - 3,526,227
-     - 500,001
-     - 2,581
-     - -74,255
-     - 191
+     - 2,807,335
+     - 301,626
+     - 2,619
+     - -46,026
+     - -184
 
 Every unit meets 2,604 ps at layout size once its high-fanout nets are
 buffered. Before buffering, ``wts_prs`` and ``wts_bm`` fail
@@ -645,16 +645,27 @@ design exceeds the flow's memory limit of 4,096 bits
 each of its 24 streams in a flop bank with a registered read for this
 reason, because as an array of 6,144 bits it was inferred as a memory.
 
-The figures below were measured on the RTL before the close tracker of
-``wts_tas``, the read-side fixes and the split of ``wts_bm_read``. The
-netlist holds 3,526,227 cells, 500,001 flops and 2,581 macros. Yosys took
-112 minutes on a loaded machine. Before buffering the worst slack is
--74,255 ps, and the worst endpoints are macro pins, such as the data RAM of
-``wts_bm`` (``u_bm.u_data_ram``) reached from the receive beat of
-``wts_rx``. As for the units, this figure only shows the unbuffered nets.
+The figures below were measured on the RTL at the start of the present
+receive timestamp, flop reduction, held-byte and counter changes (the tree
+with the receive staging RAM, the shared output beat store of ``wts_tx``
+and the pending counter stores), so they do not include those changes.
+Yosys took 108 minutes with a peak of 6.2 GB, and the whole target 141
+minutes with a peak of 11.8 GB. The buffering step needed 12.7 GB, so it
+was run again alone after the first attempt was stopped by the kernel for
+lack of memory. The netlist holds 2,807,335 cells, 301,626 flops (budget
+320,000) and 2,619 macros, 2,224 of them ``fakeregfile_128x64``. Before
+buffering the worst slack is -46,026 ps, on macro pins such as the read
+address of ``u_bm.u_fi_ram``, which only shows the unbuffered nets.
 
-Buffering brings the design to 4,007,838 cells. The worst slack is then
-191.4 ps and no endpoint fails. The table lists the worst buffered paths.
+Buffering brings the design to 3,245,601 cells. The worst slack is then
+-184.0 ps, with a total of -168,028 ps. Every one of the 500 worst
+endpoints that the report lists is a reader count or a bit of the free map
+in a bank of the output beat store of ``wts_tx``
+(``u_tx.u_store.g_bank[N].u_bank``), reached from the pointer FIFO of a
+transmit stream. The path runs from ``fifo_rd_ptr`` through the read
+selection of the bank, the compare of the entry and its reader count and
+the decrement, and takes about 2.75 ns. This path fails the clock at full
+size and is listed in the known issues. It has to be pipelined in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -662,18 +673,23 @@ Buffering brings the design to 4,007,838 cells. The worst slack is then
    * - Start
      - End
      - Slack (ps)
-   * - ``u_bm.u_admit.s2_dest``
-     - ``u_bm.u_repl.pending_count``
-     - 191.4
-   * - ``u_bm.u_admit.s2_dest``
-     - ``u_bm.to_used_q``
-     - 330.3
-   * - ``u_bm.u_repl.u_copy_ram`` read row
-     - ``u_bm.u_admit.queue_cells``
-     - 353.2
-   * - ``u_bm.u_admit.s2_dest``
-     - ``u_bm.u_admit.port_cells``
-     - 362.9
+   * - ``u_tx.g_stream[2].u_stream.fifo_rd_ptr``
+     - ``u_tx.u_store.g_bank[1].u_bank.reader_count``
+     - -184.0
+   * - ``u_tx.g_stream[2].u_stream.fifo_rd_ptr``
+     - ``u_tx.u_store.g_bank[1].u_bank.free_map``
+     - -180.5
+   * - ``u_tx.g_stream[6].u_stream.fifo_rd_ptr``
+     - ``u_tx.u_store.g_bank[0].u_bank.free_map``
+     - -114.7
+   * - ``u_tx.g_stream[6].u_stream.fifo_rd_ptr``
+     - ``u_tx.u_store.g_bank[0].u_bank.reader_count``
+     - -113.4
+
+The last full-size figure before the output beat store, measured on the RTL
+before the close tracker of ``wts_tas``, was 3,526,227 cells, 500,001 flops
+and 2,581 macros, with 191.4 ps of worst slack after buffering on the
+admission stage of ``wts_bm``.
 
 The admission stage of ``wts_bm`` failed by 95 ps at the first full-size
 run and by 10.8 ps at the second, on the path into the used count. The move
@@ -694,10 +710,9 @@ and not a state, so the register is mapped as written.
 
 With this setting the 2-port build (``NUM_PORTS 2 NUM_CELLS 512
 FAST_PORT_BASE 0``) passes the flow's synthesis step, in 31 minutes of Yosys
-with a peak of 1.7 GB and 756,591 cells. The layout build still passes, in
-40 minutes with a peak of 2.3 GB and 1,141,911 cells. A full-size run of the
-present RTL passed the check pass after 26 minutes but had not finished
-when this section was written.
+with a peak of 1.7 GB and 756,591 cells, the layout build in 40 minutes
+with a peak of 2.3 GB and 1,141,911 cells, and the full build as given
+above.
 
 Two modules stay off the shared netlist list (``wts_tas_start``,
 ``wts_tas_track``), because pointing the copies of ``wts_tas_start`` at one

@@ -20,15 +20,6 @@ Not built
   builds both, but the Icarus compile of the netlist needed more than
   5.5 GB and the Verilator build more than 6.5 GB, beyond what one run may
   take on the shared build machine, so neither simulation finished.
-- The present RTL has not been synthesized at full size to the end. Until
-  ``syn/share.tcl`` kept the gate copy index of ``wts_psfp_gate`` out of FSM
-  extraction, ``make synth`` stopped after 84 minutes on an internal Yosys
-  assertion in the check pass. With that change the 2-port and layout builds
-  synthesize, and a full-size run passed the check pass but had not finished
-  its mapping and timing when the work stopped. The last full-size figure,
-  191.4 ps of worst slack after buffering, belongs to the RTL before the
-  close tracker of ``wts_tas``, and the flop budget of the full build
-  (320,000) is not measured on the present RTL.
 - ``make coverage`` is the test step of ``make ci``. The last coverage figures
   (see the coverage section of the verification document) merge all 120
   unit tests with 48 of the 80 whole-switch tests, because the whole run
@@ -51,7 +42,15 @@ Failing tests and missed targets
   mapping (see the flops of ``wts_tx`` in the implementation document),
   but it has not been synthesized since its output queues moved into RAM.
   The flops of ``wts_tas`` at full size (budget 84,000) are not measured,
-  because the full build has not been synthesized.
+  because the full build was synthesized before its flop reduction.
+- The full build misses the clock at full size. ``make synth`` gives
+  -184.0 ps of worst slack after buffering (total -168,028 ps), on the path
+  from the pointer FIFO of a transmit stream into the reader count and free
+  map of a bank of the output beat store of ``wts_tx`` (see the full design
+  section of the implementation document). It meets the flop budget with
+  301,626 flops. The run was made on the tree before the shared receive
+  timestamps, the flop reduction and held-byte count of ``wts_tas`` and the
+  counter read copies, none of which touch that path.
 - ``.ci/run`` does not meet its budget of 60 minutes on two cores with a
   cold compiler cache, as far as it was measured. With the tests in the
   coverage builds, its steps measured one at a time on the shared machine
