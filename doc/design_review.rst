@@ -593,9 +593,10 @@ that covers it. A test named here as not written yet is listed in
        read 98.9 % to 99.6 %, and with lists some 2.5 Gb/s ports still fall
        up to 2.7 points below. A side model with an ideal schedule of the
        same traffic falls more than 2 points below on 6 of 40 draws, so the
-       bound depends on the draw. A comparison that does not has not been
-       written.
-     - ``system_linerate_gcl`` passes with seed 1 (lowest port 98.1 % of
-       its share without, worst express latency 33,421 cycles against 42,678
-       before the held count) and fails with seeds 2 and 42041 (listed in
+       bound depends on the draw. The two phases now offer the same frames,
+       as the comparison assumes. A comparison against an ideal schedule of
+       those frames has not been written.
+     - With the same frames in both phases, ``system_linerate_gcl`` passes
+       with the name seed 42041 (at most 1.79 points below) and seed 2 (1.51
+       points), and misses by 2.13 points on one port with seed 1 (listed in
        the known issues).

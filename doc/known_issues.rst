@@ -60,25 +60,22 @@ Failing tests and missed targets
   cycles per second of CPU time under that load (see the CI run time section
   of the verification document). No cold run of ``.ci/run`` on two cores has
   been made since the tests moved into the coverage builds.
-- ``system_linerate_gcl`` fails with some seeds. Each whole-switch test
-  draws its own seed of the random initial values, which also drives the
-  random traffic, so the two phases and every seed offer different frames.
-  With the seeds 2 and 42041 (the name seed) the line busy share with gate
-  lists falls below 98 % of the run without lists on one and on three
-  2.5 Gb/s ports (96.79 % against 99.46 % on port 5 at seed 2, and
-  97.30 % to 97.40 % against 99.38 % to 99.49 % on ports 1 to 3 at 42041),
-  while no frame is lost or reordered. The 10 Gb/s ports stay within 1 point.
-  With seed 1 it passes, the lowest port at 98.1 % of its share without.
-  A side model of one 2.5 Gb/s port (the test's length mix, eight classes
-  drawn evenly, strict priority and an exact guard band, not part of the
-  repository) gives the same traffic 96.0 % to 99.6 % of its share without
-  the list over 40 draws and misses the 2-point bound on 6 of them, because
-  the offered load equals the line rate and the time lost before and during
-  the 2 us closes is never made up. Whether the bound holds therefore
-  depends on the draw, and missing it with these seeds does not point to
-  the RTL. The test needs a comparison that does not depend on the draw, for
-  example against an ideal schedule of the same traffic, which has not been
-  written.
+- ``system_linerate_gcl`` fails with some seeds. Its two phases now offer
+  the same frames, because every feeder is reseeded from one value drawn at
+  the start of the test. With that, the name seed (42041) and seed 2 pass,
+  at most 1.79 and 1.51 points below the run without lists, and seed 1
+  misses the bound on one port (97.38 % against 99.51 % on the 2.5 Gb/s
+  port 5, 2.13 points), while no frame is lost or reordered. The 10 Gb/s
+  ports stay within 1 point. A side model of one 2.5 Gb/s port (the test's
+  length mix, eight classes drawn evenly, strict priority and an exact
+  guard band, not part of the repository) gives its traffic 96.0 % to
+  99.6 % of its share without the list over 40 draws and misses the bound
+  on 6 of them, because the offered load equals the line rate and the time
+  lost before and during the 2 us closes is never made up. The bound
+  therefore still depends on the draw. A comparison against an ideal
+  schedule of the same frames has not been written. The test stays in
+  ``dv/known_issues.txt``, so its pass with the name seed is reported as an
+  unexpected pass.
 
 Weaknesses
 ----------

@@ -1702,10 +1702,11 @@ The system tests were run on the full build with the seeds in
      - Pass
      - 15,664 frames, none lost or reordered
    * - ``system_linerate_gcl``
-     - Fail (known issue)
-     - None lost or reordered. Line busy share with the lists at least
-       98.1% of the share without at seed 1, below 98% on one port at seed 2
-       and on three at seed 42041, the lowest 97.3% (see Line-rate figures)
+     - Pass with the name seed 42041 and seed 2, fail with seed 1 (known
+       issue)
+     - The same frames in both phases. None lost or reordered. Line busy
+       share with the lists at most 1.79 points (42041) and 1.51 points
+       (seed 2) below the share without, 2.13 points on port 5 with seed 1
    * - ``system_cells``
      - Pass
      - Cell sum held in all 272,471 cycles, at most 194 cells used, every cell
