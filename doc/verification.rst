@@ -2683,6 +2683,11 @@ point. Many points are hit by the whole-switch tests as well.
      - ``c_queue_full``
      - The queue of the pending store is full
      - ``csr_unit``, ``csr_counter_load``
+   * - ``wts_csr_stat_chk``
+     - ``c_fifo_backlog``
+     - An event FIFO of a counter engine holds its largest backlog after the
+       sweep
+     - ``csr_unit``, ``csr_counter_load``
 
 No cover point needs a whole-switch test. The sweep points of
 ``wts_fdb_chk`` and ``wts_frer_chk`` are hit only by their unit testbenches,
