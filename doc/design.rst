@@ -354,14 +354,36 @@ Beat store
 ~~~~~~~~~~
 
 The output entries of ``wts_tx`` are kept in a store of two banks
-(``wts_tx_store``, ``wts_tx_bank``), each of 12 entries per stream (288 at
-full size). The edit pipeline writes an entry once, whatever the number of
-streams that take it, and gives it a reader count, the number of streams
-that did not stage it directly. The entry is freed when the count reaches
+(``wts_tx_store``, ``wts_tx_bank``), each of 12 entries per stream and one
+per read port (291 at full size). The edit pipeline writes an entry once,
+whatever the number of streams that take it, and gives it a reader count,
+the number of streams that did not stage it directly. The entry is freed when the count reaches
 zero, that is, after the read of its last reader, which ``wts_tx_bank_chk``
 asserts against a reader mask per entry. The first entry of a write goes to
 the two banks in turn, and a second entry of the same cycle (a frame end
 that spills into one more beat) to the other bank.
+
+The count is lowered one cycle after the read is granted. Each bank
+registers the address and the number of readers of every read port's grant
+(``release_en``, ``release_addr``, ``release_count``) and applies them in the
+next cycle to the reader counts and the free map. This keeps the read
+arbitration and the per-entry count compare out of one cycle, which missed
+2,604 ps by 184 ps at full size (``make synth``). An entry whose release is pending is not yet
+on the free map, so the allocation cannot hand it out. The read itself and
+the grant to the stream are not delayed, so the read bandwidth and the
+credits of the streams are unchanged.
+
+The bank depth follows from the stream queues. An entry is referenced by a
+slot of a stream queue until its read is granted, and a queue holds at most
+12 slots, so at most 24 x 12 = 288 entries of a bank are referenced at once.
+The delayed release adds the entries whose last read was granted in the
+previous cycle and which are not yet free, at most one per read port. A
+fetched entry keeps its slot until its stream pops it, no earlier than the
+cycle of its release, but an entry that is dropped unfetched leaves its
+slot in the cycle of its grant, and that slot can be filled again in the
+same cycle. Each bank therefore holds 12 entries per stream and one per
+read port (291 at full size, 97 at layout size). Both depths fit the same
+rows of 128 as before, so the copies need no extra macro.
 
 Each stream keeps a queue of 12 slots in flops, in frame order. A slot holds
 the bank and address of its entry and the few fields needed to drop it

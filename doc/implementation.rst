@@ -528,10 +528,11 @@ hierarchy. You run it from the repository root:
           n = split($2, w, "_"); s += $1 * w[n] }
         END { print s }' build/tx_flops.log
 
-It counts 48,501 flops, so the unit meets its budget. The same count gave
-64,364 when the output beats first moved into the beat store and the
-timestamp records, strobe captures and constants of the one-step correction
-were still kept per stream, and 119,886 with the output FIFOs in flops. The
+It counts 48,633 flops, so the unit meets its budget. The same count gave
+48,501 before the delayed release of the beat store, 64,364 when the output
+beats first moved into the beat store and the timestamp records, strobe
+captures and constants of the one-step correction were still kept per
+stream, and 119,886 with the output FIFOs in flops. The
 RAMs of the beat store, the record store and the time history are macros at
 full size and are not counted. The two-step FIFO (16 entries of 225 bits)
 stays below the 4,096 bits from which ``wts_ram_1r1w`` uses macros, so its
@@ -579,9 +580,9 @@ model is counted.
      -
      - 1,757
    * - Beat store: free maps, allocation choices and reader counts of two
-       banks of 288 entries, six read arbiters
+       banks of 291 entries, six read arbiters, release registers
      -
-     - 4,208
+     - 4,340
    * - Record store: free map and reader counts of 120 records, arbiter
      -
      - 744
@@ -596,15 +597,15 @@ model is counted.
      - 385
    * - Total
      -
-     - 48,501
+     - 48,633
 
 The unit has not been synthesized since the output beats moved into RAM, so
 the synthesis table above still gives ``wts_tx`` with its output FIFOs in
-flops. The beat store takes two banks of 288 entries of 269 bits, each kept
+flops. The beat store takes two banks of 291 entries of 269 bits, each kept
 in 3 copies for its read ports (15 ``fakeregfile_128x64`` macros a copy, 90
 in all). The record store (120 records of 178 bits) and the time history of
 ``wts_tx_ts`` (32 entries of 152 bits) take 3 macros each. At layout size a
-bank has one copy of 96 entries (5 macros).
+bank has one copy of 97 entries (5 macros).
 
 The buffered paths with the least margin are listed below. They are timed
 without wires, so placement will take part of the margin.

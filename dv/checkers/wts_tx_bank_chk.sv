@@ -28,10 +28,15 @@ module wts_tx_bank_chk #(
 
   // Reader mask of every entry, kept beside the RTL's reader counts. The
   // read ports of one cycle may read the same entry for different streams.
+  // The model drops the readers at the grant, and the RTL releases the
+  // entry one cycle later.
   logic [NUM_STREAMS-1:0] readers[ENTRIES];
   logic [ENTRIES-1:0] live;
   logic [NUM_STREAMS-1:0] entry_grant[ENTRIES];
   logic [ENTRIES-1:0] entry_read;
+  logic [ENTRIES-1:0] last_read;
+  logic [ENTRIES-1:0] release_due;
+  logic [ENTRIES-1:0] read_before;
 
   always_comb begin
     entry_read = '0;
@@ -42,11 +47,16 @@ module wts_tx_bank_chk #(
         entry_grant[read_addr[ADDR_W*r+:ADDR_W]] |= read_share[NUM_STREAMS*r+:NUM_STREAMS];
       end
     end
+    for (int e = 0; e < ENTRIES; e++) begin
+      last_read[e] = entry_read[e] && ((readers[e] & ~entry_grant[e]) == '0);
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live <= '0;
+      release_due <= '0;
+      read_before <= '0;
       for (int e = 0; e < ENTRIES; e++) begin
         readers[e] <= '0;
       end
@@ -60,18 +70,18 @@ module wts_tx_bank_chk #(
                    e, readers[e]);
           end
           readers[e] <= readers[e] & ~entry_grant[e];
-          if ((readers[e] & ~entry_grant[e]) == '0) begin
-            if (!free_set[e]) begin
-              $error("wts_tx_bank: entry %0d not freed after its last readers %h", e,
-                     entry_grant[e]);
-            end
+          if (last_read[e]) begin
             live[e] <= 1'b0;
-          end else if (free_set[e]) begin
-            $error("wts_tx_bank: entry %0d freed with readers %h left", e,
-                   readers[e] & ~entry_grant[e]);
           end
         end
+        if (release_due[e] && !free_set[e]) begin
+          $error("wts_tx_bank: entry %0d not freed the cycle after its last read", e);
+        end else if (!release_due[e] && free_set[e]) begin
+          $error("wts_tx_bank: entry %0d freed with readers %h left", e, readers[e]);
+        end
       end
+      release_due <= last_read;
+      read_before <= entry_read;
       if (alloc) begin
         if (live[alloc_index]) begin
           $error("wts_tx_bank: entry %0d allocated while in use", alloc_index);
@@ -84,8 +94,17 @@ module wts_tx_bank_chk #(
 
   // Frees only come from the last readers' reads, one per read port
   a_free_read :
-  assert property ((free_set & ~entry_read) == '0 && $countones(free_set) <= READ_PORTS)
+  assert property ((free_set & ~read_before) == '0 && $countones(free_set) <= READ_PORTS)
   else $error("wts_tx_bank: %0d entries freed in one cycle", $countones(free_set));
+
+  // Release exactly one cycle after the last read, never before
+  a_free_delay :
+  assert property (free_set == release_due && (free_set & last_read) == '0)
+  else $error("wts_tx_bank: entries %h freed, %h due", free_set, release_due);
+
+  a_alloc_release :
+  assert property (alloc |-> !release_due[alloc_index] && !free_set[alloc_index])
+  else $error("wts_tx_bank: entry %0d allocated while its release is pending", alloc_index);
 
   a_free_live :
   assert property ((free_set & free_map) == '0)

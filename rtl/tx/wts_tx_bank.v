@@ -20,11 +20,12 @@ module wts_tx_bank (
   `include "wts_tx.vh"
 
   localparam integer NUM_STREAMS = 2 * NUM_PORTS;
-  localparam integer ENTRIES = NUM_STREAMS * WTS_TX_FIFO_DEPTH;
+  localparam integer READ_PORTS = (NUM_PORTS + WTS_TX_PORTS_PER_READ - 1) / WTS_TX_PORTS_PER_READ;
+  // Hold one more entry per read port for the releases still in flight
+  localparam integer ENTRIES = NUM_STREAMS * WTS_TX_FIFO_DEPTH + READ_PORTS;
   localparam integer ADDR_W = $clog2(ENTRIES);
   localparam integer COUNT_W = $clog2(NUM_STREAMS + 1);
   localparam integer SIDX_W = $clog2(NUM_STREAMS);
-  localparam integer READ_PORTS = (NUM_PORTS + WTS_TX_PORTS_PER_READ - 1) / WTS_TX_PORTS_PER_READ;
 
   input wire clk;
   input wire rst_n;
@@ -180,6 +181,26 @@ module wts_tx_bank (
 
   assign fetch_grant = grant_any;
 
+  // Apply each read to the reader counts one cycle after its grant, to keep
+  // the arbitration and the per-entry count compare in separate cycles. An
+  // entry with its release in flight is not yet on the free map and cannot
+  // be allocated.
+  reg [READ_PORTS-1:0] release_en;
+  reg [ADDR_W*READ_PORTS-1:0] release_addr;
+  reg [COUNT_W*READ_PORTS-1:0] release_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_en <= {READ_PORTS{1'b0}};
+      release_addr <= {(ADDR_W * READ_PORTS) {1'b0}};
+      release_count <= {(COUNT_W * READ_PORTS) {1'b0}};
+    end else begin
+      release_en <= read_en;
+      release_addr <= read_addr;
+      release_count <= read_count;
+    end
+  end
+
   // Count the readers of each entry, and free it after the last one
   reg [COUNT_W-1:0] claim_count;
   reg [COUNT_W-1:0] reader_count[0:ENTRIES-1];
@@ -195,21 +216,21 @@ module wts_tx_bank (
   generate
     for (g = 0; g < ENTRIES; g = g + 1) begin : g_entry
       wire entry_alloc = alloc && alloc_onehot[g];
-      reg entry_read;
+      reg entry_release;
       reg [COUNT_W-1:0] entry_count;
       integer er;
 
-      // Sum the streams that read the entry on every port
+      // Sum the streams that read the entry on every port in the last cycle
       always @(*) begin
-        entry_read  = 1'b0;
-        entry_count = {COUNT_W{1'b0}};
+        entry_release = 1'b0;
+        entry_count   = {COUNT_W{1'b0}};
         for (er = 0; er < READ_PORTS; er = er + 1) begin
-          if (read_en[er] && (read_addr[ADDR_W*er+:ADDR_W] == g[ADDR_W-1:0])) begin
-            entry_read  = 1'b1;
-            entry_count = entry_count + read_count[COUNT_W*er+:COUNT_W];
+          if (release_en[er] && (release_addr[ADDR_W*er+:ADDR_W] == g[ADDR_W-1:0])) begin
+            entry_release = 1'b1;
+            entry_count   = entry_count + release_count[COUNT_W*er+:COUNT_W];
           end
         end
-        free_set[g] = entry_read && (reader_count[g] == entry_count);
+        free_set[g] = entry_release && (reader_count[g] == entry_count);
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -217,7 +238,7 @@ module wts_tx_bank (
           reader_count[g] <= {COUNT_W{1'b0}};
         end else if (entry_alloc) begin
           reader_count[g] <= claim_count;
-        end else if (entry_read) begin
+        end else if (entry_release) begin
           reader_count[g] <= reader_count[g] - entry_count;
         end
       end
