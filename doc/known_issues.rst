@@ -84,6 +84,15 @@ Failing tests and missed targets
 Weaknesses
 ----------
 
+- A bank of the ``wts_tx`` beat store offers a freed entry for allocation
+  one cycle late when it has no other free entry. The next choice
+  (``alloc_onehot``, ``alloc_ok``) is taken from the free map of the cycle
+  before, so a write in the cycle after the bank ran out finds no entry,
+  even when one was freed meanwhile, and ``a_alloc_ok`` fires. The bank is
+  sized for the stream queues and the releases in flight, but this case
+  fails a write with all but one entry in use, so in effect the bank holds
+  one entry fewer than its size. No test fills a bank. The case was found
+  by reasoning about the allocation and has not been fixed.
 - ``wts_frer_stat`` can lose FRER counts. It pushes every recovery event
   record into a 16-entry queue without looking at ``full``, and a record
   drains one counter event per cycle that generation leaves free, up to 6
