@@ -14,7 +14,8 @@ by reasoning about the egress path for faults that would hang a port or
 keep a copy for good. The cases A1 to A5 come from a review of the move of
 the receive staging, the output FIFOs and the held times into RAM and
 offsets. The case K1 was found by reasoning about the counter engines
-against the event rates of the receive unit. The table keeps every
+against the event rates of the receive unit. The case T1 comes from the
+timing of the full-size synthesis. The table keeps every
 finding with its failing case, its severity, the fix and the test or run
 that covers it. A test named here as not written yet is listed in
 ``doc/known_issues.rst`` as well.
@@ -599,3 +600,31 @@ that covers it. A test named here as not written yet is listed in
        its share without, worst express latency 33,421 cycles against 42,678
        before the held count) and fails with seeds 2 and 42041 (listed in
        the known issues).
+   * - T1
+     - At full size the beat store of ``wts_tx`` missed 2,604 ps by 184.0 ps
+       buffered (TNS -168,028 ps, ``make synth``). Every failing path ran from
+       a stream's ``fifo_rd_ptr`` through the urgency, the read arbitration and
+       address selection of a bank, the entry compare, the compare of
+       ``reader_count`` with the readers of the read and the decrement into
+       ``reader_count`` and ``free_map`` of ``wts_tx_bank``, about 2.75 ns.
+     - high
+     - Each bank registers the address and reader count of every read
+       port's grant and lowers the count and frees the entry one cycle later.
+       The read and the grant to the stream keep their cycle. An entry whose
+       release is pending is not on the free map, and each bank holds one
+       more entry per read port (291 at full size) for entries dropped
+       unfetched, whose slots can refill before their release.
+     - ``wts_tx`` alone at full size (``make synth-tx`` with the parameters
+       of ``rtl/wts_full.f``) meets 2,604 ps with 605.5 ps of buffered slack
+       and no failing endpoint (516,082 cells, 47,962 flops, 96 macros). The
+       bank read registers have 703.7 ps and the reader counts and free maps
+       at least 734.9 ps. The full design has not been synthesized again.
+       ``wts_tx_bank_chk`` asserts the release exactly one cycle after the
+       last read (``a_free_delay``) and no allocation of an entry whose
+       release is pending (``a_alloc_release``). A bank that frees in the
+       grant cycle fails ``a_free_read`` in ``tx_store``. The 32 tx and
+       egress unit tests pass (``tx_store_full`` with 110,780 reads, 29,652 of
+       them for several streams), and so do ``top_tx_overrun``,
+       ``top_one_step``, ``top_cut_through``, ``top_ct_aligned``,
+       ``top_ct_multicast``, ``top_sched_mac_burst`` (123 express frames, 0
+       violations) and ``system_linerate_65``.

@@ -599,9 +599,43 @@ model is counted.
      -
      - 48,633
 
-The unit has not been synthesized since the output beats moved into RAM, so
-the synthesis table above still gives ``wts_tx`` with its output FIFOs in
-flops. The beat store takes two banks of 291 entries of 269 bits, each kept
+The synthesis table above still gives ``wts_tx`` at layout size with its
+output FIFOs in flops. You time the unit at full size in a work folder of
+its own by overriding its parameters on the command line, while the target
+itself keeps the layout parameters::
+
+   nice make synth-tx SYN_DIR=build/syn_full \
+     'syn_params=NUM_PORTS 12 NUM_CELLS 8192 FAST_PORT_BASE 8'
+
+Yosys took 26 minutes with a peak of 2.2 GB. The results are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Measured by
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack
+     - Worst slack, buffered
+   * - ``wts_tx``, full size
+     - ``make synth-tx`` with the parameters of ``rtl/wts_full.f``
+     - 516,082
+     - 47,962
+     - 96
+     - 282.6
+     - 605.5
+
+The total negative slack is 0 before and after buffering (584,274 cells
+buffered). The worst buffered path runs from a stream's ``fifo_rd_ptr`` to
+the output ``tx_frame_start``. The read registers of the beat store banks
+(``release_count``) have 703.7 ps of buffered slack, and the reader counts
+and free maps of the banks are not among the 500 worst endpoints, which all
+have at least 734.9 ps. Before the release moved one cycle after the read
+grant, ``make synth`` failed on these endpoints by 184.0 ps (TNS -168,028 ps).
+
+The beat store takes two banks of 291 entries of 269 bits, each kept
 in 3 copies for its read ports (15 ``fakeregfile_128x64`` macros a copy, 90
 in all). The record store (120 records of 178 bits) and the time history of
 ``wts_tx_ts`` (32 entries of 152 bits) take 3 macros each. At layout size a

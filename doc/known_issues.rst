@@ -47,10 +47,7 @@ Not built
 Failing tests and missed targets
 --------------------------------
 
-- ``wts_tx`` meets its flop budget by a Yosys count before
-  mapping (see the flops of ``wts_tx`` in the implementation document),
-  but it has not been synthesized since its output queues moved into RAM.
-  The flops of ``wts_tas`` at full size (budget 84,000) are not measured,
+- The flops of ``wts_tas`` at full size (budget 84,000) are not measured,
   because the full build has not been synthesized.
 - ``.ci/run`` does not meet its budget of 60 minutes on two cores with a
   cold compiler cache, as far as it was measured. With the tests in the
