@@ -528,10 +528,11 @@ hierarchy. You run it from the repository root:
           n = split($2, w, "_"); s += $1 * w[n] }
         END { print s }' build/tx_flops.log
 
-It counts 48,501 flops, so the unit meets its budget. The same count gave
-64,364 when the output beats first moved into the beat store and the
-timestamp records, strobe captures and constants of the one-step correction
-were still kept per stream, and 119,886 with the output FIFOs in flops. The
+It counts 48,633 flops, so the unit meets its budget. The same count gave
+48,501 before the delayed release of the beat store, 64,364 when the output
+beats first moved into the beat store and the timestamp records, strobe
+captures and constants of the one-step correction were still kept per
+stream, and 119,886 with the output FIFOs in flops. The
 RAMs of the beat store, the record store and the time history are macros at
 full size and are not counted. The two-step FIFO (16 entries of 225 bits)
 stays below the 4,096 bits from which ``wts_ram_1r1w`` uses macros, so its
@@ -579,9 +580,9 @@ model is counted.
      -
      - 1,757
    * - Beat store: free maps, allocation choices and reader counts of two
-       banks of 288 entries, six read arbiters
+       banks of 291 entries, six read arbiters, release registers
      -
-     - 4,208
+     - 4,340
    * - Record store: free map and reader counts of 120 records, arbiter
      -
      - 744
@@ -596,15 +597,49 @@ model is counted.
      - 385
    * - Total
      -
-     - 48,501
+     - 48,633
 
-The unit has not been synthesized since the output beats moved into RAM, so
-the synthesis table above still gives ``wts_tx`` with its output FIFOs in
-flops. The beat store takes two banks of 288 entries of 269 bits, each kept
+The synthesis table above still gives ``wts_tx`` at layout size with its
+output FIFOs in flops. You time the unit at full size in a work folder of
+its own by overriding its parameters on the command line, while the target
+itself keeps the layout parameters::
+
+   nice make synth-tx SYN_DIR=build/syn_full \
+     'syn_params=NUM_PORTS 12 NUM_CELLS 8192 FAST_PORT_BASE 8'
+
+Yosys took 26 minutes with a peak of 2.2 GB. The results are given below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Measured by
+     - Cells
+     - Flops
+     - Macros
+     - Worst slack
+     - Worst slack, buffered
+   * - ``wts_tx``, full size
+     - ``make synth-tx`` with the parameters of ``rtl/wts_full.f``
+     - 516,082
+     - 47,962
+     - 96
+     - 282.6
+     - 605.5
+
+The total negative slack is 0 before and after buffering (584,274 cells
+buffered). The worst buffered path runs from a stream's ``fifo_rd_ptr`` to
+the output ``tx_frame_start``. The read registers of the beat store banks
+(``release_count``) have 703.7 ps of buffered slack, and the reader counts
+and free maps of the banks are not among the 500 worst endpoints, which all
+have at least 734.9 ps. Before the release moved one cycle after the read
+grant, ``make synth`` failed on these endpoints by 184.0 ps (TNS -168,028 ps).
+
+The beat store takes two banks of 291 entries of 269 bits, each kept
 in 3 copies for its read ports (15 ``fakeregfile_128x64`` macros a copy, 90
 in all). The record store (120 records of 178 bits) and the time history of
 ``wts_tx_ts`` (32 entries of 152 bits) take 3 macros each. At layout size a
-bank has one copy of 96 entries (5 macros).
+bank has one copy of 97 entries (5 macros).
 
 The buffered paths with the least margin are listed below. They are timed
 without wires, so placement will take part of the margin.

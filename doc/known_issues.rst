@@ -38,19 +38,18 @@ Not built
 Failing tests and missed targets
 --------------------------------
 
-- ``wts_tx`` meets its flop budget by a Yosys count before
-  mapping (see the flops of ``wts_tx`` in the implementation document),
-  but it has not been synthesized since its output queues moved into RAM.
-  The flops of ``wts_tas`` at full size (budget 84,000) are not measured,
+- The flops of ``wts_tas`` at full size (budget 84,000) are not measured,
   because the full build was synthesized before its flop reduction.
-- The full build misses the clock at full size. ``make synth`` gives
+- The full build is not shown to meet the clock at full size. ``make
+  synth``, run on the tree at the start of the present changes, gave
   -184.0 ps of worst slack after buffering (total -168,028 ps), on the path
   from the pointer FIFO of a transmit stream into the reader count and free
   map of a bank of the output beat store of ``wts_tx`` (see the full design
-  section of the implementation document). It meets the flop budget with
-  301,626 flops. The run was made on the tree before the shared receive
-  timestamps, the flop reduction and held-byte count of ``wts_tas`` and the
-  counter read copies, none of which touch that path.
+  section of the implementation document), and 301,626 flops, within the
+  budget. The bank now releases an entry one cycle after its read grant, and
+  ``wts_tx`` alone at full size then meets the clock with 605.5 ps of slack
+  after buffering, but ``make synth`` has not been run again on the whole
+  switch.
 - ``.ci/run`` does not meet its budget of 60 minutes on two cores with a
   cold compiler cache, as far as it was measured. With the tests in the
   coverage builds, its steps measured one at a time on the shared machine
@@ -80,6 +79,15 @@ Failing tests and missed targets
 Weaknesses
 ----------
 
+- A bank of the ``wts_tx`` beat store offers a freed entry for allocation
+  one cycle late when it has no other free entry. The next choice
+  (``alloc_onehot``, ``alloc_ok``) is taken from the free map of the cycle
+  before, so a write in the cycle after the bank ran out finds no entry,
+  even when one was freed meanwhile, and ``a_alloc_ok`` fires. The bank is
+  sized for the stream queues and the releases in flight, but this case
+  fails a write with all but one entry in use, so in effect the bank holds
+  one entry fewer than its size. No test fills a bank. The case was found
+  by reasoning about the allocation and has not been fixed.
 - ``wts_frer_stat`` can lose FRER counts. It pushes every recovery event
   record into a 16-entry queue without looking at ``full``, and a record
   drains one counter event per cycle that generation leaves free, up to 6
