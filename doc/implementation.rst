@@ -700,7 +700,10 @@ in a bank of the output beat store of ``wts_tx``
 transmit stream. The path runs from ``fifo_rd_ptr`` through the read
 selection of the bank, the compare of the entry and its reader count and
 the decrement, and takes about 2.75 ns. This path fails the clock at full
-size and is listed in the known issues. It has to be pipelined in the RTL.
+size. The bank now registers each read grant and releases the entry one
+cycle later (review row T1), and ``wts_tx`` alone at full size then meets
+the clock with 605.5 ps of buffered slack (see the table of full-size
+units), but the whole switch has not been synthesized again since.
 
 .. list-table::
    :header-rows: 1
