@@ -1,31 +1,39 @@
-// Recovery event flood on wts_frer_stat
+// Recovery event flood on the FRER counters
 
 module tb_wts_frer_stat #(
-    parameter int RECORDS = 2000
+    parameter int RECORDS = 4000
 );
 
   `include "wts_defs.vh"
+  `include "wts_regs.vh"
+  `include "wts_csr.vh"
   `include "wts_frer.vh"
 
-  localparam int KEYS = 1 << WTS_FRERS_W;
-  localparam int DRAIN_LIMIT = 64 * RECORDS;
-  localparam int QUIET_CYCLES = 200;
+  localparam int NUM_PORTS = 12;
+  localparam int HOT_FUNCTIONS = 4;
+  localparam int DRAIN_CYCLES = 200;
+  localparam int ACCESS_LIMIT = 100;
 
   logic clk;
   logic rst_n;
   logic gen_stat_valid;
-  logic [WTS_FRERS_W-1:0] gen_stat;
+  logic [WTS_FRERS_HANDLE_W-1:0] gen_stat;
   logic rcv_event_valid;
   logic [WTS_RCV_EV_W-1:0] rcv_event;
   logic frer_stat_valid;
   logic [WTS_FRERS_W-1:0] frer_stat;
+  logic access_valid;
+  logic [WTS_AXI_ADDR_W-1:0] access_addr;
+  logic access_done;
+  logic [WTS_AXI_DATA_W-1:0] access_rdata;
+  logic access_err;
+  logic stat_init_done;
 
-  longint expected[KEYS];
-  longint observed[KEYS];
+  longint gen_expected[WTS_NUM_HANDLES];
+  longint rcv_expected[WTS_STAT_FRER_KINDS][WTS_NUM_RECOVERY];
   int passed = 0;
   int failed = 0;
   int seed;
-  int quiet;
 
   initial begin
     clk   = 1'b0;
@@ -35,7 +43,7 @@ module tb_wts_frer_stat #(
 
   always #5 clk = ~clk;
 
-  wts_frer_stat dut (
+  wts_frer_stat u_frer_stat (
       .clk(clk),
       .rst_n(rst_n),
       .gen_stat_valid(gen_stat_valid),
@@ -44,6 +52,34 @@ module tb_wts_frer_stat #(
       .rcv_event(rcv_event),
       .frer_stat_valid(frer_stat_valid),
       .frer_stat(frer_stat)
+  );
+
+  wts_csr_stat #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_stat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .access_valid(access_valid),
+      .access_write(1'b0),
+      .access_addr(access_addr),
+      .access_done(access_done),
+      .access_rdata(access_rdata),
+      .access_err(access_err),
+      .rx_stat_valid(1'b0),
+      .rx_stat('0),
+      .tx_stat_valid(1'b0),
+      .tx_stat('0),
+      .bm_drop_valid(1'b0),
+      .bm_drop('0),
+      .psfp_stat_valid(1'b0),
+      .psfp_stat('0),
+      .frer_stat_valid(frer_stat_valid),
+      .frer_stat(frer_stat),
+      .fdb_learn_fail(1'b0),
+      .tas_overrun_valid(1'b0),
+      .tas_overrun_port('0),
+      .tas_overrun_class('0),
+      .stat_init_done(stat_init_done)
   );
 
   task automatic check(bit ok, string what);
@@ -55,31 +91,16 @@ module tb_wts_frer_stat #(
     end
   endtask
 
-  function automatic int counter_key(bit recovery, int index, logic [3:0] kind);
-    logic [WTS_FRERS_W-1:0] key;
-    key = '0;
-    key[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] = index[WTS_FRERS_INDEX_W-1:0];
-    key[WTS_FRERS_RECOVERY_LSB] = recovery;
-    key[WTS_FRERS_KIND_LSB+:4] = kind;
-    return int'(key);
+  // Pick a function, often one of a few so that counters repeat
+  function automatic int pick_function();
+    if ($urandom_range(1) == 0) return $urandom_range(HOT_FUNCTIONS - 1);
+    return $urandom_range(WTS_NUM_RECOVERY - 1);
   endfunction
 
-  // Count what leaves the unit
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      quiet <= 0;
-    end else if (frer_stat_valid) begin
-      observed[int'(frer_stat)] += 1;
-      quiet <= 0;
-    end else begin
-      quiet <= quiet + 1;
-    end
-  end
-
-  // Send one record with every kind set and the longest LOST run
-  task automatic send_record();
+  // Drive one record with every counter kind and the longest LOST run
+  task automatic drive_record();
     logic [3:0] kinds[4] = '{WTS_FRER_PASSED, WTS_FRER_DISCARDED, WTS_FRER_ROGUE, WTS_FRER_TAGLESS};
-    int index = $urandom_range(WTS_NUM_RECOVERY - 1);
+    int index = pick_function();
     logic [3:0] kind = kinds[$urandom_range(3)];
     rcv_event = '0;
     rcv_event[WTS_RCV_EV_INDEX_LSB+:WTS_RECOVERY_W] = index[WTS_RECOVERY_W-1:0];
@@ -90,82 +111,107 @@ module tb_wts_frer_stat #(
     rcv_event[WTS_RCV_EV_LATENT_LSB] = 1'b1;
     rcv_event[WTS_RCV_EV_LATENT_RESET_LSB] = 1'b1;
     rcv_event_valid = 1'b1;
-    expected[counter_key(1'b1, index, WTS_FRER_RESET)] += 1;
-    expected[counter_key(1'b1, index, kind)] += 1;
-    expected[counter_key(1'b1, index, WTS_FRER_OUT_OF_ORDER)] += 1;
-    expected[counter_key(1'b1, index, WTS_FRER_LOST)] += WTS_RCV_HIST_MAX;
-    expected[counter_key(1'b1, index, WTS_FRER_LATENT_ERROR)] += 1;
-    expected[counter_key(1'b1, index, WTS_FRER_LATENT_RESET)] += 1;
+    rcv_expected[WTS_FRER_RESET][index] += 1;
+    rcv_expected[kind][index] += 1;
+    rcv_expected[WTS_FRER_OUT_OF_ORDER][index] += 1;
+    rcv_expected[WTS_FRER_LOST][index] += WTS_RCV_HIST_MAX;
+    rcv_expected[WTS_FRER_LATENT_ERROR][index] += 1;
+    rcv_expected[WTS_FRER_LATENT_RESET][index] += 1;
   endtask
 
-  task automatic send_generation();
-    int handle = $urandom_range(WTS_NUM_HANDLES - 1);
-    gen_stat = '0;
-    gen_stat[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] = handle[WTS_FRERS_INDEX_W-1:0];
-    gen_stat[WTS_FRERS_KIND_LSB+:4] = WTS_FRER_GEN_FRAME;
+  task automatic drive_generation();
+    int handle = ($urandom_range(1) == 0) ? $urandom_range(HOT_FUNCTIONS - 1) :
+        $urandom_range(WTS_NUM_HANDLES - 1);
+    gen_stat = handle[WTS_FRERS_HANDLE_W-1:0];
     gen_stat_valid = 1'b1;
-    expected[counter_key(1'b0, handle, WTS_FRER_GEN_FRAME)] += 1;
+    gen_expected[handle] += 1;
+  endtask
+
+  // Read one 64-bit counter, low word first
+  task automatic read_counter(int addr, output longint value);
+    logic [WTS_AXI_DATA_W-1:0] low;
+    for (int half = 0; half < 2; half++) begin
+      int wait_cycles = 0;
+      access_addr = WTS_AXI_ADDR_W'(addr + 4 * half);
+      access_valid = 1'b1;
+      @(negedge clk);
+      access_valid = 1'b0;
+      while (!access_done && wait_cycles < ACCESS_LIMIT) begin
+        @(negedge clk);
+        wait_cycles++;
+      end
+      check(access_done && !access_err, $sformatf("read of %h not answered", addr));
+      if (half == 0) low = access_rdata;
+      else value = {access_rdata, low};
+      @(negedge clk);
+    end
   endtask
 
   initial begin
-    int cycles;
+    int sent;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    foreach (expected[key]) begin
-      expected[key] = 0;
-      observed[key] = 0;
-    end
+    foreach (gen_expected[handle]) gen_expected[handle] = 0;
+    foreach (rcv_expected[kind, index]) rcv_expected[kind][index] = 0;
     gen_stat_valid = 1'b0;
     gen_stat = '0;
     rcv_event_valid = 1'b0;
     rcv_event = '0;
+    access_valid = 1'b0;
+    access_addr = '0;
 
-    // Release reset
+    // Release reset and wait for the counter sweep
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
-    repeat (2) @(negedge clk);
+    wait (stat_init_done);
+    @(negedge clk);
+    $display("tb_wts_frer_stat: counters cleared at %0t", $time);
 
-    // Alternate records and generation events, one each per header slot
+    // Records and generation events in alternate cycles, then together
     $display("tb_wts_frer_stat: flood of %0d records, seed %0d", RECORDS, seed);
     for (int record = 0; record < RECORDS; record++) begin
-      send_record();
-      @(negedge clk);
-      rcv_event_valid = 1'b0;
-      send_generation();
-      @(negedge clk);
-      gen_stat_valid = 1'b0;
-      if ((record + 1) % 500 == 0) begin
-        $display("tb_wts_frer_stat: %0d records sent", record + 1);
+      if (record < RECORDS / 2) begin
+        drive_record();
+        @(negedge clk);
+        rcv_event_valid = 1'b0;
+        drive_generation();
+        @(negedge clk);
+        gen_stat_valid = 1'b0;
+      end else begin
+        drive_record();
+        drive_generation();
+        @(negedge clk);
+        rcv_event_valid = 1'b0;
+        gen_stat_valid = 1'b0;
+        @(negedge clk);
       end
+      if ((record + 1) % 1000 == 0) $display("tb_wts_frer_stat: %0d records sent", record + 1);
     end
+    repeat (DRAIN_CYCLES) @(negedge clk);
 
-    // Drain the queue
-    cycles = 0;
-    while (quiet < QUIET_CYCLES && cycles < DRAIN_LIMIT) begin
-      @(negedge clk);
-      cycles++;
-    end
-    $display("tb_wts_frer_stat: drained after %0d cycles", cycles);
-    check(quiet >= QUIET_CYCLES, $sformatf("events still leaving after %0d cycles", cycles));
-
-    // Compare every counter with the model
-    begin
-      longint sent;
-      longint counted;
-      sent = 0;
-      counted = 0;
-      foreach (expected[key]) begin
-        sent += expected[key];
-        counted += observed[key];
-        if (expected[key] != 0 || observed[key] != 0) begin
-          check(observed[key] == expected[key], $sformatf(
-                "counter %h (kind %0d, index %0d): %0d counted, %0d expected", key,
-                key >> WTS_FRERS_KIND_LSB, key & ((1 << WTS_FRERS_INDEX_W) - 1), observed[key],
-                expected[key]));
-        end
+    // Read every FRER counter and compare it with the model
+    sent = 0;
+    for (int kind = 1; kind < WTS_STAT_FRER_KINDS; kind++) begin
+      for (int index = 0; index < WTS_NUM_RECOVERY; index++) begin
+        longint value;
+        read_counter(WTS_WIN_STAT_FRER + index * WTS_STAT_FRER_STRIDE + kind * 8, value);
+        check(value == rcv_expected[kind][index], $sformatf(
+              "kind %0d of function %0d: %0d counted, %0d expected", kind, index, value,
+              rcv_expected[kind][index]));
+        sent += rcv_expected[kind][index];
       end
-      $display("tb_wts_frer_stat: %0d counts sent, %0d counted", sent, counted);
+      $display("tb_wts_frer_stat: kind %0d read back", kind);
     end
+    for (int handle = 0; handle < WTS_NUM_HANDLES; handle++) begin
+      longint value;
+      read_counter(WTS_WIN_STAT_GEN + handle * WTS_STAT_GEN_STRIDE, value);
+      check(value == gen_expected[handle], $sformatf(
+            "generated frames of handle %0d: %0d counted, %0d expected", handle, value,
+            gen_expected[handle]));
+      sent += gen_expected[handle];
+    end
+    $display("tb_wts_frer_stat: %0d counts sent, %0d counters compared", sent,
+             (WTS_STAT_FRER_KINDS - 1) * WTS_NUM_RECOVERY + WTS_NUM_HANDLES);
 
     $display("tb_wts_frer_stat: %0d passed, %0d failed", passed, failed);
     $finish;
