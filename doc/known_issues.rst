@@ -29,6 +29,10 @@ Not built
   191.4 ps of worst slack after buffering, belongs to the RTL before the
   close tracker of ``wts_tas``, and the flop budget of the full build
   (320,000) is not measured on the present RTL.
+- The FRER counters in ten engines, one per kind, have not been through
+  ``make synth-csr`` or the layout flow. Their macro count (52 with the read
+  copies) follows from the macro size and their extra flops (about 2,000)
+  from the event FIFO widths, neither from a run.
 - ``make coverage`` is not part of ``make ci``. The last coverage figures
   (see the coverage section of the verification document) merge all 120
   unit tests with 48 of the 80 whole-switch tests, because the whole run
