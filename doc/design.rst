@@ -1040,12 +1040,12 @@ it, not from the frame rate of the ports:
        recovery kind, with its ``LOST`` run (up to 32) as one increment.
 
 The FRER counters have one engine per kind, ten in all, so a whole record
-is counted in the cycle after it arrives. Before, ``wts_frer_stat`` sent a
+enters the engines in one cycle, one event in each engine it names. Before, ``wts_frer_stat`` sent a
 record one counter per cycle into a single engine, the run of ``LOST`` one
 count at a time, in the cycles that generation events left free. A record
 could then need up to 37 cycles (5 single counters and 32 lost numbers)
 against the 1 cycle that a header slot with a generation event leaves, and
-its 16-record queue overflowed after 16 such slots.
+its 16-record queue overflowed after 17 such slots.
 
 Each engine sees the events of one source. The rule of ``psfp_stat`` is
 asserted by ``a_filter_event_spacing`` of ``wts_csr_stat_chk``, and the
