@@ -559,7 +559,10 @@ that covers it. A test named here as not written yet is listed in
        and then in the same one, and compares all 3,328 FRER counters
        exactly. It failed on the queued design (``a_no_push_when_full``,
        4,627 of 76,000 counts left the unit) and passes now, as do
-       ``csr_unit``, ``csr_counter_load`` and the ``hdr_frer`` tests.
+       ``csr_unit``, ``csr_counter_load``, the ``hdr_frer`` tests,
+       ``top_frer_random``, ``top_psfp_frer_random``, ``top_split_recovery``,
+       ``top_frer_wrap``, ``top_frer_latent_reset``, ``system_counter_flood``,
+       ``system_core_reset`` and ``system_init``.
        ``wts_frer_stat_chk`` asserts that every record and generation event
        leaves in the next cycle.
    * - G1
