@@ -2712,45 +2712,15 @@ instead of 31 s.
 Results
 ~~~~~~~
 
-The figures below were measured with ``make coverage``. The result folders
-of two runs were put together in one ``BUILD_DIR/test`` and merged with
-``make coverage-report``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Tests
-     - Outcome
-   * - ``make coverage JOBS=4`` over the default selection, before
-       ``tas_gcl_divide`` was added
-     - The 80 whole-switch tests (top-level and system tests,
-       ``csr_top_regs`` and ``top_table_reset``), of which 49 had
-       finished when the data was taken
-     - All passed except ``top_psfp_frer_random``, which timed out after
-       1,500 s on a machine at a load of about 20 and left no data
-   * - ``make coverage TESTS=...`` over the 120 unit tests of the default
-       selection, ``tas_gcl_divide`` among them, with the unit builds of the
-       first run where their sources were unchanged
-     - 120 unit tests
-     - All passed. ``csr_regs_header`` compiles no RTL and no checker, so
-       its data holds no point
-
-Every unit and the whole RTL are above 90% of their lines and branches,
-all 49 cover points of the table above were hit, and
-``make coverage-report`` passed.
-These 31 whole-switch tests had not finished and are not in the figures:
-``top_sched_random_2``, ``top_sched_random_3``, ``top_sched_mac_burst``,
-``top_sched_pmac_start``, ``top_sched_map_change``,
-``top_sched_prefetch_change``, ``top_tx_overrun``, ``top_sched_long_cycle``,
-``top_sched_window_sdu``, ``system_linerate``, ``system_linerate_pmac``,
-``system_linerate_gcl``, ``system_linerate_65``, ``system_cells``,
-``system_core_reset``, ``system_port_reset``, ``system_split_exhaust``,
-``system_split_hold``, ``system_headroom``, ``system_sched_bulk``,
-``system_sid_linerate``, ``system_axil``, ``system_reg_map``,
-``system_irq``, ``system_init``, ``system_counter_read``,
-``system_ct_walker``, ``system_mgmt_bound``, ``system_counter_flood``,
-``csr_top_regs``, ``top_table_reset``. Their data can only add hits.
+The figures below come from one complete ``make coverage`` run, the test
+step of ``make ci`` as ``.ci/run`` started it on a clean clone, over all 201
+tests of the default selection (80 whole-switch tests and 121 unit tests),
+with six jobs. Every test passed (``system_linerate_gcl`` as an unexpected
+pass of a known issue), every unit and the whole RTL are above 90% of their
+lines and branches, 33 points were never hit, and all cover points of the
+test plan were hit. The run was made before the beat store of ``wts_tx``
+released its entries one cycle late and before ``c_fifo_backlog`` had its
+row, so those lines of ``wts_tx_bank`` are not in it.
 
 .. list-table::
    :header-rows: 1
@@ -2765,7 +2735,7 @@ These 31 whole-switch tests had not finished and are not in the figures:
      - 100.0% (25 of 25)
      - 100.0% (50 of 50)
    * - ``csr``
-     - 95.9% (164 of 171)
+     - 99.4% (170 of 171)
      - 100.0% (194 of 194)
    * - ``fdb``
      - 99.0% (95 of 96)
@@ -2783,30 +2753,31 @@ These 31 whole-switch tests had not finished and are not in the figures:
      - 98.2% (54 of 55)
      - 98.2% (55 of 56)
    * - ``psfp``
-     - 99.4% (154 of 155)
+     - 100.0% (155 of 155)
      - 98.2% (275 of 280)
    * - ``ptp``
-     - 91.9% (79 of 86)
+     - 100.0% (86 of 86)
      - 100.0% (68 of 68)
    * - ``qm``
      - 100.0% (26 of 26)
      - 100.0% (36 of 36)
    * - ``rx``
-     - 97.0% (64 of 66)
-     - 100.0% (188 of 188)
+     - 97.5% (77 of 79)
+     - 100.0% (196 of 196)
    * - ``tas``
-     - 97.8% (357 of 365)
-     - 98.5% (463 of 470)
+     - 98.7% (381 of 386)
+     - 98.7% (513 of 520)
    * - ``tx``
      - 99.5% (206 of 207)
      - 99.2% (244 of 246)
    * - All
-     - 98.1% (1,482 of 1,510)
-     - 99.0% (2,232 of 2,254)
+     - 99.3% (1,533 of 1,544)
+     - 99.0% (2,290 of 2,312)
 
-The whole-switch tests alone reach 93.9% of the lines and 95.9% of the
-branches, and the unit tests alone 95.8% and 98.6%. The points that
-no test hit are listed in ``uncovered.txt`` of the report.
+The points that no test hit are listed in ``uncovered.txt`` of the report.
+An earlier run that merged 48 of the whole-switch tests with the unit tests
+found the whole-switch tests alone at 93.9% of the lines and 95.9% of the
+branches, and the unit tests alone at 95.8% and 98.6%.
 
 An earlier run over 115 of the tests left ``frer`` at 89.5% of its
 branches, the functions of ``rtl/include`` at 57.8% of their lines and 9

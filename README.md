@@ -125,5 +125,4 @@ unless the row says otherwise.
 | Lint and elaboration of both builds | clean | clean | `make lint elab` |
 | CI on two cores with a cold compiler cache | 85 minutes, 161 minutes of CPU time, on a shared machine before the close tracker and the read-side fixes were added (missed) | 60 minutes | `.ci/run` under `taskset -c 4,5` |
 
-Most units are not laid out yet, and the coverage goals are not yet met
-(see `doc/known_issues.rst`).
+Most units are not laid out yet (see `doc/known_issues.rst`).
