@@ -20,12 +20,6 @@ Not built
   builds both, but the Icarus compile of the netlist needed more than
   5.5 GB and the Verilator build more than 6.5 GB, beyond what one run may
   take on the shared build machine, so neither simulation finished.
-- ``make coverage`` is the test step of ``make ci``. The last coverage figures
-  (see the coverage section of the verification document) merge all 120
-  unit tests with 48 of the 80 whole-switch tests, because the whole run
-  had not finished and ``top_psfp_frer_random`` timed out in it. Every unit is above 90 % of its lines and branches
-  there, and every cover point of the test plan is hit, but a complete run
-  of ``make coverage`` has not been seen to pass.
 - The proofs of the cell accounting of ``wts_bm`` and of the queue order of
   ``wts_qm`` are bounded, at 14 and 8 steps from reset. ``abc pdr`` ran for
   25 minutes on each without closing the proof, a deeper bounded run does not
