@@ -45,14 +45,12 @@ Failing tests and missed targets
   after buffering, but ``make synth`` has not been run again on the whole
   switch.
 - ``.ci/run`` does not meet its budget of 60 minutes on two cores with a
-  cold compiler cache, as far as it was measured. With the tests in the
-  coverage builds, its steps measured one at a time on the shared machine
-  come to about 10,800 s of CPU time, with 30 whole-switch tests, 21 unit
-  tests and 17 mutant rows still to add, against the 7,200 s of two cores in
-  an hour. The whole-switch tests take about 60 % of it, at about 1,000
-  cycles per second of CPU time under that load (see the CI run time section
-  of the verification document). No cold run of ``.ci/run`` on two cores has
-  been made since the tests moved into the coverage builds.
+  cold compiler cache. A run on two cores of the shared machine, with the
+  tests in the coverage builds, had passed 90 of its 199 tests after 101
+  minutes and was stopped. The same script passed in 58 minutes on six
+  cores of that machine. The whole-switch tests take about 60 % of the CPU
+  time and the builds about 18 %, and no further cut within the rules of
+  CI was found (see the CI run time section of the verification document).
 - ``system_linerate_gcl`` fails with some seeds. Its two phases now offer
   the same frames, because every feeder is reseeded from one value drawn at
   the start of the test. With that, the name seed (42041) and seed 2 pass,

@@ -607,9 +607,20 @@ is left alone at the end.
 
    * - Run
      - Result
-   * - ``.ci/run`` from a clean clone on two cores (``taskset -c 4,5``),
-       empty ``HOME`` and compiler cache
-     - Not measured yet. The figure of that run goes here.
+   * - ``.ci/run`` from a clean clone on two cores (``taskset -c 0,1``),
+       empty ``HOME`` and compiler cache, while the other six cores carried
+       the full-size synthesis, layout and test runs
+     - Missed. After 101 minutes 90 of the 199 tests had passed (the
+       ``top_full`` build took 1,815 s), and the checks beside the tests had
+       all passed, the mutants after 4,003 s. The run was stopped there. It
+       was made on the tree before the counter flood tests of the recovery
+       and drop counters and the coverage test ``tas_gcl_divide``.
+   * - ``.ci/run`` from a clean clone on six cores (``taskset -c 2-7``),
+       empty ``HOME``, with a compiler cache shared with earlier builds,
+       on the same loaded machine
+     - Passed in 58 minutes (3,494 s in ``make ci``). The tests with
+       coverage took 2,855 s, the checks beside them ended with the mutants
+       after the tests.
 
 ``make test-long`` holds the runs that repeat a covered check at length
 (``top_aging`` and twelve more seeds of ``top_sched_random``), and ``make
