@@ -10,11 +10,13 @@ without failing.
 Not built
 ---------
 
-- ``make pnr`` runs every unit through the layout flow, but only the units
-  named in the implementation document have been laid out. Runs of
-  ``make pnr-ptp``, ``make pnr-frer`` and ``make pnr-qm`` on a shared machine
-  reached detailed routing after about three hours and were stopped
-  unfinished, with ``wts_ptp`` at 40 % of its first routing iteration.
+- ``make pnr`` runs every unit through the layout flow, but only
+  ``wts_pre`` and ``wts_ptp`` have been laid out (see the implementation
+  document). ``make pnr-frer`` reached its first detailed routing iteration
+  twice and was stopped both times for memory: once by the kernel at 8.1 GB
+  beside the full-size synthesis, and once to leave the synthesis's
+  buffering step its 12.7 GB. The other units have not been run, and the
+  large ones still need reduced sizes in ``syn/pnr.mk``.
 - The synthesized netlist of the layout build has neither passed the reset
   check from unknown state nor the test ``netlist_gates``. ``make netlist``
   builds both, but the Icarus compile of the netlist needed more than
