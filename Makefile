@@ -103,7 +103,13 @@ ELAB_SCRIPT = read_slang -f rtl/wts_$*.f --top $(RTL_TOP); \
   select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr; \
   check -assert
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) share-check
+
+# Fail when a module on the shared-netlist list of hierarchical synthesis
+# declares a parameter, because its copies would then differ
+.PHONY: share-check
+share-check:
+	@tclsh syn/share_list.tcl rtl/wts_rtl.f
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(ELAB_DIR)

@@ -53,19 +53,21 @@ of its own and smaller modules are flattened into their parents. The slang
 front end elaborates one copy of a module per instance, so the flow would
 still map the 24 receive and 24 transmit stream front ends one by one. To
 avoid this, ``syn/share.tcl`` runs during elaboration
-(``SYNTH_CANONICALIZE_TCL``) and points every instance of the following
-modules at one copy, which is then mapped once:
+(``SYNTH_CANONICALIZE_TCL``) and points every instance of the modules listed
+in ``syn/share_list.tcl`` at one copy, which is then mapped once:
 
 - ``wts_rx_stream``, ``wts_rx_stamp`` and ``wts_ptp_time_add``
 - ``wts_tx_stream``
-- ``wts_tas_sel``, ``wts_tas_guard``, ``wts_tas_gen`` and ``wts_tas_cbs``
+- ``wts_tas_sel``, ``wts_tas_guard`` and ``wts_tas_cbs``
 
-These modules take no parameters, so all their copies are equal. A module
-that gains a parameter must leave the list. The script also compares the
-cell counts of every copy with those of the first one and maps a copy that
-differs on its own. The netlist keeps the hierarchy, and both timing steps
-read it whole, so a path from one unit into another is timed like a path
-inside a unit.
+A module may be listed only if it declares no parameter, because only then
+are all its copies equal. The script stops the flow when a listed module
+declares one, and ``make share-check``, which ``make elab`` runs, makes the
+same check on the sources. The script also compares the cell statistics of
+every copy, cell types included, with those of the first one and maps a copy
+that differs on its own. The netlist keeps the hierarchy, and both timing
+steps read it whole, so a path from one unit into another is timed like a
+path inside a unit.
 
 ``make synth-units`` runs as many units at once as make has jobs, so use
 ``make -j2 synth-units`` on a shared machine. The largest units (``wts_rx``

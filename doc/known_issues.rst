@@ -331,9 +331,6 @@ Weaknesses
 - The start rule of ``wts_tx`` counts beats in flight from the read port,
   which leaves about 12 cycles of margin against an underrun after the
   fourth beat at 10 Gb/s, by reasoning and the unit tests, not by proof.
-- ``syn/share.tcl`` names by hand the modules whose instances share one
-  netlist in hierarchical synthesis. A module that gains a parameter must
-  leave that list.
 - ``system_counter_flood_frer`` moves recovery kinds 1 to 7 and the
   generated-frame counters only. ``LATENT_ERROR`` and ``LATENT_RESET`` are
   checked at 0, because no function has latent detection on, and its

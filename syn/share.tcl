@@ -1,23 +1,14 @@
 # Shared netlists of repeated modules
 
 # slang elaborates one copy of a module per instance, and hierarchical
-# synthesis then maps every copy on its own. The modules below take no
-# parameters, so their copies are equal and every instance is pointed at the
-# first copy. A copy whose cell counts differ from the first one is left
-# alone and reported. A module that gains a parameter must leave this list.
-# wts_tas_start and wts_tas_track stay off the list. With wts_tas_start on
-# it, the check pass of the flattening synthesis failed an internal Yosys
-# assertion on an earlier RTL, and wts_tas_track holds register arrays of the
-# same kind.
-set shared_modules {
-  wts_ptp_time_add
-  wts_rx_stamp
-  wts_rx_stream
-  wts_tx_stream
-  wts_tas_sel
-  wts_tas_guard
-  wts_tas_gen
-  wts_tas_cbs
+# synthesis then maps every copy on its own. Every instance of a module of
+# syn/share_list.tcl is pointed at the first copy. The flow stops when a
+# listed module declares a parameter, and a copy whose cells differ from the
+# first one is left alone and reported.
+source [file join [file dirname [info script]] share_list.tcl]
+set parameterized [shared_modules_with_parameters $shared_modules $::env(VERILOG_FILES)]
+if {[llength $parameterized] > 0} {
+  error "share: modules with parameters on the shared list: $parameterized"
 }
 
 # Split the statistics into one entry per module
@@ -32,7 +23,7 @@ proc module_statistics {} {
     set body [string range $text [lindex $starts $i] [expr {[lindex $starts [expr {$i + 1}]] - 1}]]
     regexp {=== (\S+) ===} $body -> name
     regsub {=== \S+ ===} $body {} body
-    regsub -all {\$\S+} $body {} body
+    regsub -all {(\S)\$\S+} $body {\1} body
     dict set statistics $name $body
   }
   return $statistics
