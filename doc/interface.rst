@@ -256,9 +256,9 @@ still admitted and queued, but none is selected for transmission until the
 bit is set again. The queued copies keep counting against the port's and
 their classes' cell and descriptor limits, so later copies can be refused
 with ``ADMIT_CELLS`` or ``ADMIT_DESC``. A frame already in transmission is
-finished, and a dequeue request raised before the bit cleared is still
-served, so each of the port's two streams can start at most one more copy
-after the clear.
+finished, and every copy that the port has dequeued or requested before the
+clear still starts, so each of the port's two streams can start up to 5 more
+copies after the clear.
 
 Drop reasons
 ~~~~~~~~~~~~
