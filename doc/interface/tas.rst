@@ -378,7 +378,7 @@ there:
 The exceptions are those of the guard band above: a change requested after
 the decision, a time step, and a write of ``GATE_ENABLE`` = 0. For a
 preemptable frame, check that the gate of its class is open on
-``gate_state`` in the cycle two before its first word is valid.
+``gate_state`` in the cycle in which its first word is valid.
 
 Express prefetch
 ^^^^^^^^^^^^^^^^
