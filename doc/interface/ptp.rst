@@ -134,6 +134,8 @@ Let ``w`` be the cycle in which the write reaches the unit.
      - the new addend is the increment from cycle ``w + 4``
    * - SLEW_COUNT with n
      - the slew amount is added to the increments of cycles ``w + 4`` to ``w + n + 3``
+   * - SLEW_AMOUNT while a slew runs
+     - the new amount is added to the increments from cycle ``w + 4``
    * - STEP_CMD set
      - lead value in cycle ``w + 4`` equals the step value
    * - STEP_CMD add
