@@ -593,7 +593,8 @@ and the gates then keep the state they have at ``S'`` until ``CCT``. Note
 that the standard would continue a list that is longer than its cycle during
 the extension, which this design does not.
 
-A change is refused, and counted in ``CHANGE_ERRORS`` with a pulse on
+A change is refused, its write answers OKAY, and it is counted in
+``CHANGE_ERRORS`` with a pulse on
 ``tas_irq_error``, when it is requested while ``CONFIG_PENDING`` is set, or
 when ``ADMIN_LIST_LEN`` is 0 or above 256, ``ADMIN_CYCLE_TIME`` is below 64
 or ``ADMIN_BASE_NS`` is 10^9 or more. A change whose admin base time is
