@@ -70,7 +70,7 @@ Frame outcomes
      - none
      - none
      - overflow, len 0
-   * - ``PORT_CTRL.RX_EN`` clear at the first word
+   * - ``PORT_CTRL.RX_EN`` clear at the first word, a runt included
      - none
      - none
      - down, len 0
