@@ -55,7 +55,9 @@ Stream ``s`` of a port is ``2*p`` for express and ``2*p+1`` for preemptable.
    * - ``rst_n``
      - in
      - 1
-     - Core reset, active low, asynchronous assertion
+     - Core reset, active low, asynchronous assertion. Its release must be
+       synchronous to ``clk`` and meet the input delays of the other inputs,
+       for example through ``wts_reset_sync``.
    * - ``rx_e_tvalid``, ``rx_p_tvalid``
      - in
      - P
