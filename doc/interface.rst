@@ -154,7 +154,8 @@ Stream ``s`` of a port is ``2*p`` for express and ``2*p+1`` for preemptable.
    * - ``ptp_capture_in``
      - in
      - 2
-     - Event capture inputs, asynchronous, rising edge
+     - Event capture inputs, asynchronous, rising edge, each level held for
+       at least two ``clk`` cycles
    * - ``ptp_pps_out``
      - out
      - 1
