@@ -55,7 +55,9 @@ Stream ``s`` of a port is ``2*p`` for express and ``2*p+1`` for preemptable.
    * - ``rst_n``
      - in
      - 1
-     - Core reset, active low, asynchronous assertion
+     - Core reset, active low, asynchronous assertion. Its release must be
+       synchronous to ``clk`` and meet the input delays of the other inputs,
+       for example through ``wts_reset_sync``.
    * - ``rx_e_tvalid``, ``rx_p_tvalid``
      - in
      - P
@@ -152,7 +154,8 @@ Stream ``s`` of a port is ``2*p`` for express and ``2*p+1`` for preemptable.
    * - ``ptp_capture_in``
      - in
      - 2
-     - Event capture inputs, asynchronous, rising edge
+     - Event capture inputs, asynchronous, rising edge, each level held for
+       at least two ``clk`` cycles
    * - ``ptp_pps_out``
      - out
      - 1
@@ -199,10 +202,10 @@ Lengths
 The frame length is counted from the first byte of the destination address to
 the last byte of the FCS. The stored length excludes the FCS. A frame shorter
 than 64 bytes is a runt and is dropped on ingress without any other effect
-than the runt counter. A frame longer than the port's ``PORT_MAX_LEN`` is
-oversize: its first ``PORT_MAX_LEN - 4`` bytes are stored and it is dropped
-as a receive error. The maximum SDU checks of the stream filter and of
-``CLASS_MAX_SDU`` compare the stored length.
+than the runt counter, unless the port's receive is disabled. A frame longer
+than the port's ``PORT_MAX_LEN`` is oversize: its first ``PORT_MAX_LEN - 4``
+bytes are stored and it is dropped as a receive error. The maximum SDU checks
+of the stream filter and of ``CLASS_MAX_SDU`` compare the stored length.
 
 Receive errors
 ~~~~~~~~~~~~~~
@@ -256,9 +259,9 @@ still admitted and queued, but none is selected for transmission until the
 bit is set again. The queued copies keep counting against the port's and
 their classes' cell and descriptor limits, so later copies can be refused
 with ``ADMIT_CELLS`` or ``ADMIT_DESC``. A frame already in transmission is
-finished, and a dequeue request raised before the bit cleared is still
-served, so each of the port's two streams can start at most one more copy
-after the clear.
+finished, and every copy that the port has dequeued or requested before the
+clear still starts, so each of the port's two streams can start up to 5 more
+copies after the clear.
 
 Drop reasons
 ~~~~~~~~~~~~
