@@ -430,7 +430,10 @@ Running the tests
 -----------------
 
 The tests share one Verilator build (``top_full``) with the system tests and
-are registered in ``dv/top/tests.mk``. Each run ends with the line ``N passed, N failed``.
+are registered in ``dv/top/tests.mk``. A second build of the same testbench
+(``top_layout``) takes the parameters of ``rtl/wts_layout.f`` (4 ports,
+1,024 cells, fast ports from 2), and its tests, registered in
+``dv/top/layout/tests.mk``, are named ``top_layout_*``. Each run ends with the line ``N passed, N failed``.
 
 .. code-block:: sh
 
@@ -1059,6 +1062,39 @@ Test plan
        against the model
      - Special case: buffer exhaustion while a split frame holds cells on
        two ports, with recovery
+   * - ``top_port_reset_withdraw``, ``top_layout_port_reset_withdraw``
+     - A 1,400-byte and a 500-byte frame stored for the last port. The MAC
+       stalls for 300 cycles after the first word of the long frame, and
+       ``PORT_RESET`` of the port is set and cleared at once during the
+       stall. The long frame must end with the error word after its
+       stalled word, and the short one must leave whole or count once in
+       ``TX_DISCARDS``. No frame may carry bytes of two frames
+     - Withdrawn per-port reset
+   * - ``top_layout_port_reset_stall``
+     - Six frames of 200 to 1,400 bytes from the other ports to port 2 of
+       the 4-port build. The MAC stalls for 400 cycles after the first word
+       of the third frame (1,358 bytes), and the reset request is set 2
+       cycles into the stall and cleared about 6 cycles later. Checked as
+       above
+     - Withdrawn per-port reset
+   * - ``top_port_reset_pulse``
+     - The case of ``top_port_reset_withdraw`` with both ``PORT_RESET``
+       writes queued back to back, the shortest request the management bus
+       gives
+     - Withdrawn per-port reset
+   * - ``top_port_reset_idle``
+     - The request set and cleared on an idle last port, then three frames
+       through it, which must all leave whole with ``TX_DISCARDS`` at 0
+     - Withdrawn per-port reset
+   * - ``top_ct_latency_1g``, ``top_ct_latency_2g5``, ``top_ct_latency_5g``,
+       ``top_ct_latency_10g`` and their ``top_layout_`` versions
+     - One 600-byte express frame through a static entry between two idle
+       cut-through ports of one speed (ports 0 and 1 at 1 and 2.5 Gb/s,
+       the first two fast ports at 5 and 10 Gb/s). The first egress word
+       must be valid within 64 cycles of the ingress word with byte 64,
+       and the frame must leave whole with no valid gap and no error
+       marker. Each prints ``CT_LATENCY speed=S cycles=N``
+     - Cut-through target at every speed
 
 Cut-through multicast results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1146,6 +1182,50 @@ flops, with the figures given, and so were ``top_buffer_full`` and
      - With the receive staging in RAM: 11,028 frames offered and delivered,
        none lost or reordered, no ``RX_OVERFLOW`` count
 
+Withdrawn reset and cut-through speed results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests were run with ``make test`` on both builds with the seeds in
+``dv/top/tests.mk`` and ``dv/top/layout/tests.mk``. Note that the bus
+executes one write at a time, so the two ``PORT_RESET`` writes of
+``top_port_reset_pulse`` start 7 cycles apart and those of
+``top_port_reset_withdraw`` 8 to 9 cycles apart. A pulse of one cycle cannot be
+given from the management bus.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Measured
+   * - ``top_port_reset_withdraw``, ``top_layout_port_reset_withdraw``,
+       ``top_port_reset_pulse``
+     - Fail
+     - One 756-byte frame with ``tuser`` low, the first 256 bytes of the
+       1,400-byte frame and then the whole 500-byte frame. ``TX_DISCARDS``
+       0, ``TX_FRAMES`` 1
+   * - ``top_layout_port_reset_stall``
+     - Fail
+     - The two frames before the stalled one and the two after the next
+       left whole. One 1,156-byte frame with ``tuser`` low, the first 256
+       bytes of the 1,358-byte frame and then the whole 900-byte frame.
+       ``TX_DISCARDS`` 0
+   * - ``top_port_reset_idle``
+     - Pass
+     - Three frames whole, ``TX_DISCARDS`` 0
+   * - ``top_ct_latency_10g``, ``top_layout_ct_latency_10g``
+     - Pass
+     - 39 cycles (``CT_LATENCY speed=10G``)
+   * - ``top_ct_latency_5g``, ``top_layout_ct_latency_5g``
+     - Fail
+     - 71 cycles
+   * - ``top_ct_latency_2g5``, ``top_layout_ct_latency_2g5``
+     - Fail
+     - 134 cycles (full build) and 135 cycles (4-port build)
+   * - ``top_ct_latency_1g``, ``top_layout_ct_latency_1g``
+     - Fail
+     - 327 cycles (full build) and 326 cycles (4-port build)
+
 Tests not written yet
 ---------------------
 
@@ -1158,7 +1238,8 @@ This test is planned for the top level and does not exist yet.
      - What it will check
      - Covers
    * - Layout build
-     - The same tests with 4 ports and 1,024 cells
+     - The other top-level tests with 4 ports and 1,024 cells (the build
+       ``top_layout`` runs only the tests named ``top_layout_*``)
      - Both shipped builds
 
 System targets

@@ -69,6 +69,12 @@ TOP_TESTS += sched_random:46:1200000
 TOP_TESTS += ct_aligned_streams:47:300000 ct_multicast_streams:48:300000
 TOP_TESTS += stored_bcast_bursts:49:1500000 frer_latent_reset:50:1500000
 
+# Port reset requests withdrawn during a MAC stall or on an idle port, and the cut-through
+# latency at every speed
+TOP_TESTS += port_reset_withdraw:57:300000 port_reset_pulse:58:300000 port_reset_idle:59:300000
+TOP_TESTS += ct_latency_1g:60:200000 ct_latency_2g5:61:200000 ct_latency_5g:62:200000 \
+  ct_latency_10g:63:200000
+
 define TOP_TEST_RULE
 WTS_TESTS += top_$(1)
 top_$(1)_TOP := tb_wts_system

@@ -1032,6 +1032,8 @@ package wts_top_tests_pkg;
     `include "wts_top_frer_tests.svh"
     `include "wts_top_frer_latent_tests.svh"
     `include "wts_top_storage_tests.svh"
+    `include "wts_top_port_reset_tests.svh"
+    `include "wts_top_ct_latency_tests.svh"
 
     task run_test(input string name);
       case (name)
@@ -1093,6 +1095,14 @@ package wts_top_tests_pkg;
         "stored_bcast_bursts": test_stored_bcast_bursts();
         "psfp_frer_random": test_psfp_frer_random();
         "split_recovery": test_split_recovery();
+        "port_reset_stall": test_port_reset_stall();
+        "port_reset_withdraw": test_port_reset_withdraw();
+        "port_reset_pulse": test_port_reset_pulse();
+        "port_reset_idle": test_port_reset_idle();
+        "ct_latency_1g": test_ct_latency(WTS_SPEED_1G);
+        "ct_latency_2g5": test_ct_latency(WTS_SPEED_2G5);
+        "ct_latency_5g": test_ct_latency(WTS_SPEED_5G);
+        "ct_latency_10g": test_ct_latency(WTS_SPEED_10G);
         default: check(0, {"unknown test ", name});
       endcase
     endtask
