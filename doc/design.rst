@@ -1055,13 +1055,19 @@ it, not from the frame rate of the ports:
        cycles, and ``wts_rx`` places an end token only in the second cycle
        of a header slot
    * - ``frer_stat``
-     - 1 per cycle
-     - ``wts_frer_stat`` sends a generation event in the cycle it arrives,
-       and in every other cycle one event of the queued recovery record. A
-       record can arrive in every header slot and brings up to 6 counters of
-       its function plus a run of ``LOST``. Frames that each count a kind and
-       ``OUT_OF_ORDER`` on different functions already name a new counter in
-       every cycle.
+     - 1 per cycle to each FRER engine
+     - ``wts_frer_stat`` registers the generation event and the recovery
+       record of a cycle side by side in one word, with no queue. A record
+       can arrive in every header slot and names at most one counter of each
+       recovery kind, with its ``LOST`` run (up to 32) as one increment.
+
+The FRER counters have one engine per kind, ten in all, so a whole record
+enters the engines in one cycle, one event in each engine it names. Before, ``wts_frer_stat`` sent a
+record one counter per cycle into a single engine, the run of ``LOST`` one
+count at a time, in the cycles that generation events left free. A record
+could then need up to 37 cycles (5 single counters and 32 lost numbers)
+against the 1 cycle that a header slot with a generation event leaves, and
+its 16-record queue overflowed after 17 such slots.
 
 Each engine sees the events of one source. The rule of ``psfp_stat`` is
 asserted by ``a_filter_event_spacing`` of ``wts_csr_stat_chk``, and the
@@ -1123,7 +1129,8 @@ Read copy
 ^^^^^^^^^
 
 The drop and FRER engines have too many counters for a pending count each
-(384 and 3,328), and their sources name a new counter in every cycle. They
+(384 for drops, 256 or 1,024 for each FRER kind), and their sources name a
+new counter in every cycle. They
 keep a second RAM, written in the same cycle with the same word as the
 first, and management reads use only its read port. The update pipeline
 owns the read port of the first RAM, so it takes an event in every cycle
@@ -1176,11 +1183,13 @@ Latency and cost
 
 A counter read takes 7 cycles from ``arvalid`` to ``rvalid``, against the
 bound of 8, because a read never waits for the event side. The recovery
-counters are stored kind by kind, 256 of each of the 9 recovery kinds,
-followed by the 1,024 generated-frame counters, so the FRER engine has 3,328
-counters in place of 5,120 with 16 slots per function. At full size the
-read copies add 3 ``fakeregfile_128x64`` macros to the drop engine and 26 to
-the FRER engine, which needs 26 for its own counters against 40 before. The
+counters are held kind by kind, an engine of 256 for each of the 9
+recovery kinds and one of 1,024 for the generated frames, 3,328 counters in
+all. By the macro size, each recovery engine needs 2 ``fakeregfile_128x64``
+macros and its read copy 2 more, and the generation engine 8 and 8, which
+gives the 52 macros of the single FRER engine with its copy that the kinds
+replaced. The read copies of the drop engine add 3 macros. The ten FRER
+event FIFOs hold about 2,000 flops more than the single one did. The
 pending stores of the 26 small engines hold about 4,800 flops (1,650 of them
 in ``TX_OVERRUN``).
 

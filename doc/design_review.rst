@@ -14,8 +14,9 @@ by reasoning about the egress path for faults that would hang a port or
 keep a copy for good. The cases A1 to A5 come from a review of the move of
 the receive staging, the output FIFOs and the held times into RAM and
 offsets. The case K1 was found by reasoning about the counter engines
-against the event rates of the receive unit. The case T1 comes from the
-timing of the full-size synthesis. The table keeps every
+against the event rates of the receive unit, and the case K3 by reading the
+RTL of ``wts_frer_stat`` against those of the recovery unit. The case T1
+comes from the timing of the full-size synthesis. The table keeps every
 finding with its failing case, its severity, the fix and the test or run
 that covers it. A test named here as not written yet is listed in
 ``doc/known_issues.rst`` as well.
@@ -513,7 +514,7 @@ that covers it. A test named here as not written yet is listed in
        8-entry event FIFO, because ``psfp_stat`` sends at most one event in
        two cycles, which holds the FIFO to one entry. A counter read still
        takes 7 cycles.
-     - ``csr_counter_load`` reads each of the 33 engines back to back for
+     - ``csr_counter_load`` reads each of the 33 engines (42 since K3) back to back for
        10,000 cycles while every source sends at its largest rate (an event
        in every cycle on every input but ``psfp_stat``, which sends in every
        second cycle), walking distinct counters and repeating one. It checks
@@ -539,6 +540,34 @@ that covers it. A test named here as not written yet is listed in
        64 cycles (62 and 60 with the staging RAM), with the order asserted by
        the receive checkers. A ``+trace_ct`` run of the whole-switch testbench
        prints the stages of every copy.
+   * - K3
+     - ``wts_frer_stat`` pushed every recovery record into a 16-entry queue
+       without looking at ``full`` and sent it one counter event per cycle,
+       the ``LOST`` run one count at a time, in the cycles that generation
+       events left free. R-TAGged frames whose numbers jump by 32 or more on
+       several functions bring a record with up to 37 counts in every header
+       slot, which leaves 1 free cycle. The queue overflowed after 17 such
+       records and counts were lost.
+     - high
+     - The generation event and the whole record leave together in one
+       ``frer_stat`` word, with no queue. ``wts_csr_stat`` counts the FRER
+       kinds in ten engines (9 recovery kinds of 256 counters, 1,024
+       generated-frame counters), each with its read copy and event FIFO,
+       and the ``LOST`` engine adds the run as one increment. A record names
+       at most one counter per engine, so every engine takes at most one
+       event per cycle, which it issues in the next. The counter sweep after
+       reset now takes 1,024 cycles instead of 3,328.
+     - ``frer_stat_flood`` sends 4,000 records with every kind and a run of
+       32 in every header slot, with generation events in the other cycle
+       and then in the same one, and compares all 3,328 FRER counters
+       exactly. It failed on the queued design (``a_no_push_when_full``,
+       4,627 of 76,000 counts left the unit) and passes now, as do
+       ``csr_unit``, ``csr_counter_load``, the ``hdr_frer`` tests,
+       ``top_frer_random``, ``top_psfp_frer_random``, ``top_split_recovery``,
+       ``top_frer_wrap``, ``top_frer_latent_reset``, ``system_counter_flood``,
+       ``system_core_reset`` and ``system_init``.
+       ``wts_frer_stat_chk`` asserts that every record and generation event
+       leaves in the next cycle.
    * - G1
      - ``top_gate_list`` failed with seed 1 and passed with seed 2: a 207-byte
        class 2 frame on port 9 seemed to start 109 ns before its close. With

@@ -319,6 +319,8 @@ flops, with the same 81 macros, and the worst buffered slack went from 1,553
 to 1,357 ps. The read copies of the drop and FRER engines and the recovery
 counters stored kind by kind (3,328 counters in place of 5,120) then gave
 117,166 cells, 19,011 flops and 94 macros, with 1,443 ps of buffered slack.
+These figures belong to a single FRER engine. The ten engines of one kind
+each that replaced it have not been synthesized.
 
 Flops of wts_rx
 ~~~~~~~~~~~~~~~

@@ -1824,11 +1824,13 @@ source, so ``csr_counter_load`` does it in the unit testbench of ``wts_csr``
 (``tb_wts_csr`` with ``+load``). Every source sends its worst pattern at
 once, and the AXI4-Lite master reads the low words of one engine's counters
 back to back, a new read accepted while the previous one runs, for 10,000
-cycles per engine. All 33 engines take their turn.
+cycles per engine. All 42 engines take their turn, the ten FRER engines
+together.
 
 Before the load starts, runs of events to two counters of the ``DROP``, FRER
 and ``MATCHING`` engines are sent while the sweep after reset holds the
-FIFOs (8, 8 and 4 events). Each FIFO must hold them as 2 entries, and the
+FIFOs (8, 8 and 4 events). Each FIFO must hold them as 2 entries (the FRER
+runs go to the ``LOST`` and ``GEN_FRAME`` engines, one entry each), and the
 counters must read exactly once the sweep has ended. After the sweep an
 event FIFO never merges, so these runs are the only test of the merge, and
 checker fault C10 fires on them. ``csr_unit`` sends the same runs.
@@ -1873,6 +1875,33 @@ of the stores assert that no event is lost (``a_queue_room``,
 (``a_increments_kept``). ``wts_csr_stat_chk`` asserts the spacing of
 ``psfp_stat`` and of the engine reads, and that no event FIFO holds more than
 one entry once it has drained after the sweep (``a_fifo_backlog``).
+
+Recovery record flood
+---------------------
+
+``frer_stat_flood`` (``tb_wts_frer_stat``) connects ``wts_frer_stat`` to
+``wts_csr_stat`` and drives them as ``wts_frer`` would at its largest rate
+once the counters are cleared. It sends 4,000 recovery records, one per
+header slot, each with ``RESET``, one of the four frame kinds,
+``OUT_OF_ORDER``, ``LATENT_ERROR``, ``LATENT_RESET`` and a ``LOST`` run of
+32. A generation event falls in the other cycle of the slot for the first
+2,000 records and in the cycle of the record for the rest. Half of the
+records and generation events go to 4 hot functions and handles, the rest
+are random. Every one of the 3,328 FRER counters is then read through the
+statistics window and compared exactly with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Design
+     - Result
+   * - Queued records, one counter event per cycle
+     - Fails. ``a_no_push_when_full`` of ``wts_fifo_chk`` fires at the 17th
+       record, and with the assertions let through only 4,627 of 76,000
+       counts leave ``wts_frer_stat`` (2,000 records, first version of the
+       test, which counted at the ``frer_stat`` output)
+   * - Whole record per word, one engine per kind
+     - Passes. 152,000 counts, 3,328 counters compared, no checker fires
 
 With the drop and FRER engines built without their read copies, the
 test loses counts in the walk of the ``DROP`` engine

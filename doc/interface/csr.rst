@@ -539,9 +539,13 @@ Recovery counters sit at 0x70000 + 0x80 * i + 8 * k for recovery function
 ``i`` 0 to 255 and kind ``k`` 1 to 9 (the ``WTS_FRER_*`` kinds, of which
 kind 9 ``LATENT_RESET`` counts latent error resets). The
 generated-frame counter of the generator of handle ``h`` (kind
-``GEN_FRAME``) sits at 0x78000 + 8 * h for ``h`` 0 to 1023. Each
-``frer_stat`` event increments the counter of its index and kind. The
-recovery flag of the event is not part of the address.
+``GEN_FRAME``) sits at 0x78000 + 8 * h for ``h`` 0 to 1023. A
+``frer_stat`` word with ``gen`` set increments the generated-frame counter
+of its ``handle``. With ``rcv`` set, it adds to the counters of function
+``index`` that the record names: the counter of its ``kind`` field unless
+the field is ``GEN_FRAME``, ``RESET``, ``OUT_OF_ORDER``, ``LATENT_ERROR``
+and ``LATENT_RESET`` by one when their bits are set, and ``LOST`` by
+``lost``. Both halves of one word are counted.
 
 ``LEARN_FAIL`` counts ``fdb_learn_fail`` pulses. Offsets of the statistics
 windows not listed here answer SLVERR.
@@ -560,7 +564,9 @@ engines at least 7 cycles apart. Every source except ``psfp_stat`` can
 deliver an event to any counter in any cycle, repeated counters included, in
 the same cycle as every other source. ``psfp_stat`` delivers at most one
 event in any two consecutive cycles, as ``wts_psfp`` sends one per end token.
-The queue drop counters have one engine per egress port, so one ``bm_drop``
+The FRER counters have one engine per kind, so one ``frer_stat`` word
+updates a generated-frame counter and up to 6 counters of a recovery
+function at once. The queue drop counters have one engine per egress port, so one ``bm_drop``
 event updates a queue of every port at once.
 
 Events wait for the pipeline in one of two stores, chosen by the number of
@@ -595,8 +601,11 @@ copy of their RAM:
        ``METER_DROP``
      - 1,024 each
      - Event FIFO of 8 entries
-   * - Recovery and generation
-     - 3,328 (256 functions of 9 recovery kinds, 1,024 generators)
+   * - One engine per recovery kind
+     - 256 each
+     - Event FIFO of 16 entries, read copy
+   * - ``GEN_FRAME``
+     - 1,024
      - Event FIFO of 16 entries, read copy
 
 A pending store keeps one pending count per counter and a queue of the
@@ -640,7 +649,8 @@ counter never go backwards.
        and FRER engines with 16 entries and a read copy
 
 After ``rst_n`` every engine clears its RAM, one counter per cycle. The
-largest engine (FRER, 3,328 counters) takes 3,328 cycles, after which
+largest engines (``GEN_FRAME`` and each filter kind, 1,024 counters) take
+1,024 cycles, after which
 ``STATUS.CSR_INIT`` is set and counter reads are answered. A counter
 read issued earlier is answered when the sweep is done. Events that arrive
 during the sweep wait in the store of their engine. A pending store takes

@@ -68,8 +68,8 @@ value, ``handle_valid`` (``sid_hit``) and ``handle``. ``rtag_seq`` is the
 generated sequence number for a generated frame and the parsed R-TAG sequence
 number otherwise. ``rtag`` always describes the received frame.
 
-Each generated frame sends one ``frer_stat`` event of kind ``GEN_FRAME`` with
-``recovery`` 0 and ``index`` set to the handle.
+Each generated frame sets ``gen`` and its ``handle`` in the ``frer_stat``
+word of the next cycle (see Statistics under recovery).
 
 Two frames of one handle in consecutive slots get consecutive numbers, because
 the counter is written back before the next slot reads it.
@@ -233,15 +233,52 @@ acts once for several periods behind sends one ``LATENT_RESET`` event.
 Statistics
 ''''''''''
 
-Recovery events carry ``recovery`` 1 and ``index`` set to the function
-number. The events of one operation leave in the order ``RESET``, then
-``PASSED``, ``DISCARDED``, ``ROGUE`` or ``TAGLESS``, then ``OUT_OF_ORDER``,
-then the ``LOST`` events, then ``LATENT_ERROR``, then ``LATENT_RESET``. The events of one function
-keep the order of its frames. They share ``frer_stat`` with the generation events through a queue
-of 16 frames and use the cycles that generation leaves free, so they can
-lag the end record by some cycles. The queue drains one event per free
-cycle. A long run of frames that each lose many numbers in every slot can
-outrun it, and the bound checker flags that case.
+The events of one recovery operation leave as one record, in the
+``frer_stat`` word of the cycle after the record. The word also carries the
+generation event of that cycle, so neither waits for the other and nothing
+is queued. ``wts_csr`` counts every field of the word at once.
+
+.. list-table:: ``frer_stat`` word (34 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``gen``
+     - A frame was generated
+   * - 10:1
+     - ``handle``
+     - Handle of the generated frame
+   * - 11
+     - ``rcv``
+     - A recovery record is present
+   * - 19:12
+     - ``index``
+     - Recovery function
+   * - 20
+     - ``reset``
+     - Count ``RESET``
+   * - 24:21
+     - ``kind``
+     - ``PASSED``, ``DISCARDED``, ``ROGUE``, ``TAGLESS``, or ``GEN_FRAME`` for none
+   * - 25
+     - ``ooo``
+     - Count ``OUT_OF_ORDER``
+   * - 31:26
+     - ``lost``
+     - Lost sequence numbers to add to ``LOST``, 0 to 32
+   * - 32
+     - ``latent``
+     - Count ``LATENT_ERROR``
+   * - 33
+     - ``latent_reset``
+     - Count ``LATENT_RESET``
+
+Fields of a half whose flag is 0 are 0. ``frer_stat_valid`` is high when
+either flag is set. ``wts_frer_stat_chk`` asserts that every record and
+generation event leaves unchanged in the next cycle and that ``lost`` stays
+within 32.
 
 Table RECOVERY
 ^^^^^^^^^^^^^^

@@ -1,10 +1,9 @@
 // Statistics event checker
 
 module wts_csr_stat_chk #(
-    parameter  int FIFO_ENGINES   = 7,
+    parameter  int FIFO_ENGINES   = 16,
     parameter  int FIFO_BACKLOG   = 1,
     parameter  int READ_GAP       = 7,
-    parameter  int FRER_KINDS     = 10,
     localparam int COUNT_W        = 5
 ) (
     input logic clk,
@@ -13,9 +12,12 @@ module wts_csr_stat_chk #(
     input logic engine_read,
     input logic psfp_stat_valid,
     input logic frer_stat_valid,
+    input logic frer_stat_record,
     input logic [3:0] frer_stat_kind,
     input logic [FIFO_ENGINES*COUNT_W-1:0] fifo_count
 );
+
+  `include "wts_defs.vh"
 
   default clocking @(posedge clk);
   endclocking
@@ -43,8 +45,10 @@ module wts_csr_stat_chk #(
   assert property (engine_read |-> read_age >= READ_GAP)
   else $error("wts_csr_stat: engine reads %0d cycles apart", read_age);
 
+  // Record kinds outside these four would reach no counter
   a_frer_kind_known :
-  assert property (frer_stat_valid |-> frer_stat_kind < FRER_KINDS)
+  assert property (frer_stat_valid && frer_stat_record |-> frer_stat_kind inside {
+      WTS_FRER_GEN_FRAME, WTS_FRER_PASSED, WTS_FRER_DISCARDED, WTS_FRER_ROGUE, WTS_FRER_TAGLESS})
   else $error("wts_csr_stat: frer_stat kind %0d has no counter", frer_stat_kind);
 
   // Once an event FIFO has drained after the sweep, it never holds more than
@@ -79,9 +83,19 @@ bind wts_csr_stat wts_csr_stat_chk u_wts_csr_stat_chk (
     .engine_read(read_start && init_done_q),
     .psfp_stat_valid(psfp_stat_valid),
     .frer_stat_valid(frer_stat_valid),
+    .frer_stat_record(frer_stat[WTS_FRERS_RCV_LSB]),
     .frer_stat_kind(frer_stat[WTS_FRERS_KIND_LSB+:4]),
     .fifo_count({
-      u_frer.g_fifo.u_store.entry_count,
+      g_frer[9].g_recovery.u_frer.g_fifo.u_store.entry_count,
+      g_frer[8].g_recovery.u_frer.g_fifo.u_store.entry_count,
+      g_frer[7].g_recovery.u_frer.g_fifo.u_store.entry_count,
+      g_frer[6].g_recovery.u_frer.g_fifo.u_store.entry_count,
+      g_frer[5].g_lost.u_frer.g_fifo.u_store.entry_count,
+      g_frer[4].g_recovery.u_frer.g_fifo.u_store.entry_count,
+      g_frer[3].g_recovery.u_frer.g_fifo.u_store.entry_count,
+      g_frer[2].g_recovery.u_frer.g_fifo.u_store.entry_count,
+      g_frer[1].g_recovery.u_frer.g_fifo.u_store.entry_count,
+      g_frer[0].g_gen.u_frer.g_fifo.u_store.entry_count,
       u_drops.g_fifo.u_store.entry_count,
       1'b0,
       u_filter_meter_drop.g_fifo.u_store.entry_count,

@@ -21,9 +21,7 @@ module wts_frer_chk #(
     frer_tbl_ack,
     frer_init_done,
     gen_rd_valid,
-    gen_wb_valid,
-    event_push,
-    event_full
+    gen_wb_valid
 );
 
   `include "wts_defs.vh"
@@ -48,8 +46,6 @@ module wts_frer_chk #(
   input logic frer_init_done;
   input logic gen_rd_valid;
   input logic gen_wb_valid;
-  input logic event_push;
-  input logic event_full;
 
   localparam int NUM_STREAMS = 2 * NUM_PORTS;
 
@@ -137,10 +133,6 @@ module wts_frer_chk #(
   a_gen_ports :
   assert property (@(posedge clk) disable iff (!rst_n) !(gen_rd_valid && gen_wb_valid));
 
-  // The recovery event queue never drops a record
-  a_event_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) event_push |-> !event_full);
-
   a_tbl_ack :
   assert property (@(posedge clk) disable iff (!rst_n) frer_tbl_ack |-> tbl_pending && frer_init_done);
 
@@ -173,7 +165,5 @@ bind wts_frer wts_frer_chk #(
     .frer_tbl_ack(frer_tbl_ack),
     .frer_init_done(frer_init_done),
     .gen_rd_valid(u_gen.gen_rd_valid),
-    .gen_wb_valid(u_gen.gen_wb_valid),
-    .event_push(u_stat.rcv_event_valid),
-    .event_full(u_stat.queue_full)
+    .gen_wb_valid(u_gen.gen_wb_valid)
 );

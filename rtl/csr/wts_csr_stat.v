@@ -36,9 +36,6 @@ module wts_csr_stat (
   localparam integer DROP_DEPTH = NUM_PORTS * WTS_STAT_REASON_SLOTS;
   localparam integer DROP_ADDR_W = $clog2(DROP_DEPTH);
   localparam integer FILTER_ADDR_W = $clog2(WTS_STAT_FILTERS);
-  localparam integer FRER_RECOVERY_DEPTH = WTS_STAT_FRER_INDICES * WTS_STAT_RECOVERY_KINDS;
-  localparam integer FRER_DEPTH = FRER_RECOVERY_DEPTH + WTS_NUM_HANDLES;
-  localparam integer FRER_ADDR_W = $clog2(FRER_DEPTH);
   localparam integer SLOT_W = 7;
   localparam integer OCTET_W = WTS_LEN_W + 1;
   localparam [SLOT_W-1:0] DROP_SLOT = WTS_STAT_DROP_BASE[9:3];
@@ -48,7 +45,6 @@ module wts_csr_stat (
   localparam [SLOT_W-1:0] NUM_TC_SLOTS = WTS_NUM_TC[SLOT_W-1:0];
   localparam [6:0] PORT_LIMIT = NUM_PORTS[6:0];
   localparam [3:0] FRER_KIND_LIMIT = WTS_STAT_FRER_KINDS[3:0];
-  localparam integer FRER_SLOT_W = 4;
   localparam integer FRER_INDEX_W = $clog2(WTS_STAT_FRER_INDICES);
   localparam [2:0] FILTER_SLOT_LIMIT = 3'd5;
   localparam [WTS_PORT_W-1:0] EVENT_PORT_LIMIT = NUM_PORTS[WTS_PORT_W-1:0];
@@ -97,11 +93,7 @@ module wts_csr_stat (
   reg psfp_valid_q;
   reg [WTS_PSFPS_W-1:0] psfp_q;
   reg frer_valid_q;
-  // Generator and recovery counters share the index space, so the
-  // recovery flag is not part of the counter address
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [WTS_FRERS_W-1:0] frer_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg learn_fail_q;
   reg overrun_valid_q;
   reg [PORT_IDX_W-1:0] overrun_port_q;
@@ -125,7 +117,7 @@ module wts_csr_stat (
           (bm_drop[WTS_DROPS_PORT_LSB+:WTS_PORT_W] < EVENT_PORT_LIMIT);
       drop_queue_q <= {NUM_PORTS{bm_drop_valid}} & bm_drop[WTS_DROPS_QMASK_LSB+:NUM_PORTS];
       psfp_valid_q <= psfp_stat_valid;
-      frer_valid_q <= frer_stat_valid && (frer_stat[WTS_FRERS_KIND_LSB+:4] < FRER_KIND_LIMIT);
+      frer_valid_q <= frer_stat_valid;
       learn_fail_q <= fdb_learn_fail;
       overrun_valid_q <= tas_overrun_valid && (tas_overrun_port < EVENT_PORT_LIMIT);
     end
@@ -153,16 +145,28 @@ module wts_csr_stat (
     drop_q[WTS_DROPS_PORT_LSB+:PORT_IDX_W], drop_q[WTS_DROPS_REASON_LSB+:WTS_REASON_W]
   };
   wire [FILTER_ADDR_W-1:0] filter_addr = psfp_q[WTS_PSFPS_FILTER_LSB+:FILTER_ADDR_W];
-  // Recovery counters are stored kind by kind, 256 of each, without room for
-  // the unused kinds. Generated-frame counters sit above them, one per handle.
+  // Split a FRER word into one event per counter kind
+  wire frer_gen_q = frer_valid_q && frer_q[WTS_FRERS_GEN_LSB];
+  wire frer_rcv_q = frer_valid_q && frer_q[WTS_FRERS_RCV_LSB];
   wire [3:0] frer_kind_q = frer_q[WTS_FRERS_KIND_LSB+:4];
-  wire frer_gen = (frer_kind_q == WTS_FRER_GEN_FRAME);
-  wire [FRER_SLOT_W-1:0] frer_slot = frer_kind_q - 1'b1;
-  wire [FRER_ADDR_W-1:0] frer_addr = frer_gen
-      ? FRER_RECOVERY_DEPTH[FRER_ADDR_W-1:0] + {{(FRER_ADDR_W - WTS_FRERS_INDEX_W) {1'b0}},
-        frer_q[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W]}
-      : {{(FRER_ADDR_W - FRER_SLOT_W - FRER_INDEX_W) {1'b0}}, frer_slot,
-        frer_q[WTS_FRERS_INDEX_LSB+:FRER_INDEX_W]};
+  wire [WTS_FRERS_HANDLE_W-1:0] frer_handle = frer_q[WTS_FRERS_HANDLE_LSB+:WTS_FRERS_HANDLE_W];
+  wire [FRER_INDEX_W-1:0] frer_index = frer_q[WTS_FRERS_INDEX_LSB+:FRER_INDEX_W];
+  wire [WTS_FRERS_LOST_W-1:0] frer_lost = frer_q[WTS_FRERS_LOST_LSB+:WTS_FRERS_LOST_W];
+  reg [WTS_STAT_FRER_KINDS-1:0] frer_hit;
+
+  always @(*) begin
+    frer_hit = {WTS_STAT_FRER_KINDS{1'b0}};
+    frer_hit[WTS_FRER_GEN_FRAME] = frer_gen_q;
+    frer_hit[WTS_FRER_PASSED] = frer_rcv_q && (frer_kind_q == WTS_FRER_PASSED);
+    frer_hit[WTS_FRER_DISCARDED] = frer_rcv_q && (frer_kind_q == WTS_FRER_DISCARDED);
+    frer_hit[WTS_FRER_OUT_OF_ORDER] = frer_rcv_q && frer_q[WTS_FRERS_OOO_LSB];
+    frer_hit[WTS_FRER_ROGUE] = frer_rcv_q && (frer_kind_q == WTS_FRER_ROGUE);
+    frer_hit[WTS_FRER_LOST] = frer_rcv_q && (frer_lost != {WTS_FRERS_LOST_W{1'b0}});
+    frer_hit[WTS_FRER_TAGLESS] = frer_rcv_q && (frer_kind_q == WTS_FRER_TAGLESS);
+    frer_hit[WTS_FRER_RESET] = frer_rcv_q && frer_q[WTS_FRERS_RESET_LSB];
+    frer_hit[WTS_FRER_LATENT_ERROR] = frer_rcv_q && frer_q[WTS_FRERS_LATENT_LSB];
+    frer_hit[WTS_FRER_LATENT_RESET] = frer_rcv_q && frer_q[WTS_FRERS_LATENT_RESET_LSB];
+  end
 
   wire [OVERRUN_ADDR_W-1:0] overrun_addr = {overrun_port_q, overrun_class_q};
 
@@ -524,25 +528,71 @@ module wts_csr_stat (
       .init_done(lane_init_done[WTS_LANE_METER_DROP])
   );
 
-  // Replication and elimination lane
-  wts_csr_counter #(
-      .DEPTH    (FRER_DEPTH),
-      .INC_W    (1),
-      .STORE    (WTS_CNT_STORE_FIFO),
-      .ENTRIES  (WTS_CNT_FIFO_DEEP),
-      .READ_PORT(WTS_CNT_READ_COPY)
-  ) u_frer (
-      .clk(clk),
-      .rst_n(rst_n),
-      .event_valid(frer_valid_q),
-      .event_addr(frer_addr),
-      .event_inc(1'b1),
-      .read_valid(lane_read_valid[WTS_LANE_FRER]),
-      .read_addr(lane_read_addr[0+:FRER_ADDR_W]),
-      .read_ack(lane_read_ack[WTS_LANE_FRER]),
-      .read_data(lane_read_data[WTS_LANE_FRER]),
-      .init_done(lane_init_done[WTS_LANE_FRER])
-  );
+  // Replication and elimination lanes, one per counter kind
+  genvar frer_lane;
+
+  generate
+    for (frer_lane = 0; frer_lane < WTS_STAT_FRER_KINDS; frer_lane = frer_lane + 1) begin : g_frer
+      if (frer_lane == WTS_FRER_GEN_FRAME) begin : g_gen
+        wts_csr_counter #(
+            .DEPTH    (WTS_NUM_HANDLES),
+            .INC_W    (1),
+            .STORE    (WTS_CNT_STORE_FIFO),
+            .ENTRIES  (WTS_CNT_FIFO_DEEP),
+            .READ_PORT(WTS_CNT_READ_COPY)
+        ) u_frer (
+            .clk(clk),
+            .rst_n(rst_n),
+            .event_valid(frer_hit[frer_lane]),
+            .event_addr(frer_handle),
+            .event_inc(1'b1),
+            .read_valid(lane_read_valid[WTS_LANE_FRER+frer_lane]),
+            .read_addr(lane_read_addr[0+:WTS_FRERS_HANDLE_W]),
+            .read_ack(lane_read_ack[WTS_LANE_FRER+frer_lane]),
+            .read_data(lane_read_data[WTS_LANE_FRER+frer_lane]),
+            .init_done(lane_init_done[WTS_LANE_FRER+frer_lane])
+        );
+      end else if (frer_lane == WTS_FRER_LOST) begin : g_lost
+        wts_csr_counter #(
+            .DEPTH    (WTS_STAT_FRER_INDICES),
+            .INC_W    (WTS_FRERS_LOST_W),
+            .STORE    (WTS_CNT_STORE_FIFO),
+            .ENTRIES  (WTS_CNT_FIFO_DEEP),
+            .READ_PORT(WTS_CNT_READ_COPY)
+        ) u_frer (
+            .clk(clk),
+            .rst_n(rst_n),
+            .event_valid(frer_hit[frer_lane]),
+            .event_addr(frer_index),
+            .event_inc(frer_lost),
+            .read_valid(lane_read_valid[WTS_LANE_FRER+frer_lane]),
+            .read_addr(lane_read_addr[0+:FRER_INDEX_W]),
+            .read_ack(lane_read_ack[WTS_LANE_FRER+frer_lane]),
+            .read_data(lane_read_data[WTS_LANE_FRER+frer_lane]),
+            .init_done(lane_init_done[WTS_LANE_FRER+frer_lane])
+        );
+      end else begin : g_recovery
+        wts_csr_counter #(
+            .DEPTH    (WTS_STAT_FRER_INDICES),
+            .INC_W    (1),
+            .STORE    (WTS_CNT_STORE_FIFO),
+            .ENTRIES  (WTS_CNT_FIFO_DEEP),
+            .READ_PORT(WTS_CNT_READ_COPY)
+        ) u_frer (
+            .clk(clk),
+            .rst_n(rst_n),
+            .event_valid(frer_hit[frer_lane]),
+            .event_addr(frer_index),
+            .event_inc(1'b1),
+            .read_valid(lane_read_valid[WTS_LANE_FRER+frer_lane]),
+            .read_addr(lane_read_addr[0+:FRER_INDEX_W]),
+            .read_ack(lane_read_ack[WTS_LANE_FRER+frer_lane]),
+            .read_data(lane_read_data[WTS_LANE_FRER+frer_lane]),
+            .init_done(lane_init_done[WTS_LANE_FRER+frer_lane])
+        );
+      end
+    end
+  endgenerate
 
   // Transmission overruns per egress port and class
   wts_csr_counter #(
@@ -604,7 +654,6 @@ module wts_csr_stat (
   wire [PORT_IDX_W-1:0] decode_port = stat_port[0+:PORT_IDX_W];
   wire [2:0] filter_slot = access_addr[5:3];
   wire [3:0] frer_kind = access_addr[6:3];
-  wire [FRER_SLOT_W-1:0] frer_kind_slot = frer_kind - 1'b1;
 
   reg decode_mapped;
   reg [WTS_LANE_ID_W-1:0] decode_lane;
@@ -671,15 +720,15 @@ module wts_csr_stat (
       decode_mapped = (filter_slot < FILTER_SLOT_LIMIT);
     end else if (in_frer_window) begin
       decode_window = WTS_SNAP_FRER[WTS_SNAP_ID_W-1:0];
-      decode_lane   = WTS_LANE_FRER[WTS_LANE_ID_W-1:0];
       if (access_addr[15]) begin
-        decode_lane_addr = FRER_RECOVERY_DEPTH[WTS_CNT_ADDR_W-1:0]
-            + {{(WTS_CNT_ADDR_W - WTS_FRERS_INDEX_W) {1'b0}}, access_addr[3+:WTS_FRERS_INDEX_W]};
+        decode_lane = WTS_LANE_FRER[WTS_LANE_ID_W-1:0];
+        decode_lane_addr = {
+          {(WTS_CNT_ADDR_W - WTS_FRERS_HANDLE_W) {1'b0}}, access_addr[3+:WTS_FRERS_HANDLE_W]
+        };
         decode_mapped = (access_addr[14:13] == 2'b00);
       end else begin
-        decode_lane_addr = {
-          {(WTS_CNT_ADDR_W - FRER_SLOT_W - FRER_INDEX_W) {1'b0}}, frer_kind_slot, access_addr[14:7]
-        };
+        decode_lane = WTS_LANE_FRER[WTS_LANE_ID_W-1:0] + {1'b0, frer_kind};
+        decode_lane_addr = {{(WTS_CNT_ADDR_W - FRER_INDEX_W) {1'b0}}, access_addr[14:7]};
         decode_mapped = (frer_kind != WTS_FRER_GEN_FRAME) && (frer_kind < FRER_KIND_LIMIT);
       end
     end

@@ -142,7 +142,7 @@ module wts_frer (
   wire [WTS_FRAME_TAG_W-1:0] dec_tag;
   wire dec_drop;
   wire gen_stat_valid;
-  wire [WTS_FRERS_W-1:0] gen_stat;
+  wire [WTS_FRERS_HANDLE_W-1:0] gen_stat;
 
   wts_frer_dec #(
       .NUM_PORTS(NUM_PORTS)

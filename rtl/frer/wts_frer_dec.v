@@ -62,7 +62,7 @@ module wts_frer_dec (
   output wire [WTS_FRAME_TAG_W-1:0] dec_tag;
   output wire dec_drop;
   output wire gen_stat_valid;
-  output reg [WTS_FRERS_W-1:0] gen_stat;
+  output wire [WTS_FRERS_HANDLE_W-1:0] gen_stat;
 
   // Frame info from the parsed header
   reg [WTS_FI_W-1:0] fi_in;
@@ -232,12 +232,7 @@ module wts_frer_dec (
   assign dec_tag = tag_d7;
   assign dec_drop = drop_d7;
   assign gen_stat_valid = generate_d7;
-
-  always @(*) begin
-    gen_stat = {WTS_FRERS_W{1'b0}};
-    gen_stat[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] = handle_d7;
-    gen_stat[WTS_FRERS_KIND_LSB+:4] = WTS_FRER_GEN_FRAME;
-  end
+  assign gen_stat = handle_d7;
 
   wire unused_valids = &{1'b0, psfp_sf_valid, fdb_fr_valid};
 

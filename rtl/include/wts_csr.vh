@@ -54,8 +54,8 @@ localparam integer WTS_CNT_PEND_SPAN = 3;
 localparam integer WTS_CNT_PEND_EXTRA = 8;
 localparam integer WTS_CNT_W = 64;
 localparam integer WTS_CNT_HALF_W = 32;
-localparam integer WTS_CNT_ADDR_W = 12;
-localparam integer WTS_CNT_LANES = 22;
+localparam integer WTS_CNT_ADDR_W = 10;
+localparam integer WTS_CNT_LANES = 31;
 localparam integer WTS_LANE_RX_FRAMES = 0;
 localparam integer WTS_LANE_RX_OCTETS = 1;
 localparam integer WTS_LANE_RX_FCS = 2;
@@ -72,12 +72,13 @@ localparam integer WTS_LANE_PASSING = 12;
 localparam integer WTS_LANE_GATE_DROP = 13;
 localparam integer WTS_LANE_SDU_DROP = 14;
 localparam integer WTS_LANE_METER_DROP = 15;
+// One FRER lane per counter kind, generated frames first
 localparam integer WTS_LANE_FRER = 16;
-localparam integer WTS_LANE_LEARN = 17;
-localparam integer WTS_LANE_QUEUE_DROP = 18;
-localparam integer WTS_LANE_TX_DISCARDS = 19;
-localparam integer WTS_LANE_PORT_DOWN = 20;
-localparam integer WTS_LANE_TX_OVERRUN = 21;
+localparam integer WTS_LANE_LEARN = 26;
+localparam integer WTS_LANE_QUEUE_DROP = 27;
+localparam integer WTS_LANE_TX_DISCARDS = 28;
+localparam integer WTS_LANE_PORT_DOWN = 29;
+localparam integer WTS_LANE_TX_OVERRUN = 30;
 localparam integer WTS_LANE_ID_W = 5;
 
 // Statistics windows for the high-word snapshot

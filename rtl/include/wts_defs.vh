@@ -274,11 +274,21 @@ localparam integer WTS_PSFPS_SDU_DROP_LSB = 13;
 localparam integer WTS_PSFPS_METER_DROP_LSB = 14;
 localparam integer WTS_PSFPS_W = 15;
 
-localparam integer WTS_FRERS_INDEX_LSB = 0;
-localparam integer WTS_FRERS_INDEX_W = 10;
-localparam integer WTS_FRERS_RECOVERY_LSB = 10;
-localparam integer WTS_FRERS_KIND_LSB = 11;
-localparam integer WTS_FRERS_W = 15;
+// A generation event and a whole recovery record travel in one word
+localparam integer WTS_FRERS_GEN_LSB = 0;
+localparam integer WTS_FRERS_HANDLE_LSB = 1;
+localparam integer WTS_FRERS_HANDLE_W = WTS_HANDLE_W;
+localparam integer WTS_FRERS_RCV_LSB = 11;
+localparam integer WTS_FRERS_INDEX_LSB = 12;
+localparam integer WTS_FRERS_INDEX_W = 8;
+localparam integer WTS_FRERS_RESET_LSB = 20;
+localparam integer WTS_FRERS_KIND_LSB = 21;
+localparam integer WTS_FRERS_OOO_LSB = 25;
+localparam integer WTS_FRERS_LOST_LSB = 26;
+localparam integer WTS_FRERS_LOST_W = 6;
+localparam integer WTS_FRERS_LATENT_LSB = 32;
+localparam integer WTS_FRERS_LATENT_RESET_LSB = 33;
+localparam integer WTS_FRERS_W = 34;
 localparam [3:0] WTS_FRER_GEN_FRAME = 4'd0;
 localparam [3:0] WTS_FRER_PASSED = 4'd1;
 localparam [3:0] WTS_FRER_DISCARDED = 4'd2;

@@ -87,4 +87,3 @@ localparam integer WTS_RCV_EV_LOST_LSB = 14;
 localparam integer WTS_RCV_EV_LATENT_LSB = 20;
 localparam integer WTS_RCV_EV_LATENT_RESET_LSB = 21;
 localparam integer WTS_RCV_EV_W = 22;
-localparam integer WTS_RCV_EV_DEPTH = 16;

@@ -1,7 +1,7 @@
 // Reset tests
 
 // Cycles of the largest counter sweep after reset
-localparam int CSR_SWEEP_CYCLES = 3328;
+localparam int CSR_SWEEP_CYCLES = 1024;
 
 // Per-port counters as offsets, read from the switch and taken from the model
 localparam int COUNTER_SET = 48;

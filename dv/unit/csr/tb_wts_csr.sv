@@ -13,8 +13,8 @@ module tb_wts_csr;
   localparam int OWNERS = 5;
   localparam int TEST_FILTERS = 24;
   localparam int TEST_FRER = 12;
-  // Counters of the largest engine, which sweeps one per cycle after reset
-  localparam int FRER_COUNTERS = WTS_STAT_FRER_INDICES * WTS_STAT_RECOVERY_KINDS + WTS_NUM_HANDLES;
+  // Counters of the largest engines (generated frames, filter kinds), swept one per cycle
+  localparam int SWEEP_COUNTERS = WTS_NUM_HANDLES;
   localparam int COUNTER_READ_BOUND = 8;
   localparam int WRITE_BOUND = 8;
   localparam int QUEUED_BOUND = 16;
@@ -475,6 +475,29 @@ module tb_wts_csr;
   int frer_lost_left;
   logic [7:0] frer_lost_index;
 
+  // One counter event of the given kind, as a FRER word
+  function automatic logic [WTS_FRERS_W-1:0] frer_word(logic [7:0] index, logic [3:0] kind);
+    logic [WTS_FRERS_W-1:0] word;
+    word = '0;
+    case (kind)
+      WTS_FRER_GEN_FRAME: begin
+        word[WTS_FRERS_GEN_LSB] = 1'b1;
+        word[WTS_FRERS_HANDLE_LSB+:WTS_FRERS_HANDLE_W] = 10'(index);
+      end
+      WTS_FRER_OUT_OF_ORDER: word[WTS_FRERS_OOO_LSB] = 1'b1;
+      WTS_FRER_LOST: word[WTS_FRERS_LOST_LSB+:WTS_FRERS_LOST_W] = 1;
+      WTS_FRER_RESET: word[WTS_FRERS_RESET_LSB] = 1'b1;
+      WTS_FRER_LATENT_ERROR: word[WTS_FRERS_LATENT_LSB] = 1'b1;
+      WTS_FRER_LATENT_RESET: word[WTS_FRERS_LATENT_RESET_LSB] = 1'b1;
+      default: word[WTS_FRERS_KIND_LSB+:4] = kind;
+    endcase
+    if (kind != WTS_FRER_GEN_FRAME) begin
+      word[WTS_FRERS_RCV_LSB] = 1'b1;
+      word[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] = index;
+    end
+    return word;
+  endfunction
+
   // Walk, runs or random, by the cycle
   function automatic int load_mode();
     if (cycle % LOAD_SPAN_CYCLES < LOAD_WALK_CYCLES) return 0;
@@ -663,10 +686,7 @@ module tb_wts_csr;
           index = watch_addr[14:7];
           kind  = watch_addr[6:3];
         end
-        fr = '0;
-        fr[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] = 10'(index);
-        fr[WTS_FRERS_RECOVERY_LSB] = (kind != WTS_FRER_GEN_FRAME);
-        fr[WTS_FRERS_KIND_LSB+:4] = kind;
+        fr = frer_word(index, kind);
         frer_stat_valid <= 1'b1;
         frer_stat <= fr;
         event_count++;
@@ -675,10 +695,7 @@ module tb_wts_csr;
       end
 
       if (inject_frer) begin
-        fr = '0;
-        fr[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] = 10'(inject_index);
-        fr[WTS_FRERS_RECOVERY_LSB] = 1'b1;
-        fr[WTS_FRERS_KIND_LSB+:4] = inject_kind;
+        fr = frer_word(inject_index, inject_kind);
         frer_stat_valid <= 1'b1;
         frer_stat <= fr;
         inject_frer = 1'b0;
@@ -851,10 +868,7 @@ module tb_wts_csr;
           kind  = 4'(frer_counter / TEST_FRER);
         end
         frer_lost_turn = !frer_lost_turn;
-        fr = '0;
-        fr[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] = 10'(index);
-        fr[WTS_FRERS_RECOVERY_LSB] = (kind != WTS_FRER_GEN_FRAME);
-        fr[WTS_FRERS_KIND_LSB+:4] = kind;
+        fr = frer_word(index, kind);
         frer_stat_valid <= 1'b1;
         frer_stat <= fr;
         event_count++;
@@ -944,6 +958,34 @@ module tb_wts_csr;
   // ---------------------------------------------------------------------
   // Tests
 
+  // Levels of the FRER event FIFOs, one engine per counter kind
+  function automatic int frer_gen_entries();
+    return int'(dut.u_stat.g_frer[WTS_FRER_GEN_FRAME].g_gen.u_frer.g_fifo.u_store.entry_count);
+  endfunction
+
+  function automatic int frer_lost_entries();
+    return int'(dut.u_stat.g_frer[WTS_FRER_LOST].g_lost.u_frer.g_fifo.u_store.entry_count);
+  endfunction
+
+  function automatic int frer_fifo_level();
+    int level[WTS_STAT_FRER_KINDS];
+    int deepest = 0;
+    level[0] = frer_gen_entries();
+    level[1] = int'(dut.u_stat.g_frer[1].g_recovery.u_frer.g_fifo.u_store.entry_count);
+    level[2] = int'(dut.u_stat.g_frer[2].g_recovery.u_frer.g_fifo.u_store.entry_count);
+    level[3] = int'(dut.u_stat.g_frer[3].g_recovery.u_frer.g_fifo.u_store.entry_count);
+    level[4] = int'(dut.u_stat.g_frer[4].g_recovery.u_frer.g_fifo.u_store.entry_count);
+    level[5] = frer_lost_entries();
+    level[6] = int'(dut.u_stat.g_frer[6].g_recovery.u_frer.g_fifo.u_store.entry_count);
+    level[7] = int'(dut.u_stat.g_frer[7].g_recovery.u_frer.g_fifo.u_store.entry_count);
+    level[8] = int'(dut.u_stat.g_frer[8].g_recovery.u_frer.g_fifo.u_store.entry_count);
+    level[9] = int'(dut.u_stat.g_frer[9].g_recovery.u_frer.g_fifo.u_store.entry_count);
+    foreach (level[kind]) begin
+      if (level[kind] > deepest) deepest = level[kind];
+    end
+    return deepest;
+  endfunction
+
   // Send runs of events to two counters of each event FIFO engine while the
   // sweep holds the FIFOs, so each run merges into one entry. The FIFOs
   // issue in every cycle after the sweep, so only here do events merge.
@@ -983,12 +1025,11 @@ module tb_wts_csr;
     wait_cycles(3);
     check(!dut.u_stat.init_done_q, "events sent before the sweep ended");
     check(dut.u_stat.u_drops.g_fifo.u_store.entry_count == 2 &&
-          dut.u_stat.u_frer.g_fifo.u_store.entry_count == 2 &&
+          frer_lost_entries() == 1 && frer_gen_entries() == 1 &&
           dut.u_stat.u_filter_matching.g_fifo.u_store.entry_count == 2,
-          $sformatf("runs held as 2 entries each: DROP %0d, FRER %0d, MATCHING %0d",
-                    dut.u_stat.u_drops.g_fifo.u_store.entry_count,
-                    dut.u_stat.u_frer.g_fifo.u_store.entry_count,
-                    dut.u_stat.u_filter_matching.g_fifo.u_store.entry_count));
+          $sformatf("runs held as 2 entries each: DROP %0d, FRER %0d + %0d, MATCHING %0d",
+                    dut.u_stat.u_drops.g_fifo.u_store.entry_count, frer_lost_entries(),
+                    frer_gen_entries(), dut.u_stat.u_filter_matching.g_fifo.u_store.entry_count));
     sweep_counters = '{drop_addr[0], drop_addr[1], frer_addr[0], frer_addr[1], filter_addr[0],
                        filter_addr[1]};
   endtask
@@ -1015,7 +1056,7 @@ module tb_wts_csr;
     axil_read(port_counter(0, WTS_STAT_RX_FRAMES), data, resp);
     check(dut.stat_init_done === 1'b1, "counter answered before the counter sweep ended");
     check(resp == WTS_AXI_OKAY && data == 0, $sformatf("counter after sweep 0x%08x", data));
-    check(($time - start) / 2 > FRER_COUNTERS - 100, $sformatf(
+    check(($time - start) / 2 > SWEEP_COUNTERS - 100, $sformatf(
           "counter read took only %0d cycles", ($time - start) / 2));
     expect_read({8'h00, WTS_REG_STATUS}, 32'h0000_0160, WTS_AXI_OKAY, "STATUS with units in sweep");
   endtask
@@ -1605,8 +1646,7 @@ module tb_wts_csr;
         overrun_queue_max <= int'(dut.u_stat.u_tx_overrun.g_pending.u_store.queue_count);
       if (int'(dut.u_stat.u_drops.g_fifo.u_store.entry_count) > drop_fifo_max)
         drop_fifo_max <= int'(dut.u_stat.u_drops.g_fifo.u_store.entry_count);
-      if (int'(dut.u_stat.u_frer.g_fifo.u_store.entry_count) > frer_fifo_max)
-        frer_fifo_max <= int'(dut.u_stat.u_frer.g_fifo.u_store.entry_count);
+      if (frer_fifo_level() > frer_fifo_max) frer_fifo_max <= frer_fifo_level();
       if (int'(dut.u_stat.u_filter_meter_drop.g_fifo.u_store.entry_count) > filter_fifo_max)
         filter_fifo_max <= int'(dut.u_stat.u_filter_meter_drop.g_fifo.u_store.entry_count);
     end
@@ -1744,14 +1784,25 @@ module tb_wts_csr;
   // and the high word comes from the snapshot of the same value.
   // Preset one recovery counter in both RAMs of its engine
   function automatic void frer_preset(input int index, input int kind, input longint unsigned preset);
-    int slot = (kind - 1) * WTS_STAT_FRER_INDICES + index;
-    dut.u_stat.u_frer.u_counters.g_behavioural.mem[slot] = preset;
-    dut.u_stat.u_frer.g_read_copy.u_read_copy.g_behavioural.mem[slot] = preset;
+    case (kind)
+      WTS_FRER_DISCARDED: begin
+        dut.u_stat.g_frer[WTS_FRER_DISCARDED].g_recovery.u_frer.u_counters.g_behavioural.mem[index] =
+            preset;
+        dut.u_stat.g_frer[WTS_FRER_DISCARDED].g_recovery.u_frer.g_read_copy.u_read_copy
+            .g_behavioural.mem[index] = preset;
+      end
+      WTS_FRER_LOST: begin
+        dut.u_stat.g_frer[WTS_FRER_LOST].g_lost.u_frer.u_counters.g_behavioural.mem[index] = preset;
+        dut.u_stat.g_frer[WTS_FRER_LOST].g_lost.u_frer.g_read_copy.u_read_copy
+            .g_behavioural.mem[index] = preset;
+      end
+      default: $error("frer_preset: no preset path for kind %0d", kind);
+    endcase
   endfunction
 
   task automatic test_counter_read_carry();
     logic [19:0] addr = WTS_WIN_STAT_FRER + 5 * WTS_STAT_FRER_STRIDE + 8 * WTS_FRER_LOST;
-    int slot = (WTS_FRER_LOST - 1) * WTS_STAT_FRER_INDICES + 5;
+    int slot = 5;
     longint unsigned preset = 64'h0000_0002_FFFF_FFFF;
     int old_value = 0;
     int new_value = 0;
@@ -1762,7 +1813,7 @@ module tb_wts_csr;
     for (int offset = -12; offset < 6; offset++) begin
       bit carry_seen = 1'b0;
       wait_cycles(20);
-      frer_preset(5, WTS_FRER_LOST, preset);
+      frer_preset(slot, WTS_FRER_LOST, preset);
       model[addr] = preset + 1;
       fork
         begin
@@ -1778,9 +1829,11 @@ module tb_wts_csr;
           // Note a carrying update in flight in the cycle the read takes the port
           repeat (30) begin
             @(posedge clk);
-            if (dut.u_stat.u_frer.read_valid && (dut.u_stat.u_frer.op_valid_s2 &&
-                dut.u_stat.u_frer.carry_s2 || dut.u_stat.u_frer.op_valid_s1 &&
-                dut.u_stat.u_frer.op_addr_s1 == 12'(slot)))
+            if (dut.u_stat.g_frer[WTS_FRER_LOST].g_lost.u_frer.read_valid &&
+                (dut.u_stat.g_frer[WTS_FRER_LOST].g_lost.u_frer.op_valid_s2 &&
+                dut.u_stat.g_frer[WTS_FRER_LOST].g_lost.u_frer.carry_s2 ||
+                dut.u_stat.g_frer[WTS_FRER_LOST].g_lost.u_frer.op_valid_s1 &&
+                dut.u_stat.g_frer[WTS_FRER_LOST].g_lost.u_frer.op_addr_s1 == 8'(slot)))
               carry_seen = 1'b1;
           end
         end

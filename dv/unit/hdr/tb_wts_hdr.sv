@@ -282,7 +282,7 @@ module tb_wts_hdr;
   expect_t exp_frer_end[$];
   expect_t exp_irq[$];
   bit [WTS_PSFPS_W-1:0] exp_psfp_stat[$];
-  bit [WTS_FRERS_W-1:0] exp_frer_stat[$];
+  bit [WTS_FRERS_HANDLE_W-1:0] exp_frer_stat[$];
   int sid_hits = 0;
 
   function automatic bit [11:0] port_pvid(int port);
@@ -471,10 +471,7 @@ module tb_wts_hdr;
     dec[WTS_DEC_FI_LSB+:WTS_FI_W] = fi;
     exp_dec.push_back('{at + 14, RECORD_W'(dec)});
     if (generate_seq) begin
-      bit [WTS_FRERS_W-1:0] st = '0;
-      st[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] = h;
-      st[WTS_FRERS_KIND_LSB+:4] = WTS_FRER_GEN_FRAME;
-      exp_frer_stat.push_back(st);
+      exp_frer_stat.push_back(WTS_FRERS_HANDLE_W'(h));
       gens[h].seq = g.seq + 1;
     end
   endtask
@@ -680,20 +677,33 @@ module tb_wts_hdr;
         if (exp_psfp_stat.size() == 0) check(0, "psfp_stat: unexpected event");
         else check(exp_psfp_stat.pop_front() == psfp_stat, "psfp_stat: wrong event");
       end
-      if (frer_stat_valid && frer_stat[WTS_FRERS_RECOVERY_LSB]) begin
-        if (frer_stat[WTS_FRERS_KIND_LSB+:4] == WTS_FRER_LATENT_ERROR) begin
+      // Expand a recovery record in the order of its counters
+      if (frer_stat_valid && frer_stat[WTS_FRERS_RCV_LSB]) begin
+        logic [7:0] rcv_index;
+        logic [3:0] rcv_kind;
+        rcv_index = frer_stat[WTS_FRERS_INDEX_LSB+:8];
+        rcv_kind = frer_stat[WTS_FRERS_KIND_LSB+:4];
+        if (frer_stat[WTS_FRERS_RESET_LSB]) got_rcv[rcv_index].push_back(WTS_FRER_RESET);
+        if (rcv_kind != WTS_FRER_GEN_FRAME) got_rcv[rcv_index].push_back(rcv_kind);
+        if (frer_stat[WTS_FRERS_OOO_LSB]) got_rcv[rcv_index].push_back(WTS_FRER_OUT_OF_ORDER);
+        for (int lost = 0; lost < int'(frer_stat[WTS_FRERS_LOST_LSB+:WTS_FRERS_LOST_W]); lost++) begin
+          got_rcv[rcv_index].push_back(WTS_FRER_LOST);
+        end
+        if (frer_stat[WTS_FRERS_LATENT_LSB]) begin
           latent_events++;
-          rcv_latent_seen(frer_stat[WTS_FRERS_INDEX_LSB+:8]);
-        end else if (frer_stat[WTS_FRERS_KIND_LSB+:4] == WTS_FRER_LATENT_RESET) begin
+          rcv_latent_seen(rcv_index);
+        end
+        if (frer_stat[WTS_FRERS_LATENT_RESET_LSB]) begin
           latent_reset_events++;
-          rcv_latent_reset_seen(frer_stat[WTS_FRERS_INDEX_LSB+:8]);
-        end else
-          got_rcv[frer_stat[WTS_FRERS_INDEX_LSB+:8]].push_back(frer_stat[WTS_FRERS_KIND_LSB+:4]);
+          rcv_latent_reset_seen(rcv_index);
+        end
         check(frer_stat[WTS_FRERS_INDEX_LSB+:WTS_FRERS_INDEX_W] < NUM_RECOVERY,
               "frer_stat: recovery index in range");
-      end else if (frer_stat_valid) begin
+      end
+      if (frer_stat_valid && frer_stat[WTS_FRERS_GEN_LSB]) begin
         if (exp_frer_stat.size() == 0) check(0, "frer_stat: unexpected event");
-        else check(exp_frer_stat.pop_front() == frer_stat, "frer_stat: wrong event");
+        else check(exp_frer_stat.pop_front() ==
+                   frer_stat[WTS_FRERS_HANDLE_LSB+:WTS_FRERS_HANDLE_W], "frer_stat: wrong event");
       end
       if (frer_irq_latent) latent_irqs++;
     end

@@ -108,3 +108,16 @@ hdr_meter_SRCS := $(PSFP_SRCS)
 hdr_meter_FLAGS := $(HDR_FLAGS)
 hdr_meter_BUILD := hdr_psfp_unit
 hdr_meter_ARGS := +seed=12 +test=meter +verilator+rand+reset+2 +verilator+seed+12
+
+# Recovery event flood through the statistics merge into the FRER counters
+FRER_STAT_SRCS := rtl/common/wts_fifo.v rtl/common/wts_ram_1r1w.v rtl/frer/wts_frer_stat.v \
+  rtl/csr/wts_csr_pend.v rtl/csr/wts_csr_evq.v rtl/csr/wts_csr_counter.v rtl/csr/wts_csr_stat.v \
+  dv/checkers/wts_fifo_chk.sv dv/checkers/wts_frer_stat_chk.sv dv/checkers/wts_csr_counter_chk.sv \
+  dv/checkers/wts_csr_pend_chk.sv dv/checkers/wts_csr_evq_chk.sv dv/checkers/wts_csr_stat_chk.sv \
+  dv/unit/hdr/tb_wts_frer_stat.sv
+
+WTS_TESTS += frer_stat_flood
+frer_stat_flood_TOP := tb_wts_frer_stat
+frer_stat_flood_SRCS := $(FRER_STAT_SRCS)
+frer_stat_flood_FLAGS := $(HDR_FLAGS) -Wno-UNUSEDPARAM
+frer_stat_flood_ARGS := +seed=11
