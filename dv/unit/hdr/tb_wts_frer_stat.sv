@@ -1,7 +1,7 @@
 // Recovery event flood on the FRER counters
 
 module tb_wts_frer_stat #(
-    parameter int RECORDS = 4000
+    parameter int READ_CYCLES = 10000
 );
 
   `include "wts_defs.vh"
@@ -13,6 +13,11 @@ module tb_wts_frer_stat #(
   localparam int HOT_FUNCTIONS = 4;
   localparam int DRAIN_CYCLES = 200;
   localparam int ACCESS_LIMIT = 100;
+  localparam int MODE_RECORDS = 1000;
+  // A count reaches the read copy within a few cycles of its event, so a read
+  // may miss only the events of the last EVENT_LAG cycles before it starts
+  localparam int EVENT_LAG = 16;
+  localparam int HISTORY = 64;
 
   logic clk;
   logic rst_n;
@@ -34,6 +39,13 @@ module tb_wts_frer_stat #(
   int passed = 0;
   int failed = 0;
   int seed;
+  int cycle;
+  bit flood_on;
+  int records_sent;
+  longint hot_history[HISTORY][WTS_STAT_FRER_KINDS][HOT_FUNCTIONS];
+  int idle_latency;
+  int worst_latency;
+  int reads_done;
 
   initial begin
     clk   = 1'b0;
@@ -91,6 +103,27 @@ module tb_wts_frer_stat #(
     end
   endtask
 
+  function automatic longint model_value(int kind, int index);
+    return (kind == WTS_FRER_GEN_FRAME) ? gen_expected[index] : rcv_expected[kind][index];
+  endfunction
+
+  function automatic int counter_addr(int kind, int index);
+    if (kind == WTS_FRER_GEN_FRAME) return WTS_WIN_STAT_GEN + index * WTS_STAT_GEN_STRIDE;
+    return WTS_WIN_STAT_FRER + index * WTS_STAT_FRER_STRIDE + kind * 8;
+  endfunction
+
+  // Keep the recent model values of the hot counters
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+      foreach (hot_history[0][kind, index]) begin
+        hot_history[cycle%HISTORY][kind][index] <= model_value(kind, index);
+      end
+    end
+  end
+
   // Pick a function, often one of a few so that counters repeat
   function automatic int pick_function();
     if ($urandom_range(1) == 0) return $urandom_range(HOT_FUNCTIONS - 1);
@@ -128,8 +161,9 @@ module tb_wts_frer_stat #(
   endtask
 
   // Read one 64-bit counter, low word first
-  task automatic read_counter(int addr, output longint value);
+  task automatic read_counter(int addr, output longint value, output int latency);
     logic [WTS_AXI_DATA_W-1:0] low;
+    latency = 0;
     for (int half = 0; half < 2; half++) begin
       int wait_cycles = 0;
       access_addr = WTS_AXI_ADDR_W'(addr + 4 * half);
@@ -141,10 +175,70 @@ module tb_wts_frer_stat #(
         wait_cycles++;
       end
       check(access_done && !access_err, $sformatf("read of %h not answered", addr));
+      if (wait_cycles > latency) latency = wait_cycles;
       if (half == 0) low = access_rdata;
       else value = {access_rdata, low};
       @(negedge clk);
     end
+  endtask
+
+  // Send records until the reader is done, one per header slot, with the
+  // generation event in the other cycle or in the same one by turns
+  task automatic flood();
+    records_sent = 0;
+    while (flood_on) begin
+      if ((records_sent / MODE_RECORDS) % 2 == 0) begin
+        drive_record();
+        @(negedge clk);
+        rcv_event_valid = 1'b0;
+        drive_generation();
+        @(negedge clk);
+        gen_stat_valid = 1'b0;
+      end else begin
+        drive_record();
+        drive_generation();
+        @(negedge clk);
+        rcv_event_valid = 1'b0;
+        gen_stat_valid = 1'b0;
+        @(negedge clk);
+      end
+      records_sent++;
+    end
+  endtask
+
+  // Read the hot counters of one engine back to back for READ_CYCLES
+  task automatic read_engine(int kind);
+    int start = cycle;
+    int reads = 0;
+    int late = 0;
+    int wrong = 0;
+    while (cycle - start < READ_CYCLES) begin
+      longint value;
+      longint lowest;
+      longint highest;
+      int latency;
+      int index = reads % HOT_FUNCTIONS;
+      @(negedge clk);
+      lowest = hot_history[(cycle-EVENT_LAG)%HISTORY][kind][index];
+      read_counter(counter_addr(kind, index), value, latency);
+      highest = model_value(kind, index);
+      if (latency > worst_latency) worst_latency = latency;
+      if (latency > idle_latency) late++;
+      if (value < lowest || value > highest) begin
+        wrong++;
+        if (wrong <= 5)
+          $display("  kind %0d function %0d read %0d at %0t, model %0d to %0d", kind, index,
+                   value, $time, lowest, highest);
+      end
+      reads++;
+    end
+    reads_done += reads;
+    check(late == 0, $sformatf("kind %0d: %0d reads slower than %0d cycles", kind, late,
+                               idle_latency));
+    check(wrong == 0, $sformatf("kind %0d: %0d of %0d reads outside the model", kind, wrong,
+                                reads));
+    $display("tb_wts_frer_stat: kind %0d read %0d times in %0d cycles, %0d records sent", kind,
+             reads, cycle - start, records_sent);
   endtask
 
   initial begin
@@ -167,34 +261,36 @@ module tb_wts_frer_stat #(
     @(negedge clk);
     $display("tb_wts_frer_stat: counters cleared at %0t", $time);
 
-    // Records and generation events in alternate cycles, then together
-    $display("tb_wts_frer_stat: flood of %0d records, seed %0d", RECORDS, seed);
-    for (int record = 0; record < RECORDS; record++) begin
-      if (record < RECORDS / 2) begin
-        drive_record();
-        @(negedge clk);
-        rcv_event_valid = 1'b0;
-        drive_generation();
-        @(negedge clk);
-        gen_stat_valid = 1'b0;
-      end else begin
-        drive_record();
-        drive_generation();
-        @(negedge clk);
-        rcv_event_valid = 1'b0;
-        gen_stat_valid = 1'b0;
-        @(negedge clk);
-      end
-      if ((record + 1) % 1000 == 0) $display("tb_wts_frer_stat: %0d records sent", record + 1);
+    // Measure a read without events
+    begin
+      longint value;
+      read_counter(counter_addr(WTS_FRER_PASSED, 0), value, idle_latency);
+      check(value == 0, "counter not cleared");
+      $display("tb_wts_frer_stat: idle read answered after %0d cycles", idle_latency);
     end
+
+    // Flood while each engine is read back to back in turn
+    $display("tb_wts_frer_stat: flood with %0d cycles of reads per engine, seed %0d", READ_CYCLES,
+             seed);
+    flood_on = 1'b1;
+    fork
+      flood();
+      begin
+        for (int kind = 0; kind < WTS_STAT_FRER_KINDS; kind++) read_engine(kind);
+        flood_on = 1'b0;
+      end
+    join
     repeat (DRAIN_CYCLES) @(negedge clk);
+    $display("tb_wts_frer_stat: %0d records sent, %0d reads, slowest %0d cycles", records_sent,
+             reads_done, worst_latency);
 
     // Read every FRER counter and compare it with the model
     sent = 0;
     for (int kind = 1; kind < WTS_STAT_FRER_KINDS; kind++) begin
       for (int index = 0; index < WTS_NUM_RECOVERY; index++) begin
         longint value;
-        read_counter(WTS_WIN_STAT_FRER + index * WTS_STAT_FRER_STRIDE + kind * 8, value);
+        int latency;
+        read_counter(counter_addr(kind, index), value, latency);
         check(value == rcv_expected[kind][index], $sformatf(
               "kind %0d of function %0d: %0d counted, %0d expected", kind, index, value,
               rcv_expected[kind][index]));
@@ -204,7 +300,8 @@ module tb_wts_frer_stat #(
     end
     for (int handle = 0; handle < WTS_NUM_HANDLES; handle++) begin
       longint value;
-      read_counter(WTS_WIN_STAT_GEN + handle * WTS_STAT_GEN_STRIDE, value);
+      int latency;
+      read_counter(counter_addr(WTS_FRER_GEN_FRAME, handle), value, latency);
       check(value == gen_expected[handle], $sformatf(
             "generated frames of handle %0d: %0d counted, %0d expected", handle, value,
             gen_expected[handle]));

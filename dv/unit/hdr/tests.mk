@@ -109,7 +109,8 @@ hdr_meter_FLAGS := $(HDR_FLAGS)
 hdr_meter_BUILD := hdr_psfp_unit
 hdr_meter_ARGS := +seed=12 +test=meter +verilator+rand+reset+2 +verilator+seed+12
 
-# Recovery event flood through the statistics merge into the FRER counters
+# Recovery event flood through the statistics merge into the FRER counters,
+# with each FRER engine read back to back in turn
 FRER_STAT_SRCS := rtl/common/wts_fifo.v rtl/common/wts_ram_1r1w.v rtl/frer/wts_frer_stat.v \
   rtl/csr/wts_csr_pend.v rtl/csr/wts_csr_evq.v rtl/csr/wts_csr_counter.v rtl/csr/wts_csr_stat.v \
   dv/checkers/wts_fifo_chk.sv dv/checkers/wts_frer_stat_chk.sv dv/checkers/wts_csr_counter_chk.sv \
