@@ -678,6 +678,13 @@ files that the fault changes.
      - ``egress_queues``
      - ``a_head_in_order``
      - fired
+   * - C13
+     - ``rtl/frer/wts_frer_stat.v``
+     - ``frer_stat_valid <= gen_stat_valid || rcv_event_valid;``
+     - ``frer_stat_valid <= gen_stat_valid;``
+     - ``frer_stat_flood``
+     - ``a_record_passed``
+     - fired
 
 C01 leaves a late number unmarked in the vector history, so its next copy
 passes as well. C02 makes match recovery pass every repeat. Both break the
@@ -701,6 +708,9 @@ finished in two cycles in a row loses a count and is never freed. C12
 forwards an enqueue into the head of a queue whose dequeue leaves an older
 descriptor behind, and appends it behind a freed descriptor when the dequeue
 empties the queue. Both are also found by the bounded proofs of the
-verification document.
+verification document. C13 lets ``wts_frer_stat`` pass only generation
+events, so every recovery record is lost on its way to the FRER engines,
+which ``a_record_passed`` of ``wts_frer_stat_chk`` reports.
 The results are those of one
-run of ``make checker-faults``.
+run of ``make checker-faults``, except C13, which was run by the same script
+with the csr and FRER rows alone.
