@@ -514,8 +514,9 @@ that covers it. A test named here as not written yet is listed in
        8-entry event FIFO, because ``psfp_stat`` sends at most one event in
        two cycles, which holds the FIFO to one entry. A counter read still
        takes 7 cycles.
-     - ``csr_counter_load`` reads each of the 33 engines (42 since K3) back to back for
-       10,000 cycles while every source sends at its largest rate (an event
+     - ``csr_counter_load`` reads the engines back to back, 10,000 cycles
+       for each engine and one turn for the ten FRER engines together,
+       while every source sends at its largest rate (an event
        in every cycle on every input but ``psfp_stat``, which sends in every
        second cycle), walking distinct counters and repeating one. It checks
        every value against the events sent, every read against the bound of
@@ -557,17 +558,20 @@ that covers it. A test named here as not written yet is listed in
        at most one counter per engine, so every engine takes at most one
        event per cycle, which it issues in the next. The counter sweep after
        reset now takes 1,024 cycles instead of 3,328.
-     - ``frer_stat_flood`` sends 4,000 records with every kind and a run of
-       32 in every header slot, with generation events in the other cycle
-       and then in the same one, and compares all 3,328 FRER counters
-       exactly. It failed on the queued design (``a_no_push_when_full``,
-       4,627 of 76,000 counts left the unit) and passes now, as do
-       ``csr_unit``, ``csr_counter_load``, the ``hdr_frer`` tests,
-       ``top_frer_random``, ``top_psfp_frer_random``, ``top_split_recovery``,
-       ``top_frer_wrap``, ``top_frer_latent_reset``, ``system_counter_flood``,
-       ``system_core_reset`` and ``system_init``.
+     - ``frer_stat_flood`` sends a record with every kind and a ``LOST``
+       run of 32 in every header slot, with the generation event in the
+       other cycle or the same one, while each FRER engine in turn is read
+       back to back for 10,000 cycles, then compares all 3,328 FRER
+       counters exactly. It passes with 50,001 records and 12,500 reads,
+       every read as fast as without events. The flood alone fires
+       ``a_no_push_when_full`` at the 17th record on the queued design.
        ``wts_frer_stat_chk`` asserts that every record and generation event
-       leaves in the next cycle.
+       leaves in the next cycle (checker fault C13). ``csr_unit``,
+       ``csr_counter_load``, the ``hdr`` unit tests, ``top_frer_random``,
+       ``top_frer_wrap``, ``top_psfp_frer_random``, ``top_split_recovery``,
+       ``top_frer_latent_reset``, ``top_counters_linerate``,
+       ``system_counter_flood``, ``system_counter_flood_frer``,
+       ``system_counter_flood_drop`` and ``system_mgmt_bound`` pass.
    * - G1
      - ``top_gate_list`` failed with seed 1 and passed with seed 2: a 207-byte
        class 2 frame on port 9 seemed to start 109 ns before its close. With

@@ -82,18 +82,6 @@ Weaknesses
   fails a write with all but one entry in use, so in effect the bank holds
   one entry fewer than its size. No test fills a bank. The case was found
   by reasoning about the allocation and has not been fixed.
-- ``wts_frer_stat`` can lose FRER counts. It pushes every recovery event
-  record into a 16-entry queue without looking at ``full``, and a record
-  drains one counter event per cycle that generation leaves free, up to 6
-  kinds and a run of up to 32 ``LOST`` events. Records of R-TAGged frames
-  whose sequence numbers jump by 32 or more on several functions at line
-  rate arrive faster than they drain, so the queue overflows and
-  ``wts_fifo_chk`` fires. The fault was found by reading the RTL. A
-  redesign that sends each record whole to one counter engine per FRER
-  kind, with a unit test of back-to-back records, passed its unit and
-  whole-switch tests but is not in this tree, because it came too late for
-  a full CI run. ``system_counter_flood_frer`` loses at most three numbers
-  at a time and does not reach the overflow.
 - The receive timestamps of all 24 streams come from one shared pipeline. A
   request is served within 23 cycles only while no stream starts more than
   one frame per 25.8 cycles, and a frame that starts while the request of a
@@ -337,6 +325,6 @@ Weaknesses
 - ``system_counter_flood_frer`` moves recovery kinds 1 to 7 and the
   generated-frame counters only. ``LATENT_ERROR`` and ``LATENT_RESET`` are
   checked at 0, because no function has latent detection on, and its
-  frames lose at most three numbers at a time, so the long ``LOST`` runs
-  that the counter engines section names as the FRER worst case are not
-  reached.
+  frames lose at most three numbers at a time, so the whole switch never
+  sends the FRER worst case of a record with every kind and a ``LOST`` run
+  of 32. That case is run at the unit level only, by ``frer_stat_flood``.
