@@ -1062,12 +1062,10 @@ it, not from the frame rate of the ports:
        recovery kind, with its ``LOST`` run (up to 32) as one increment.
 
 The FRER counters have one engine per kind, ten in all, so a whole record
-enters the engines in one cycle, one event in each engine it names. Before, ``wts_frer_stat`` sent a
-record one counter per cycle into a single engine, the run of ``LOST`` one
-count at a time, in the cycles that generation events left free. A record
-could then need up to 37 cycles (5 single counters and 32 lost numbers)
-against the 1 cycle that a header slot with a generation event leaves, and
-its 16-record queue overflowed after 17 such slots.
+enters the engines in one cycle, one event in each engine it names. A record
+counted one event at a time would need up to 37 cycles (5 single counters
+and 32 lost numbers) in a header slot of 2 cycles, and no queue in front of
+a single engine could keep up.
 
 Each engine sees the events of one source. The rule of ``psfp_stat`` is
 asserted by ``a_filter_event_spacing`` of ``wts_csr_stat_chk``, and the
@@ -1166,7 +1164,7 @@ at least 2 cycles and reads at least 7 cycles apart, and its ``copy`` task
 issues in every cycle with an entry and takes an event in every cycle. In
 both, the increments taken and not yet issued never exceed 1, so the FIFO
 holds at most one entry and never loses an event. ``a_fifo_backlog`` of
-``wts_csr_stat_chk`` asserts the same level on all seven FIFOs in
+``wts_csr_stat_chk`` asserts the same level on all sixteen FIFOs in
 simulation, once each has drained after the sweep.
 
 The merged increment is 5 bits wider than the event increment. After the
@@ -1187,10 +1185,10 @@ counters are held kind by kind, an engine of 256 for each of the 9
 recovery kinds and one of 1,024 for the generated frames, 3,328 counters in
 all. By the macro size, each recovery engine needs 2 ``fakeregfile_128x64``
 macros and its read copy 2 more, and the generation engine 8 and 8, which
-gives the 52 macros of the single FRER engine with its copy that the kinds
-replaced. The read copies of the drop engine add 3 macros. The ten FRER
-event FIFOs hold about 2,000 flops more than the single one did. The
-pending stores of the 26 small engines hold about 4,800 flops (1,650 of them
+gives 52 macros for the FRER counters. The read copies of the drop engine
+add 3 macros. Each FRER engine has its own 16-entry event FIFO, so the ten
+hold about 2,000 flops more than one FIFO would. The pending stores of the
+26 small engines hold about 4,800 flops (1,650 of them
 in ``TX_OVERRUN``).
 
 Per-port reset

@@ -1825,7 +1825,7 @@ source, so ``csr_counter_load`` does it in the unit testbench of ``wts_csr``
 once, and the AXI4-Lite master reads the low words of one engine's counters
 back to back, a new read accepted while the previous one runs, for 10,000
 cycles per engine. All 42 engines take their turn, the ten FRER engines
-together.
+together in one turn.
 
 Before the load starts, runs of events to two counters of the ``DROP``, FRER
 and ``MATCHING`` engines are sent while the sweep after reset holds the
@@ -1852,7 +1852,8 @@ checker fault C10 fires on them. ``csr_unit`` sends the same runs.
        one event in four on the previous filter and one in four on a random
        one
    * - ``frer_stat``
-     - An event in every cycle, generation and recovery counters alike
+     - An event to one counter in every cycle, generation and recovery
+       kinds alike
    * - ``fdb_learn_fail``, ``tas_overrun``
      - A pulse in every cycle, the overruns on the queues in turn
 
@@ -1876,33 +1877,6 @@ of the stores assert that no event is lost (``a_queue_room``,
 ``psfp_stat`` and of the engine reads, and that no event FIFO holds more than
 one entry once it has drained after the sweep (``a_fifo_backlog``).
 
-Recovery record flood
----------------------
-
-``frer_stat_flood`` (``tb_wts_frer_stat``) connects ``wts_frer_stat`` to
-``wts_csr_stat`` and drives them as ``wts_frer`` would at its largest rate
-once the counters are cleared. It sends 4,000 recovery records, one per
-header slot, each with ``RESET``, one of the four frame kinds,
-``OUT_OF_ORDER``, ``LATENT_ERROR``, ``LATENT_RESET`` and a ``LOST`` run of
-32. A generation event falls in the other cycle of the slot for the first
-2,000 records and in the cycle of the record for the rest. Half of the
-records and generation events go to 4 hot functions and handles, the rest
-are random. Every one of the 3,328 FRER counters is then read through the
-statistics window and compared exactly with the model.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Design
-     - Result
-   * - Queued records, one counter event per cycle
-     - Fails. ``a_no_push_when_full`` of ``wts_fifo_chk`` fires at the 17th
-       record, and with the assertions let through only 4,627 of 76,000
-       counts leave ``wts_frer_stat`` (2,000 records, first version of the
-       test, which counted at the ``frer_stat`` output)
-   * - Whole record per word, one engine per kind
-     - Passes. 152,000 counts, 3,328 counters compared, no checker fires
-
 With the drop and FRER engines built without their read copies, the
 test loses counts in the walk of the ``DROP`` engine
 (``a_no_event_lost``), as the design document predicts.
@@ -1917,13 +1891,57 @@ test loses counts in the walk of the ``DROP`` engine
    * - Worst read
      - 7 cycles in every engine (bound 8)
    * - Deepest backlog
-     - ``RX_RUNTS`` queue 10 of 12, ``TX_OVERRUN`` queue 40 of 96, ``DROP``
-       FIFO 1 of 16, FRER FIFO 1 of 16, ``METER_DROP`` FIFO 1 of 8
+     - ``RX_RUNTS`` queue 11 of 12, ``TX_OVERRUN`` queue 42 of 96, ``DROP``
+       FIFO 1 of 16, every FRER FIFO 1 of 16, ``METER_DROP`` FIFO 1 of 8
    * - Latest event left out of a read
-     - 36 cycles before the read for ``TX_OVERRUN`` (bound 112), at most 5
+     - 36 cycles before the read for ``TX_OVERRUN`` (bound 112), at most 6
        for the other engines (bound 16)
    * - Counters compared at the end
      - 781, all exact, and no assertion failed
+
+Recovery record flood
+---------------------
+
+``csr_counter_load`` sends one FRER counter per cycle, so it never gives
+every FRER engine an event in the same cycle. ``frer_stat_flood``
+(``tb_wts_frer_stat``) does. It connects ``wts_frer_stat`` to
+``wts_csr_stat`` and, once the counters are cleared, sends a recovery record
+in every header slot (every second cycle), each with ``RESET``, one of the
+four frame kinds, ``OUT_OF_ORDER``, ``LATENT_ERROR``, ``LATENT_RESET`` and a
+``LOST`` run of 32. The generation event falls in the other cycle of the
+slot for 1,000 records, then in the cycle of the record for the next 1,000,
+and so on. Half of the records and generation events go to 4 hot functions
+and handles, and the rest are random.
+
+While the flood runs, the testbench reads the hot counters of one FRER
+engine after the other back to back, 10,000 cycles per engine, with one
+access in 4 cycles at the port of ``wts_csr_stat``. Each read must take no
+longer than a read without events and must lie between the model's count 16
+cycles before the read and the count at its answer. After the flood every
+one of the 3,328 FRER counters is read and compared exactly with the model.
+``wts_frer_stat_chk`` asserts that every record and generation event leaves
+``wts_frer_stat`` unchanged in the next cycle. The engine checkers assert
+that no event is lost (``a_no_event_lost``, ``a_increments_kept``) and that
+no event FIFO holds more than one entry after the sweep
+(``a_fifo_backlog``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measured
+     - Result
+   * - Records sent
+     - 50,001, with 1,900,038 counts
+   * - Reads during the flood
+     - 1,250 64-bit reads of each engine in 10,000 cycles, 12,500 in all,
+       each access answered in 3 cycles as without events, none outside the
+       model
+   * - Counters compared at the end
+     - 3,328, all exact, and no assertion failed
+
+A single engine behind a 16-record queue fails this pattern. The flood
+alone, run on such a ``wts_frer_stat``, fires ``a_no_push_when_full`` of
+``wts_fifo_chk`` at the 17th record.
 
 Netlist test
 ------------
@@ -2059,7 +2077,7 @@ system tests at the size of the build.
        issues in every cycle without a read, with events at least 2 and
        reads at least 7 cycles apart, and the ``copy`` task issues in every
        cycle with an entry and takes an event in every cycle.
-     - ``wts_csr_stat_chk.sv``, ``a_fifo_backlog`` on all seven event FIFOs,
+     - ``wts_csr_stat_chk.sv``, ``a_fifo_backlog`` on all sixteen event FIFOs,
        with ``a_filter_event_spacing`` and ``a_engine_read_spacing`` for the
        premises, and ``a_no_event_lost`` of ``wts_csr_evq_chk.sv``
 
@@ -2695,6 +2713,10 @@ point. Many points are hit by the whole-switch tests as well.
      - ``c_table_waits_for_sweep``
      - A table request waits for the frer sweep
      - ``hdr_reset``
+   * - ``wts_frer_stat_chk``
+     - ``c_both_events``
+     - A generation event and a recovery record arrive in one cycle
+     - ``frer_stat_flood``
    * - ``wts_psfp_gate_chk``
      - ``c_gates_held_at_step``
      - A stream gate is held at a time step
