@@ -285,8 +285,11 @@ must change.
      - -46,026
      - -184
 
-Every unit meets 2,604 ps at layout size once its high-fanout nets are
-buffered. Before buffering, ``wts_prs`` and ``wts_bm`` fail
+The ``wts_frer`` and ``wts_csr`` rows were measured before the FRER
+counters were split into one engine per kind, which removed the record queue
+of ``wts_frer_stat`` and gave ``wts_csr`` ten FRER engines in place of one.
+Neither unit has been synthesized since. Every unit meets 2,604 ps at layout
+size once its high-fanout nets are buffered. Before buffering, ``wts_prs`` and ``wts_bm`` fail
 only on nets into macro pins, such as the write enable and address of the
 stream identification table in ``wts_prs``, which reach 112 and 56 macros.
 The layout build carried 697 macros in all before the read copies of
@@ -318,9 +321,8 @@ synth-csr`` from 104,748 cells and 17,625 flops to 116,176 cells and 19,028
 flops, with the same 81 macros, and the worst buffered slack went from 1,553
 to 1,357 ps. The read copies of the drop and FRER engines and the recovery
 counters stored kind by kind (3,328 counters in place of 5,120) then gave
-117,166 cells, 19,011 flops and 94 macros, with 1,443 ps of buffered slack.
-These figures belong to a single FRER engine. The ten engines of one kind
-each that replaced it have not been synthesized.
+117,166 cells, 19,011 flops and 94 macros, with 1,443 ps of buffered slack,
+with a single FRER engine.
 
 Flops of wts_rx
 ~~~~~~~~~~~~~~~
