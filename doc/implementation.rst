@@ -224,12 +224,12 @@ must change.
      - 295
      - 420
    * - ``wts_frer``
-     - ``make synth-units``
-     - 17,116
-     - 4,491
+     - ``make synth-frer``
+     - 15,129
+     - 4,155
      - 24
-     - 1,121
-     - 1,274
+     - 1,064
+     - 1,389
    * - ``wts_qm``
      - ``make synth-qm``
      - 24,197
@@ -260,11 +260,11 @@ must change.
      - 983
    * - ``wts_csr``
      - ``make synth-csr``
-     - 117,166
-     - 19,011
+     - 139,474
+     - 22,778
      - 94
-     - 454
-     - 1,443
+     - 801
+     - 1,403
    * - ``wts_fdb``
      - ``make synth-units``
      - 20,586
@@ -287,10 +287,7 @@ must change.
      - -46,026
      - -184
 
-The ``wts_frer`` and ``wts_csr`` rows were measured before the FRER
-counters were split into one engine per kind, which removed the record queue
-of ``wts_frer_stat`` and gave ``wts_csr`` ten FRER engines in place of one.
-Neither unit has been synthesized since. Every unit meets 2,604 ps at layout
+Every unit meets 2,604 ps at layout
 size once its high-fanout nets are buffered. Before buffering, ``wts_prs`` and ``wts_bm`` fail
 only on nets into macro pins, such as the write enable and address of the
 stream identification table in ``wts_prs``, which reach 112 and 56 macros.
@@ -324,7 +321,9 @@ flops, with the same 81 macros, and the worst buffered slack went from 1,553
 to 1,357 ps. The read copies of the drop and FRER engines and the recovery
 counters stored kind by kind (3,328 counters in place of 5,120) then gave
 117,166 cells, 19,011 flops and 94 macros, with 1,443 ps of buffered slack,
-with a single FRER engine.
+with a single FRER engine. Ten FRER engines, one per kind, each taking whole
+recovery records, give 139,474 cells, 22,778 flops and the same 94 macros,
+with 1,403 ps of buffered slack.
 
 Flops of wts_rx
 ~~~~~~~~~~~~~~~
