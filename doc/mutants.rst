@@ -150,9 +150,14 @@ because a fault often leaves a signal unused, and a lint warning is not what
 the flow measures. The compiled model is deleted after each run, and
 ``build.log``, ``run.log`` and the test log stay in the row's folder.
 
-If lines were added or removed above a row since the draw, the runner finds
-the old text elsewhere in the file, as long as it occurs exactly once, and
-reports the line it used. The ``line`` column keeps the drawn number.
+The runner changes the line named in the ``line`` column when that line holds
+the old text. Otherwise it follows the old text to the one line that holds
+it and reports the line it used. When the old text occurs more than once in
+the file, the ``line`` column selects the occurrence, so you must keep the
+column of such a row at its present line when lines above it move (M01, M14,
+M18 and M20). Such a row fails as ambiguous if its line no longer holds
+the old text. For every row whose text repeats, the runner prints the other
+lines with the same text, so you can check that it changed the intended one.
 
 Each simulation gets fifteen times the duration of its unchanged run plus
 300 seconds. A mutant can run much longer than the unchanged run before the
@@ -186,7 +191,10 @@ plus 120 seconds, which counts as a failure and not as a kill.
      - The copy does not compile, so the row must be removed
      - failed
    * - line gone
-     - The old text is no longer in the file exactly once, so the row must be removed
+     - The old text is no longer in the file, so the row must be removed
+     - failed
+   * - ambiguous
+     - The old text occurs more than once and not on the row's line, so the row needs its present line
      - failed
    * - error
      - The named test fails on the unchanged RTL, or the run gave no result
