@@ -2,10 +2,10 @@ Mutation testing
 ================
 
 The mutation flow checks that the unit tests notice a wrong line of RTL. It
-keeps 30 one-line faults in ``dv/mutants/mutants.tsv``, applies each one to a
+keeps 31 one-line faults in ``dv/mutants/mutants.tsv``, applies each one to a
 copy of the RTL, and runs the one test that is expected to catch it. A fault
-is killed when that test fails. Half of the faults are in control logic and
-half in data paths.
+is killed when that test fails. 16 faults are in control logic and 15 in
+data paths.
 
 Drawing the faults
 ------------------
@@ -155,7 +155,7 @@ the old text. Otherwise it follows the old text to the one line that holds
 it and reports the line it used. When the old text occurs more than once in
 the file, the ``line`` column selects the occurrence, so you must keep the
 column of such a row at its present line when lines above it move (M01, M14,
-M18 and M20). Such a row fails as ambiguous if its line no longer holds
+M18, M20 and M26). Such a row fails as ambiguous if its line no longer holds
 the old text. For every row whose text repeats, the runner prints the other
 lines with the same text, so you can check that it changed the intended one.
 
@@ -258,18 +258,15 @@ that the fault changes.
 
 The rows that did not pass were then closed as the next section describes and
 run again with ``make mutants MUTANTS=<ids>``. M24 left the table because its
-line is gone, and M31 was drawn in its place. The table gives the present
-result of every row: 28 rows are killed, one is proved equivalent and one is
-waived. The line of M26 has moved, and its text also appears on the reset
-line of the same register, so the runner reports the line as gone and the row
-left the table, and M32 was drawn in its place. M32 survived its first run
+line is gone, and M31 was drawn in its place. M32 comes from a later draw and
+stays in the table, because draws only add rows. It survived its first run
 against ``egress_queues``, which never loads a gate list, and is killed by
-``tas_gcl``, which counts configuration change errors. The line of M15 moved
-when stream gates joined the filter; the row follows it with the same fault
-and is killed by ``hdr_psfp`` (``make mutants MUTANTS=M15,M32``). The line of
-M32 moved again when the close tracker joined the gate list and when the
-times of the sequencer became offsets (now line 521), and the row follows it
-and is still killed by ``tas_gcl`` (``make mutants MUTANTS=M31,M32``).
+``tas_gcl``, which counts configuration change errors. The table gives the
+present result of all 31 rows: 28 rows are killed, one is proved equivalent
+and two are waived. The rows in ``wts_csr_stat.v`` and ``wts_csr_tbl.v``,
+M18, M20 and M32 were last run with ``make mutants
+MUTANTS=M01,M05,M11,M12,M14,M26,M32,M18,M20``, and every row whose old text
+repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
 
 .. list-table:: Faults
    :header-rows: 1
@@ -475,6 +472,14 @@ and is still killed by ``tas_gcl`` (``make mutants MUTANTS=M31,M32``).
      - control
      - ``rx_unit``
      - killed
+   * - M26
+     - csr
+     - ``rtl/csr/wts_csr_stat.v:793``
+     - ``read_wait <= 1'b0;``
+     - ``read_wait <= 1'b1;``
+     - control
+     - ``csr_unit``
+     - waived
    * - M27
      - bm
      - ``rtl/bm/wts_bm_write.v:218``
@@ -528,9 +533,8 @@ Survivors
 ~~~~~~~~~
 
 Eight rows did not pass the first run, and M31 survived its first run against
-``egress_queues``. Six are now killed and one is proved equivalent. M27 is
-equivalent without a proof and is waived, and M26, which is equivalent too,
-has lost its line.
+``egress_queues``. Six are now killed and one is proved equivalent. M26 and
+M27 are equivalent without a proof and are waived.
 
 .. list-table:: Rows that did not pass the first run
    :header-rows: 1
@@ -557,9 +561,9 @@ has lost its line.
      - ``M20.eqy`` compares ``wts_fdb_update`` behind a wrapper that drives ``init_done`` from a flop cleared by reset, as ``wts_fdb`` does. The proof takes 4 to 7 minutes.
      - proved
    * - M26
-     - ``read_wait`` stays set after an answer, but it only gates an engine acknowledge, and an engine acknowledges only the read it was asked for.
-     - The row leaves the table, because its line moved and its text also appears on the reset line. A proof would need the counter engines and their RAMs.
-     - line gone
+     - ``read_wait`` stays set after an answer, but it only gates an engine acknowledge. An engine acknowledges only the read it was given in the cycle before, and ``wts_csr_axil`` sends the next access only after the answer.
+     - Waived. To stay within the proof time, an eqy proof keeps the counter RAMs as black boxes, and the read strobes of the engines with a read copy then become free inputs of the proof, because they are also the read enables of those RAMs.
+     - waived
    * - M27
      - The start value of a beat index is read only by a beat without the first flag ahead of its stream's first frame, which ``wts_rx`` never sends.
      - Waived. The proof would need ``wts_rx`` in front of ``wts_bm_write``.
