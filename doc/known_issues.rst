@@ -342,3 +342,8 @@ Weaknesses
   frames lose at most three numbers at a time, so the whole switch never
   sends the FRER worst case of a record with every kind and a ``LOST`` run
   of 32. That case is run at the unit level only, by ``frer_stat_flood``.
+- The mutant runner applies a row whose old text appears more than once in
+  its file at the row's line number. If the lines above such a row move by
+  exactly the distance between two copies of the text (3 lines for M01),
+  the runner changes the other copy without an error. Each run prints the
+  other lines that hold the same text, but nothing stops the run.
