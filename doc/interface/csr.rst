@@ -700,7 +700,9 @@ in the cycle after both ``PORT_RESET[p]`` and ``tx_port_quiesced[p]`` are
 high, and falls in the cycle after ``PORT_RESET[p]`` is low and
 ``bm_port_flushed[p]`` is high. The fall sets ``PORT_RESET_DONE``. If you
 clear ``PORT_RESET[p]`` before ``tx_port_quiesced[p]`` rises, the port never
-enters reset and no interrupt is raised.
+enters reset and no interrupt is raised. The egress unit still ends the frame
+in transmission and discards the copies in its output queue, as its per-port
+reset describes.
 
 Register header
 ~~~~~~~~~~~~~~~

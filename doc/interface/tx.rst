@@ -259,6 +259,14 @@ When ``csr_port_rst_req[p]`` rises, the unit acts on both streams of port
   high are discarded. Their credits, and those of every discarded queue entry,
   are returned.
 
+The first two actions are timed from the rise of the request and complete
+even if the request falls before the MAC accepts the current word. A request
+of one cycle therefore ends the frame in transmission with the error word and
+discards every queued entry, as a long one does. The discarded entries are
+those in the output queue while the request is high, which include the beats
+that had passed the edit pipeline before the rise. A frame whose first beat
+arrives after the request has fallen is sent as usual.
+
 ``tx_port_quiesced[p]`` is high while ``csr_port_rst_req[p]`` is high and
 neither stream has a frame open or a word valid. ``tvalid`` stays low while
 ``csr_port_rst[p]`` is high. After the port leaves reset, each stream waits

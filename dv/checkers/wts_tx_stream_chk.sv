@@ -37,7 +37,20 @@ module wts_tx_stream_chk (
     input logic head_ready,
     input logic fetch_req,
     input logic fetch_grant,
-    input logic land_pending
+    input logic land_pending,
+    input logic [1:0] gear_state,
+    input logic gear_load,
+    input logic gear_end,
+    input logic [1:0] word_index,
+    input logic out_free,
+    input logic head_first,
+    input logic head_started,
+    input logic hold,
+    input logic discard_held,
+    input logic drop_late,
+    input logic reset_cut,
+    input logic flush,
+    input logic [3:0] flush_count
 );
 
   `include "wts_defs.vh"
@@ -83,6 +96,34 @@ module wts_tx_stream_chk (
   a_grant_request :
   assert property (fetch_grant |-> fetch_req)
   else $error("wts_tx_stream: beat store read without a request");
+
+  // Reset requests in mid-frame
+  wire cut_pending = (gear_state == WTS_TXG_SEND) && (port_reset || reset_cut);
+
+  a_continuation_not_first :
+  assert property (gear_load && gear_state == WTS_TXG_SEND && word_index == 2'd0 |-> !head_first)
+  else $error("wts_tx_stream: first entry of another frame loaded as a continuation");
+
+  a_cut_no_load :
+  assert property (cut_pending |-> !gear_load)
+  else $error("wts_tx_stream: word loaded into a frame cut by a reset request");
+
+  a_cut_ends :
+  assert property (cut_pending && out_free |-> gear_end)
+  else $error("wts_tx_stream: frame cut by a reset request not ended with the error word");
+
+  a_cut_kept :
+  assert property ((gear_state == WTS_TXG_SEND) && port_reset && !gear_end |=> reset_cut)
+  else $error("wts_tx_stream: reset request in mid-frame forgotten");
+
+  a_flush_level :
+  assert property (flush_count <= fifo_count)
+  else $error("wts_tx_stream: %0d entries to flush in a queue of %0d", flush_count, fifo_count);
+
+  a_first_accounted :
+  assert property (fifo_pop && head_first && !head_started && !gear_load |->
+                   discard_head || discard_held || drop_late || (hold && flush))
+  else $error("wts_tx_stream: unstarted frame left the queue neither sent nor counted");
 
   // Statistics queue and credits
   a_stat_room :
@@ -178,5 +219,18 @@ bind wts_tx_stream wts_tx_stream_chk u_wts_tx_stream_chk (
     .head_ready(head_ready),
     .fetch_req(fetch_req),
     .fetch_grant(fetch_grant),
-    .land_pending(land_pending)
+    .land_pending(land_pending),
+    .gear_state(gear_state),
+    .gear_load(gear_load),
+    .gear_end(gear_end),
+    .word_index(word_index),
+    .out_free(out_free),
+    .head_first(head_first),
+    .head_started(head_started),
+    .hold(hold),
+    .discard_held(discard_held),
+    .drop_late(drop_late),
+    .reset_cut(reset_cut),
+    .flush(flush),
+    .flush_count(flush_count)
 );

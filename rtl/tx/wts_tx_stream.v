@@ -355,6 +355,16 @@ module wts_tx_stream (
   reg gear_load;
   reg gear_end;
 
+  // A reset request acts from its rise, even if it falls again at once. It
+  // empties the queue as it stands while the request is high and cuts a
+  // frame in transmission, so both are kept until they are done.
+  reg [WTS_TX_FIFO_COUNT_W-1:0] flush_count;
+  reg reset_cut;
+  wire flush = port_reset || (flush_count != {WTS_TX_FIFO_COUNT_W{1'b0}});
+  wire cut = port_reset || reset_cut;
+  reg head_started;
+  wire head_fresh = head_ready && head_first && !head_started;
+
   // Rank the read request by the staged words a running frame has left,
   // then a frame that waits for its second entry to start
   always @(*) begin
@@ -372,7 +382,7 @@ module wts_tx_stream (
 
   // Drop a late frame that the start control gives up. Its timestamp record
   // is released like that of a discarded held frame.
-  wire drop_late = drop && !hold && !port_reset && (gear_state == WTS_TXG_IDLE) && head_ready &&
+  wire drop_late = drop && !hold && !flush && (gear_state == WTS_TXG_IDLE) && head_ready &&
       head_first;
 
   // Drop an entry that was never fetched when the store grants its read,
@@ -385,23 +395,27 @@ module wts_tx_stream (
     gear_state_next = gear_state;
     case (gear_state)
       WTS_TXG_IDLE: begin
-        if (port_reset || discard_held || drop_late || (head_known && !head_first)) begin
+        if (flush || discard_held || drop_late || (head_known && !head_first)) begin
           drop_want = 1'b1;
         end else if (start_ready && out_free) begin
           gear_load = 1'b1;
         end
       end
+      // End the frame early on a request, an underrun, or a head entry that
+      // starts another frame
       WTS_TXG_SEND: begin
         if (out_free) begin
-          if (port_reset || !head_ready) begin
+          if (cut || !head_ready || head_fresh) begin
             gear_end = 1'b1;
           end else begin
             gear_load = 1'b1;
           end
         end
       end
+      // Drain the rest of an ended frame, up to its last entry or the first
+      // entry of the next frame
       WTS_TXG_DRAIN: begin
-        if (port_reset) begin
+        if (flush || (head_known && head_first && !head_started)) begin
           gear_state_next = WTS_TXG_IDLE;
         end else begin
           drop_want = 1'b1;
@@ -421,7 +435,7 @@ module wts_tx_stream (
       gear_state_next = word_frame_end ? WTS_TXG_IDLE : WTS_TXG_SEND;
     end
     if (gear_end) begin
-      gear_state_next = port_reset ? WTS_TXG_IDLE : WTS_TXG_DRAIN;
+      gear_state_next = (cut || flush) ? WTS_TXG_IDLE : WTS_TXG_DRAIN;
     end
   end
 
@@ -441,6 +455,27 @@ module wts_tx_stream (
         out_valid <= 1'b1;
       end else if (out_free) begin
         out_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Track the entries and the frame that a request still has to discard
+  wire [WTS_TX_FIFO_COUNT_W-1:0] fifo_count_next = fifo_count + push_count - {3'd0, fifo_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_count <= {WTS_TX_FIFO_COUNT_W{1'b0}};
+      reset_cut   <= 1'b0;
+    end else begin
+      if (port_reset) begin
+        flush_count <= fifo_count_next;
+      end else if (flush && fifo_pop) begin
+        flush_count <= flush_count - 1'b1;
+      end
+      if (gear_end) begin
+        reset_cut <= 1'b0;
+      end else if (port_reset && (gear_state == WTS_TXG_SEND)) begin
+        reset_cut <= 1'b1;
       end
     end
   end
@@ -501,6 +536,10 @@ module wts_tx_stream (
       out_count <= WTS_TX_END_COUNT;
       out_first <= 1'b0;
       out_event <= 1'b0;
+    end else if (port_reset) begin
+      // Clear the event flag of a cut first word, because a request releases
+      // its record and the next record must not be taken for it
+      out_event <= 1'b0;
     end
   end
 
@@ -549,8 +588,6 @@ module wts_tx_stream (
   );
 
   // Mark a head entry that the gearbox has begun to send
-  reg head_started;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_started <= 1'b0;
@@ -566,7 +603,7 @@ module wts_tx_stream (
   // first entry at the head, and it is already counted as sent. A held frame
   // is not counted, because the buffer manager aborts it and flushes its copy
   // from the queue.
-  wire discard_head = (gear_state == WTS_TXG_IDLE) && port_reset && fifo_pop && head_first &&
+  wire discard_head = (gear_state == WTS_TXG_IDLE) && flush && fifo_pop && head_first &&
       !head_started && !hold;
   reg [WTS_TX_DISCARD_COUNT_W-1:0] discard_count;
   wire discard_pending = (discard_count != {WTS_TX_DISCARD_COUNT_W{1'b0}});
@@ -646,15 +683,16 @@ module wts_tx_stream (
   reg capture_drop;
   reg [WTS_TX_REC_ENTRY_W-1:0] capture_ptr;
   wire head_loaded = (head_state != WTS_TXK_IDLE);
-  wire head_two_step = !head_loaded && !rec_landing && recq_valid && !recq_one_step;
-  wire [32:0] const_lo = {1'b0, tx_latency[15:0], 16'h0000} - {1'b0, head_const[31:0]};
-  wire [31:0] const_hi = {16'h0000, tx_latency[31:16]} - head_const[63:32] -
-      {31'd0, head_borrow};
 
   // Count the pointers that a port reset has left to release, which may take
   // longer than the reset itself
   reg [WTS_TX_TSQ_COUNT_W-1:0] recq_stale;
   wire recq_stale_any = (recq_stale != {WTS_TX_TSQ_COUNT_W{1'b0}});
+  wire head_two_step = !head_loaded && !rec_landing && recq_valid && !recq_one_step &&
+      !recq_stale_any;
+  wire [32:0] const_lo = {1'b0, tx_latency[15:0], 16'h0000} - {1'b0, head_const[31:0]};
+  wire [31:0] const_hi = {16'h0000, tx_latency[31:16]} - head_const[63:32] -
+      {31'd0, head_borrow};
 
   // Ask the store for one read at a time: release an abandoned two-step
   // record, release the oldest record after a reset or a discard, or load it

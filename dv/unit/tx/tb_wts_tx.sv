@@ -37,6 +37,7 @@ module tb_wts_tx #(
     logic [15:0] seq;
     int steps_at_read;
     int group = -1;
+    bit whole;
   endclass
 
   logic clk;
@@ -170,6 +171,8 @@ module tb_wts_tx #(
   bit hold_test = 1'b0;
   bit held_reset_test = 1'b0;
   bit group_test = 1'b0;
+  bit pulse_test = 1'b0;
+  int pulse_cycles = 6;
   int shared_beats;
   int shared_copies;
   int group_frames;
@@ -648,6 +651,9 @@ module tb_wts_tx #(
 
   // MAC model: a token bucket holds readiness to the contract bound
   int rate[NUM_PORTS];
+  bit stall_armed[NUM_STREAMS];
+  bit stall_hit[NUM_STREAMS];
+  int stall_length = 400;
   int tokens[NUM_PORTS];
   int hold[NUM_STREAMS];
   logic [NUM_STREAMS-1:0] ready;
@@ -702,6 +708,7 @@ module tb_wts_tx #(
       if (exact || prefix) begin
         check(1'b1, "");
         if (!exact) frames_truncated++;
+        f.whole = exact;
         combo_hits[f.combo]++;
         if (f.padded) padded_frames++;
         void'(expect_q[s].pop_front());
@@ -781,6 +788,12 @@ module tb_wts_tx #(
           if (keep[s][i]) received[s].push_back(data[s][8*i+:8]);
         end
         if (last[s]) judge(s, user[s]);
+      end
+      // Stall the MAC right after it takes an armed first word
+      if (rst_n && valid[s] && ready[s] && !tx_open[s] && stall_armed[s]) begin
+        hold[s] = stall_length;
+        stall_armed[s] = 1'b0;
+        stall_hit[s] = 1'b1;
       end
       if (hold[s] > 0) begin
         hold[s]--;
@@ -1110,6 +1123,90 @@ module tb_wts_tx #(
     end
   endtask
 
+  // Frame of a length within the given range
+  function automatic tx_frame make_sized_frame(int stream, int shortest, int longest);
+    tx_frame f;
+    do f = make_frame(stream); while (f.stored.size() < shortest || f.stored.size() > longest);
+    f.err = 1'b0;
+    f.expected = edit_frame(f, csr_port_stag[stream/2]);
+    return f;
+  endfunction
+
+  // A short reset request while the MAC stalls on the first word of a frame.
+  // The frame must end with the error word, and the next frame must leave
+  // whole or give one discard event.
+  int pulse_rounds = 0;
+  int pulse_next_sent = 0;
+  int pulse_next_discarded = 0;
+
+  task automatic pulse_round(int p, bit short_first);
+    int s = 2 * p;
+    int waited = 0;
+    int truncated_before;
+    int discarded_before;
+    int events_before;
+    tx_frame cut;
+    tx_frame next;
+    string outcome;
+
+    // Queue the frame to be cut and the one behind it
+    wait_idle(s);
+    cut = short_first ? make_sized_frame(s, 200, 300) : make_sized_frame(s, 1000, 1500);
+    next = make_sized_frame(s, 400, 600);
+    next.may_drop = 1'b1;
+    truncated_before = frames_truncated;
+    discarded_before = frames_discarded;
+    events_before = discard_events;
+    stall_hit[s] = 1'b0;
+    stall_armed[s] = 1'b1;
+    send_q[s].push_back(cut);
+    send_q[s].push_back(next);
+
+    // Pulse the request while the MAC stalls on the second word
+    while (!stall_hit[s] && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(stall_hit[s], $sformatf("port %0d first word taken before the stall", p));
+    repeat (2) @(posedge clk);
+    cut.may_drop = 1'b1;
+    csr_port_rst_req[p] <= 1'b1;
+    repeat (pulse_cycles) @(posedge clk);
+    csr_port_rst_req[p] <= 1'b0;
+
+    // Let the stall end and the port drain
+    waited = 0;
+    while ((tx_stream_busy[s] || current[s] != null || send_q[s].size() != 0 ||
+            hold[s] != 0) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (20) @(posedge clk);
+    check(waited < 20000, $sformatf("port %0d drained after the request", p));
+    check(frames_truncated == truncated_before + 1 && frames_discarded == discarded_before,
+          $sformatf("port %0d cut frame of %0d bytes ended with the error word", p,
+                    cut.stored.size()));
+    if (expect_q[s].size() == 1 && expect_q[s][0] == next) void'(expect_q[s].pop_front());
+    check(expect_q[s].size() == 0, $sformatf("port %0d: %0d frames still expected", p,
+                                             expect_q[s].size()));
+    if (next.whole) begin
+      check(discard_events == events_before, $sformatf(
+            "port %0d frame behind the cut one left whole with %0d discard events", p,
+            discard_events - events_before));
+      pulse_next_sent++;
+      outcome = "sent";
+    end else begin
+      check(discard_events == events_before + 1, $sformatf(
+            "port %0d frame behind the cut one lost with %0d discard events, expected 1", p,
+            discard_events - events_before));
+      pulse_next_discarded++;
+      outcome = "discarded";
+    end
+    pulse_rounds++;
+    $display("pulse: port %0d, %0d-cycle request, cut frame of %0d bytes, next frame %s", p,
+             pulse_cycles, cut.stored.size(), outcome);
+  endtask
+
   function automatic int records_left();
     int n = 0;
     for (int s = 0; s < NUM_STREAMS; s++) n += ts_expected[s].size();
@@ -1129,6 +1226,8 @@ module tb_wts_tx #(
     hold_test = $test$plusargs("hold_test");
     held_reset_test = $test$plusargs("held_reset_test");
     group_test = $test$plusargs("group_test");
+    pulse_test = $test$plusargs("pulse_test");
+    void'($value$plusargs("pulse=%d", pulse_cycles));
     void'($value$plusargs("frames=%d", frames_per_stream));
     void'($urandom(seed));
     begin
@@ -1139,6 +1238,7 @@ module tb_wts_tx #(
       if (back_to_back) options = {options, ", MAC ready every cycle"};
       if (hold_test) options = {options, ", held express frames"};
       if (group_test) options = {options, ", copies read once for several streams"};
+      if (pulse_test) options = {options, $sformatf(", %0d-cycle reset requests", pulse_cycles)};
       $display("tb_wts_tx: %0d ports, %0d frames per stream, seed %0d%s", NUM_PORTS,
                frames_per_stream, seed, options);
     end
@@ -1191,6 +1291,8 @@ module tb_wts_tx #(
       stopped[s] = 1'b0;
       inject[s] = 1'b0;
       stall[s] = 0;
+      stall_armed[s] = 1'b0;
+      stall_hit[s] = 1'b0;
       limit[s] = -1;
       if (!group_test) begin
         for (int i = 0; i < frames_per_stream; i++) send_q[s].push_back(make_frame(s));
@@ -1251,6 +1353,17 @@ module tb_wts_tx #(
       check(traffic_done(), "traffic after the held frames in port resets drained");
     end
 
+    // Cut long and short frames on every port, the short ones with the next
+    // frame already queued
+    if (pulse_test) begin
+      for (int round = 0; round < 2 * NUM_PORTS; round++) begin
+        pulse_round(round % NUM_PORTS, round >= NUM_PORTS);
+      end
+      check(traffic_done(), "traffic after the reset requests drained");
+      $display("pulse: %0d rounds, next frame sent in %0d and discarded in %0d", pulse_rounds,
+               pulse_next_sent, pulse_next_discarded);
+    end
+
     // Read the remaining two-step records
     for (int i = 0; i < 5000 && records_left() != 0; i++) @(posedge clk);
     check(records_left() == 0, $sformatf("%0d two-step records never read", records_left()));
@@ -1280,10 +1393,10 @@ module tb_wts_tx #(
     end
 
     // Every edit combination and the padding were exercised
-    for (int c = 0; c < 32 && !group_test; c++) begin
+    for (int c = 0; c < 32 && !group_test && !pulse_test; c++) begin
       check(combo_hits[c] > 0, $sformatf("edit combination %0d seen %0d times", c, combo_hits[c]));
     end
-    check(padded_frames > 0, "a padded frame was seen");
+    if (!pulse_test) check(padded_frames > 0, "a padded frame was seen");
     if (starve_test) check(frames_truncated > 0, "a starved frame ended with the error word");
     if (group_test) begin
       check(shared_beats > group_frames, $sformatf(

@@ -129,6 +129,22 @@ tx_port_reset_lagged_BUILD := tx_unit
 tx_port_reset_lagged_FLAGS := dv/unit/tx/waivers.vlt
 tx_port_reset_lagged_ARGS := +seed=202 +reset_test +discard_test
 
+# A reset request of a few cycles while the MAC stalls in mid-frame
+WTS_TESTS += tx_reset_pulse
+tx_reset_pulse_TOP := tb_wts_tx
+tx_reset_pulse_SRCS := $(TX_SRCS)
+tx_reset_pulse_BUILD := tx_unit
+tx_reset_pulse_FLAGS := dv/unit/tx/waivers.vlt
+tx_reset_pulse_ARGS := +seed=14 +pulse_test +pulse=6 +frames=0
+
+# The same with a request of one cycle
+WTS_TESTS += tx_reset_pulse_short
+tx_reset_pulse_short_TOP := tb_wts_tx
+tx_reset_pulse_short_SRCS := $(TX_SRCS)
+tx_reset_pulse_short_BUILD := tx_unit
+tx_reset_pulse_short_FLAGS := dv/unit/tx/waivers.vlt
+tx_reset_pulse_short_ARGS := +seed=15 +pulse_test +pulse=1 +frames=0
+
 # Beat store alone: random writes for one to every stream, reads in random
 # order and urgency, entries freed after their last reader
 TX_STORE_SRCS := rtl/common/wts_rr_arb.v rtl/common/wts_ram_1r1w.v rtl/tx/wts_tx_bank.v rtl/tx/wts_tx_store.v \
