@@ -295,9 +295,9 @@ sources of a build, and Verilator runs its assertions with ``--assert``.
    * - ``wts_rr_arb_chk``
      - The grant is one-hot, requested, present whenever a request is, and matches ``grant_index``. A held request is passed over fewer than ``N`` times.
    * - ``wts_sync_chk``
-     - ``q`` is ``RESET_VALUE`` in reset and equals ``d`` from two cycles before.
+     - ``q`` is ``RESET_VALUE`` in reset and, from the second edge after reset is released, equals ``d`` from two cycles before.
    * - ``wts_reset_sync_chk``
-     - The output is low while the input is low and rises exactly two edges after the input.
+     - The output is low while the input is low and rises exactly two edges after the input. The edges are counted from the input itself, so a reset pulse that falls between two edges is also checked.
 
 Tests
 -----

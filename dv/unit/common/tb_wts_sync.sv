@@ -16,15 +16,19 @@ module tb_wts_sync #(
   int passed = 0;
   int failed = 0;
   int seed;
+  logic clk_run;
+  string test_name;
 
   // Clock, and a reset edge right after time zero
   initial begin
-    clk   = 1'b0;
+    clk = 1'b0;
+    clk_run = !$test$plusargs("test=reset_pulse");
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
   end
 
-  always #5 clk = ~clk;
+  // Stop the clock low while clk_run is clear
+  always #5 if (clk_run) clk = ~clk;
 
   wts_sync #(
       .WIDTH(WIDTH),
@@ -74,12 +78,54 @@ module tb_wts_sync #(
     history[1] = d;
   endtask
 
+  // Pulse reset while the clock is stopped, so no edge sees it low
+  task automatic pulse_reset_stopped();
+    d = ~RESET_VALUE;
+    @(negedge clk);
+    clk_run = 1'b0;
+    #3 rst_n = 1'b0;
+    #1;
+    check(!rst_sync_n, "reset output not asserted at once with the clock stopped");
+    check(q == RESET_VALUE, $sformatf("q %h in reset, expected %h", q, RESET_VALUE));
+    #3 rst_n = 1'b1;
+    #4 clk_run = 1'b1;
+
+    // Release on the second rising edge
+    @(posedge clk);
+    #1;
+    check(!rst_sync_n, "reset released on the first edge after a stopped-clock pulse");
+    check(q == RESET_VALUE, $sformatf("q %h one edge after reset, expected %h", q, RESET_VALUE));
+    @(posedge clk);
+    #1;
+    check(rst_sync_n, "reset not released on the second edge after a stopped-clock pulse");
+    check(q == d, $sformatf("q %h two edges after reset, expected %h", q, d));
+    @(negedge clk);
+    history[1] = d;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
-    $display("tb_wts_sync: WIDTH %0d seed %0d", WIDTH, seed);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    $display("tb_wts_sync: WIDTH %0d seed %0d test %s", WIDTH, seed, test_name);
 
     d = '0;
+    if (test_name == "reset_pulse") begin
+      // Power up with the clock idle until the first reset pulse is over
+      #4 rst_n = 1'b1;
+      #2 clk_run = 1'b1;
+      repeat (2) @(posedge clk);
+      #1;
+      check(rst_sync_n, "reset not released two edges after power-up");
+
+      // Pulse between edges after at least three edges with reset high
+      for (int pulse = 0; pulse < 20; pulse++) begin
+        repeat ($urandom_range(3, 8)) @(negedge clk);
+        pulse_reset_stopped();
+      end
+      $display("tb_wts_sync: 20 stopped-clock reset pulses, %0d passed, %0d failed", passed,
+               failed);
+    end
     @(negedge clk);
     pulse_reset(3);
 

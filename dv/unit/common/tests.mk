@@ -200,3 +200,7 @@ common_sync_TOP := tb_wts_sync
 common_sync_SRCS := rtl/common/wts_sync.v rtl/common/wts_reset_sync.v \
   dv/checkers/wts_sync_chk.sv dv/checkers/wts_reset_sync_chk.sv dv/unit/common/tb_wts_sync.sv
 common_sync_ARGS := +seed=1
+
+WTS_TESTS += common_sync_reset_pulse
+common_sync_reset_pulse_BUILD := common_sync
+common_sync_reset_pulse_ARGS := +seed=2 +test=reset_pulse
