@@ -2669,7 +2669,7 @@ point. Many points are hit by the whole-switch tests as well.
    * - ``wts_psfp_gate_chk``
      - ``c_gates_held_at_step``
      - A stream gate is held at a time step
-     - ``hdr_sgate``, ``hdr_meter``
+     - ``hdr_sgate``, ``hdr_sgate_steps``, ``hdr_meter``
    * - ``wts_csr_chk``
      - ``c_table_waits_for_sweep``
      - A table command waits for its owner's sweep

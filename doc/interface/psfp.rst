@@ -615,6 +615,11 @@ Verification
        Gate closing on 8 gates with every pair of enables, octet limits in
        every list, the end record of every frame against the model, latches
        read and cleared three times under traffic
+   * - ``hdr_sgate_steps``
+     - Time steps of 1 us on idle gates, three of them 350 cycles apart and
+       then twenty 1 to 400 cycles apart, so that some gates are still held
+       from the step before. Every gate must be re-anchored after the last
+       step
    * - ``hdr_sgate_far``
      - A first change whose base time lies 20 s ahead, with the time base
        running at 1 ms a cycle. The gate is compared with the model in every

@@ -7,6 +7,7 @@ module wts_psfp_gate_chk (
     next_valid,
     refill_req,
     hold_q,
+    step_next,
     eng_state,
     gate_reg_valid,
     gate_reg_ack,
@@ -30,6 +31,7 @@ module wts_psfp_gate_chk (
   input logic [GATES-1:0] next_valid;
   input logic [GATES-1:0] refill_req;
   input logic [GATES-1:0] hold_q;
+  input logic step_next;
   input logic [2:0] eng_state;
   input logic gate_reg_valid;
   input logic gate_reg_ack;
@@ -56,7 +58,9 @@ module wts_psfp_gate_chk (
       hold_age <= 0;
       hold_late <= 1'b0;
     end else begin
-      hold_age <= (hold_q != '0 && gate_init_done) ? hold_age + 1 : 0;
+      // Restart the hold count at every step, because a step holds every gate
+      // again and steps can come at any spacing.
+      hold_age <= (hold_q != '0 && gate_init_done && !step_next) ? hold_age + 1 : 0;
       hold_late <= (hold_age > 2 * REFILL_BOUND);
       refill_late <= 1'b0;
       foreach (refill_age[g]) begin
@@ -78,7 +82,7 @@ module wts_psfp_gate_chk (
   // A gate fires only with a loaded event, never while its refill waits
   a_fire_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) (fire & ~next_valid) == '0);
-  // Every gate held at a time step is re-anchored once the refills are served
+  // Every gate is re-anchored within the bound after the latest step
   a_hold_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !gate_init_done) !hold_late);
   a_fire_held :
@@ -112,6 +116,7 @@ bind wts_psfp_gate wts_psfp_gate_chk u_psfp_gate_chk (
     .next_valid(next_valid),
     .refill_req(refill_req),
     .hold_q(hold_q),
+    .step_next(step_next),
     .eng_state(eng_state),
     .gate_reg_valid(gate_reg_valid),
     .gate_reg_ack(gate_reg_ack),

@@ -1136,6 +1136,29 @@ module tb_wts_psfp;
     check(gates[FAR_GATE].running && !gates[FAR_GATE].pending, "far change took place");
   endtask
 
+  // Steps closer together than one re-anchor pass, on idle gates
+  task automatic step_series(int count, int spacing_min, int spacing_max);
+    for (int k = 0; k < count; k++) begin
+      time_step(1000);
+      gates_run($urandom_range(spacing_max, spacing_min));
+    end
+  endtask
+
+  task automatic test_sgate_steps();
+    int steps_before = steps_seen;
+    $display("sgate_steps: three steps of 1 us, 350 cycles apart, no gate enabled");
+    step_series(3, 350, 350);
+    gates_run(1000);
+    check(u_psfp.u_gate.hold_q == '0, "every gate re-anchored after the last step");
+
+    $display("sgate_steps: twenty steps 1 to 400 cycles apart");
+    step_series(20, 1, 400);
+    gates_run(1000);
+    check(u_psfp.u_gate.hold_q == '0, "every gate re-anchored after the last step");
+    check(steps_seen == steps_before + 23, $sformatf("%0d steps seen, 23 expected",
+                                                     steps_seen - steps_before));
+  endtask
+
   initial begin
     string test_name;
     int seed;
@@ -1158,6 +1181,7 @@ module tb_wts_psfp;
     if (test_name == "sgate") test_sgate();
     if (test_name == "meter") test_meter();
     if (test_name == "sgate_far") test_sgate_far();
+    if (test_name == "sgate_steps") test_sgate_steps();
     repeat (20) @(negedge clk);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

@@ -102,6 +102,13 @@ hdr_sgate_far_FLAGS := $(HDR_FLAGS)
 hdr_sgate_far_BUILD := hdr_psfp_unit
 hdr_sgate_far_ARGS := +seed=13 +test=sgate_far +verilator+rand+reset+2 +verilator+seed+13
 
+WTS_TESTS += hdr_sgate_steps
+hdr_sgate_steps_TOP := tb_wts_psfp
+hdr_sgate_steps_SRCS := $(PSFP_SRCS)
+hdr_sgate_steps_FLAGS := $(HDR_FLAGS)
+hdr_sgate_steps_BUILD := hdr_psfp_unit
+hdr_sgate_steps_ARGS := +seed=14 +test=sgate_steps +verilator+rand+reset+2 +verilator+seed+14
+
 WTS_TESTS += hdr_meter
 hdr_meter_TOP := tb_wts_psfp
 hdr_meter_SRCS := $(PSFP_SRCS)
