@@ -884,7 +884,9 @@ Verification
        time plus 65,536 ns
    * - ``wts_tas_chk`` (bound)
      - In every test, an express frame sent under the guard band never finds
-       its gate closed before ``t_start + W * 8 / R``
+       its gate closed before ``t_start + W * 8 / R``. A frame decided before
+       a time step or the wrap of the seconds from 2^48 - 1 to 0 is not
+       followed after it
    * - ``wts_tas_start_chk`` (bound)
      - In every test, no express frame loads its first word when the lead
        time is past its latest start time, no preemptable frame has its first

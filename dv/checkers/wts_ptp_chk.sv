@@ -31,8 +31,10 @@ module wts_ptp_chk (
       ptp_lead_time[63:32] < 32'd1_000_000_000);
   a_lead_runs_ahead: assert property (@(posedge clk) disable iff (!rst_n)
       cycles_out_of_reset > 9 |-> ptp_time == $past(ptp_lead_time, 8));
+  // The seconds wrap from 2^48 - 1 to 0 is the only fall outside a step
   a_time_advances: assert property (@(posedge clk) disable iff (!rst_n)
-      cycles_out_of_reset > 9 && !ptp_step |-> ptp_time[111:32] >= $past(ptp_time[111:32]));
+      cycles_out_of_reset > 9 && !ptp_step && !($past(&ptp_time[111:64]) && ptp_time[111:64] == '0)
+      |-> ptp_time[111:32] >= $past(ptp_time[111:32]));
   a_step_follows_lead: assert property (@(posedge clk) disable iff (!rst_n)
       cycles_out_of_reset > 9 |-> ptp_step == $past(ptp_lead_step, 8));
   a_pps_irq_on_rise: assert property (@(posedge clk) disable iff (!rst_n)

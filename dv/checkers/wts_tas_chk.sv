@@ -38,6 +38,10 @@ module wts_tas_chk #(
   logic [NUM_PORTS*8*11-1:0] sdu_prev;
   logic [NUM_PORTS*2-1:0] speed_prev;
   logic [NUM_PORTS-1:0] guard_prev;
+  logic [47:0] seconds_prev;
+
+  // The seconds wrap from 2^48 - 1 to 0 moves the time back like a step
+  wire seconds_wrap = seconds_prev == '1 && ptp_time[111:64] == '0;
 
   function automatic longint wire_bytes(int len);
     return ((len + 4 < 64) ? 64 : len + 4) + 20;
@@ -49,6 +53,7 @@ module wts_tas_chk #(
       req_prev <= '0;
       now_prev <= 0;
       guard_prev <= '0;
+      seconds_prev <= '0;
     end else begin
       automatic longint now = longint'(ptp_time[111:64]) * 1000000000 + longint'(ptp_time[63:32]);
       req_prev <= tas_deq_req;
@@ -58,9 +63,10 @@ module wts_tas_chk #(
       sdu_prev <= csr_class_max_sdu;
       speed_prev <= csr_port_speed;
       guard_prev <= guard_active;
+      seconds_prev <= ptp_time[111:64];
       for (int p = 0; p < NUM_PORTS; p++) begin
         // Forget frames whose schedule changed after their decision
-        if (ptp_step || change_req[p] || !admin_enable[p]) begin
+        if (ptp_step || seconds_wrap || change_req[p] || !admin_enable[p]) begin
           for (int tc = 0; tc < 8; tc++) deadline[p][tc] <= 0;
         end else if (tas_deq_req[2*p] && !req_prev[2*p] && !tas_deq_drop[2*p] && !csr_port_rst[p]
                      && guard_prev[p]) begin
@@ -81,7 +87,8 @@ module wts_tas_chk #(
     automatic longint now = longint'(ptp_time[111:64]) * 1000000000 + longint'(ptp_time[63:32]);
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int tc = 0; tc < 8; tc++) begin
-        overrun[p*8+tc] = (now * 1000 < deadline[p][tc]) && !tas_gate_state[p*8+tc];
+        overrun[p*8+tc] = (now * 1000 < deadline[p][tc]) && !tas_gate_state[p*8+tc] &&
+            !seconds_wrap;
       end
     end
   end

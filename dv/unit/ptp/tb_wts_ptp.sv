@@ -363,6 +363,13 @@ module tb_wts_ptp;
             time_pulses));
     end
 
+    // Seconds wrap from 2^48 - 1 to 0
+    $display("[%0d] set to 2^48 - 1 s and 999,999,990 ns and run across the wrap", cycle);
+    step(WTS_PTP_STEP_SET, {48'hFFFF_FFFF_FFFF, 32'd999_999_990, 32'h0});
+    repeat (40) tick();
+    check(ptp_time[111:64] == 48'd0, $sformatf("seconds %h after the wrap, 0 expected",
+                                               ptp_time[111:64]));
+
     // Event capture
     $display("[%0d] event capture", cycle);
     access(1, WTS_PTP_REG_CTRL, 32'h3);
