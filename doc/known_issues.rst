@@ -331,6 +331,14 @@ Weaknesses
 - The start rule of ``wts_tx`` counts beats in flight from the read port,
   which leaves about 12 cycles of margin against an underrun after the
   fourth beat at 10 Gb/s, by reasoning and the unit tests, not by proof.
+- ``wts_tas_chk`` keeps its times as signed 64-bit counts of picoseconds,
+  which wrap every 2^64 ps (about 213 days of the time base). A guarded
+  express frame decided just before such a wrap keeps a deadline that the
+  time after the wrap never reaches, so the checker can report an overrun
+  when the gate of that class next closes. The checker forgets its
+  deadlines at a time step and at the wrap of the seconds, but not at this
+  wrap, and no whole-switch test runs across either wrap. The case was
+  found by reasoning about the checker.
 - ``syn/share.tcl`` names by hand the modules whose instances share one
   netlist in hierarchical synthesis. A module that gains a parameter must
   leave that list.
