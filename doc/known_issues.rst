@@ -70,16 +70,6 @@ Failing tests and missed targets
   ``dv/known_issues.txt``, so its pass with the name seed is reported as an
   unexpected pass.
 
-- A per-port reset request that is withdrawn while the MAC stalls inside
-  a frame splices two frames. The stalled frame keeps its first 256 bytes
-  and goes on with the whole next frame of the queue, ends with ``tuser``
-  low and counts once in ``TX_FRAMES``, while neither frame is counted in
-  ``TX_DISCARDS``. The stalled frame must instead end with the error word
-  and the next must leave whole or count once in ``TX_DISCARDS``.
-  ``top_port_reset_withdraw``, ``top_port_reset_pulse`` and
-  ``top_layout_port_reset_withdraw`` (756 bytes from a 1,400-byte and a
-  500-byte frame) and ``top_layout_port_reset_stall`` (1,156 bytes from a
-  1,358-byte and a 900-byte frame) fail for this reason.
 - The cut-through latency target is met at 10 Gb/s only. With the ingress
   and egress ports at the same speed, the first egress word is valid 71
   cycles after the ingress word with byte 64 at 5 Gb/s, 134 to 135 cycles at

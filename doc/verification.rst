@@ -1200,16 +1200,13 @@ given from the management bus.
      - Measured
    * - ``top_port_reset_withdraw``, ``top_layout_port_reset_withdraw``,
        ``top_port_reset_pulse``
-     - Fail
-     - One 756-byte frame with ``tuser`` low, the first 256 bytes of the
-       1,400-byte frame and then the whole 500-byte frame. ``TX_DISCARDS``
-       0, ``TX_FRAMES`` 1
+     - Pass
+     - The 1,400-byte frame is cut after 24 bytes with the error word and
+       the 500-byte frame leaves whole. ``TX_DISCARDS`` 0
    * - ``top_layout_port_reset_stall``
-     - Fail
-     - The two frames before the stalled one and the two after the next
-       left whole. One 1,156-byte frame with ``tuser`` low, the first 256
-       bytes of the 1,358-byte frame and then the whole 900-byte frame.
-       ``TX_DISCARDS`` 0
+     - Pass
+     - The 1,358-byte frame is cut after 16 bytes with the error word and
+       the other 5 frames leave whole. ``TX_DISCARDS`` 0
    * - ``top_port_reset_idle``
      - Pass
      - Three frames whole, ``TX_DISCARDS`` 0
