@@ -12,6 +12,7 @@ module wts_tx_stream_chk (
     input logic out_valid,
     input logic out_last,
     input logic tready,
+    input logic gear_end,
     input logic [3:0] credit_pending,
     input logic port_reset,
     input logic rec_push,
@@ -84,6 +85,15 @@ module wts_tx_stream_chk (
   assert property (fetch_grant |-> fetch_req)
   else $error("wts_tx_stream: beat store read without a request");
 
+  // Frames end early only at a port reset. A bench that starves the read
+  // beats on purpose gives +tx_allow_underrun.
+  bit allow_underrun;
+  initial allow_underrun = $test$plusargs("tx_allow_underrun");
+
+  a_no_underrun :
+  assert property (gear_end && !allow_underrun |-> port_reset)
+  else $error("wts_tx_stream: frame ended early with the error word, its next beat missing");
+
   // Statistics queue and credits
   a_stat_room :
   assert property (out_valid && tready && out_last |-> !stat_full)
@@ -153,6 +163,7 @@ bind wts_tx_stream wts_tx_stream_chk u_wts_tx_stream_chk (
     .out_valid(out_valid),
     .out_last(out_last),
     .tready(tready),
+    .gear_end(gear_end),
     .credit_pending(credit_pending),
     .port_reset(port_reset),
     .rec_push(rec_push),

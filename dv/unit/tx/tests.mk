@@ -53,7 +53,7 @@ tx_underrun_TOP := tb_wts_tx
 tx_underrun_SRCS := $(TX_SRCS)
 tx_underrun_BUILD := tx_unit
 tx_underrun_FLAGS := dv/unit/tx/waivers.vlt
-tx_underrun_ARGS := +seed=5 +starve_test
+tx_underrun_ARGS := +seed=5 +starve_test +tx_allow_underrun
 
 # One-step correction and two-step records, MAC ready every cycle
 WTS_TESTS += tx_ptp_back_to_back
