@@ -496,7 +496,8 @@ one cycle after the grant.
 
 The start rule of ``wts_tx`` counts the beats that have passed ``bm_rd`` but
 not yet reached the output queue, so a long frame starts while its fourth
-output beat is still in the edit pipeline. A copy longer than 128 bytes that
+output beat is still in the edit pipeline. Below 10 Gb/s a frame can also
+start with 3 output beats in the queue, after the wait of its port speed. A copy longer than 128 bytes that
 is read from its dequeue on thus waits for five beats from the one read
 port. An opened cut-through copy has its beats in the queue, the first two
 staged, before its dequeue, so it waits for nothing but the dequeue.
@@ -591,6 +592,60 @@ With twelve aligned unicast cut-through frames (``top_ct_aligned``), each
 copy is opened at its commit as well, and the copy served last leaves 62
 cycles after its 64th byte, 6 cycles later than with the flop staging. The
 margin to 64 is 2 cycles.
+
+Lower port speeds
+~~~~~~~~~~~~~~~~~
+
+The tables above are for 10 Gb/s ports. Below 10 Gb/s the start rule of
+``wts_tx`` sets the latency of a copy, because the beats that the rule waits
+for arrive at the ingress rate. A cut-through read context reads
+a beat only when the writer has stored the next one, and ``wts_rx`` issues
+a beat one word after its last byte, so the third output beat of a copy
+without edits reaches the output queue when the ingress has delivered byte
+136. That is 72 bytes after byte 64, or ``221 / R`` cycles with ``R`` in
+Gb/s. The queue write follows about 9 cycles later, and the first word is
+valid one cycle after the wait of the port speed. A copy whose edits remove
+bytes (a popped tag in the test) waits for one ingress beat more, ``98.3 / R``
+cycles.
+
+``top_ct_start_speeds`` sends one 600- to 603-byte express frame at a time
+between two idle cut-through ports of the same speed, with the egress MAC
+of the testbench in its burst mode. The table gives the worst first word of
+each set of four frames.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Speed
+     - Wait (cycles)
+     - Untagged frame, cycles after byte 64
+     - Popped tag, cycles after byte 64
+   * - 10 Gb/s
+     - not used
+     - 39
+     - 49
+   * - 5 Gb/s
+     - 8
+     - 62
+     - 81
+   * - 2.5 Gb/s
+     - 16
+     - 114
+     - 153
+   * - 1 Gb/s
+     - 16
+     - 247
+     - 345
+
+Only 10 Gb/s, and 5 Gb/s for a copy without edits that remove bytes, meet
+the target of 64 cycles. The others are listed in the known issues. A lower
+start threshold cannot help, because the MAC may take the first 9 words at
+once and the rule of 3 beats only just covers them. If the read context
+passed each beat to ``wts_tx`` as soon as the writer has stored it, with the
+error marker carried separately, a copy would leave ``98.3 / R`` cycles
+earlier. That would bring an unedited copy at 2.5 Gb/s to about 75 cycles
+with the present wait, or within the target with a wait of 4, while 1 Gb/s
+would still miss it.
 
 All 24 streams at byte 64
 ~~~~~~~~~~~~~~~~~~~~~~~~~

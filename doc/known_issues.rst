@@ -34,6 +34,13 @@ Not built
 Failing tests and missed targets
 --------------------------------
 
+- The cut-through latency target of 64 cycles is missed below 5 Gb/s, and
+  at 5 Gb/s for a copy whose edits remove bytes. ``top_ct_start_speeds``
+  measures 247 cycles at 1 Gb/s and 114 at 2.5 Gb/s for untagged frames,
+  and 345, 153 and 81 cycles at 1, 2.5 and 5 Gb/s for frames whose tag is
+  popped. The third output beat of a copy reaches ``wts_tx`` only after the
+  ingress has delivered byte 136, because the read context trails the
+  writer by one beat. The test fails and stays in.
 - The flops of ``wts_tas`` at full size (budget 84,000) are not measured,
   because the full build was synthesized before its flop reduction.
 - The full build is not shown to meet the clock at full size. ``make
@@ -331,6 +338,16 @@ Weaknesses
 - The start rule of ``wts_tx`` counts beats in flight from the read port,
   which leaves about 12 cycles of margin against an underrun after the
   fourth beat at 10 Gb/s, by reasoning and the unit tests, not by proof.
+- Below 10 Gb/s a cut-through copy can start with 3 output beats banked,
+  and its margin against an underrun is only the wait of the port speed (8
+  cycles at 5 Gb/s, 16 below), by reasoning, not by proof. A beat that
+  reaches the queue later than the ingress rate predicts, behind other reads
+  of the buffer manager or in the receive arbitration, uses up that margin.
+  Note that the testbench MAC starts a frame with an allowance of 8 words
+  and takes a word only while it holds a whole one, so every word from the
+  ninth on is taken ``24.576 / R`` cycles (a quarter of a beat time) later
+  than the transmit contract allows. ``top_ct_start_speeds`` therefore
+  leaves that part of the margin untested at every speed.
 - ``syn/share.tcl`` names by hand the modules whose instances share one
   netlist in hierarchical synthesis. A module that gains a parameter must
   leave that list.

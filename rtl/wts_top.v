@@ -736,6 +736,7 @@ module wts_top (
       .ptp_resid_lead(ptp_resid_lead),
       .ptp_addend(ptp_addend),
       .csr_port_stag(csr_port_stag),
+      .csr_port_speed(csr_port_speed),
       .csr_rtag_etype(csr_rtag_etype),
       .csr_port_one_step(csr_port_one_step),
       .csr_port_tx_latency(csr_port_tx_latency),

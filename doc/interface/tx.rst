@@ -146,7 +146,23 @@ last), ``tas_start_ok`` of the stream is high (the start control of
 - its last output beat is in the queue;
 - the queue holds 4 output beats (128 bytes) of it;
 - the queue entries plus the read beats of the stream that have passed
-  ``bm_rd`` but have not yet reached the queue number at least 5.
+  ``bm_rd`` but have not yet reached the queue number at least 5;
+- the port runs below 10 Gb/s (``PORT_CTRL.SPEED``), and the queue has held
+  3 output beats of the frame for the wait of that speed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port speed
+     - Wait after the third output beat (cycles)
+   * - 1 Gb/s
+     - 16
+   * - 2.5 Gb/s
+     - 16
+   * - 5 Gb/s
+     - 8
+   * - 10 Gb/s
+     - rule not used
 
 The cycle in which the unit loads the first word of a frame, one cycle before
 that word is valid, pulses ``tx_frame_start`` of the stream.
@@ -166,10 +182,10 @@ grants it. The third rule starts a frame up to
 3 cycles before its fourth output beat is written. It asks for one beat more
 than the second rule, because an edit can leave the last byte of one beat
 waiting for the next beat, and every beat after the first entry then gives
-one output beat within the 3 cycles of the edit pipeline. A frame of up to 128
-bytes after its edits has therefore been read whole when it starts. A PTP
-event frame must in addition have its timestamp record ready, as the next
-sections describe. Once the
+one output beat within the 3 cycles of the edit pipeline. At 10 Gb/s a
+frame of up to 128 bytes after its edits has therefore been read whole when
+it starts. A PTP event frame must in addition have its timestamp record
+ready, as the next sections describe. Once the
 first word is valid, ``tvalid`` stays high until the last word is accepted,
 and every word but the last has all 8 bytes enabled.
 
@@ -182,8 +198,27 @@ this is met when the buffer manager serves every stream that holds a credit
 and has a beat ready at least once every ``floor(98.3 / R)`` cycles with
 ``R`` in Gb/s (9 cycles at 10 Gb/s, 19 at 5 Gb/s, 39 at 2.5 Gb/s and 98 at
 1 Gb/s). A returned credit then reaches the queue as a beat at least 12 cycles
-before it is needed at 10 Gb/s. For a cut-through copy the same holds when the ingress port delivers
-at least at the egress rate, which the cut-through rule ensures.
+before it is needed at 10 Gb/s.
+
+The rule of 3 output beats below 10 Gb/s needs no faster service. The third
+beat was on ``bm_rd`` at least ``w + 4`` cycles before the first word is
+valid, where ``w`` is the wait, and beat ``3 + i`` is due on ``bm_rd``
+``(1 + i) * 98.3 / R - 4`` cycles after the first word. A service every
+``T`` cycles puts it there ``(1 + i) * T - w - 4`` cycles after the first
+word at the latest, which is in time for every ``i`` when ``T`` is at most
+``98.3 / R``.
+
+For a cut-through copy the ingress port delivers the beats, at least at the
+egress rate because of the cut-through rule. After the MAC has taken the
+first 9 words, it can take one output beat every ``98.3 / R`` cycles, which
+is the rate at which the beats of a copy from an ingress port of the same
+speed reach the queue. With 3 output beats banked, each later beat therefore
+reaches the queue when the MAC can first ask for it, and the wait is the
+margin against a beat that arrives late, for example behind other reads of
+the buffer manager or in the receive arbitration. The 4 banked beats of the
+other rules give a margin of about one beat time more. Output beats are
+counted after the edits, so a copy whose edits remove bytes waits for one
+ingress beat more before it has 3 output beats.
 
 The beat store has two banks. Each bank keeps one copy of its entries per
 read port and has one read port for every 4 egress ports (3 at full size, 1
@@ -308,6 +343,8 @@ Latency
    * - Beat on ``bm_rd`` that meets the start rule, with the second output
        beat staged, to first word valid
      - 4, or 2 when it meets the rule of beats not yet in the queue
+   * - Third output beat written, below 10 Gb/s, to first word valid
+     - the wait of the port speed plus 1
    * - First cycle with ``bm_pf_hold`` low, for a held frame that meets the
        start rule, to first word valid
      - 1

@@ -69,6 +69,9 @@ TOP_TESTS += sched_random:46:1200000
 TOP_TESTS += ct_aligned_streams:47:300000 ct_multicast_streams:48:300000
 TOP_TESTS += stored_bcast_bursts:49:1500000 frer_latent_reset:50:1500000
 
+# One cut-through frame at a time between idle ports at 1, 2.5, 5 and 10 Gb/s
+TOP_TESTS += ct_start_speeds:57:1500000
+
 define TOP_TEST_RULE
 WTS_TESTS += top_$(1)
 top_$(1)_TOP := tb_wts_system

@@ -47,6 +47,14 @@ localparam integer WTS_TX_URGENCY_LEVELS = 4;
 localparam integer WTS_TX_FIFO_PTR_W = 4;
 localparam integer WTS_TX_FIFO_COUNT_W = 4;
 localparam integer WTS_TX_START_BEATS = 4;
+// Below 10 Gb/s a frame also starts once 3 output beats have stood in the
+// queue for the wait of its port speed, indexed by the speed code. The wait is
+// the margin of a cut-through copy against a late beat. 8 cycles at 5 Gb/s
+// matches the least margin of the 10 Gb/s rules and still meets the latency
+// target. The slower ports cannot meet it, so they take 16.
+localparam integer WTS_TX_START_SLOW_BEATS = 3;
+localparam integer WTS_TX_START_WAIT_W = 5;
+localparam [4*WTS_TX_START_WAIT_W-1:0] WTS_TX_START_WAITS = {5'd0, 5'd8, 5'd16, 5'd16};
 localparam integer WTS_TX_CREDIT_COUNT_W = 4;
 
 // Padding of short frames, which always falls in the second beat

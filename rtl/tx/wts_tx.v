@@ -37,6 +37,7 @@ module wts_tx (
     ptp_resid_lead,
     ptp_addend,
     csr_port_stag,
+    csr_port_speed,
     csr_rtag_etype,
     csr_port_one_step,
     csr_port_tx_latency,
@@ -100,6 +101,7 @@ module wts_tx (
   input wire [WTS_RESID_W-1:0] ptp_resid_lead;
   input wire [WTS_ADDEND_W-1:0] ptp_addend;
   input wire [NUM_PORTS-1:0] csr_port_stag;
+  input wire [NUM_PORTS * WTS_SPEED_W-1:0] csr_port_speed;
   input wire [WTS_ETYPE_W-1:0] csr_rtag_etype;
   input wire [NUM_PORTS-1:0] csr_port_one_step;
   input wire [NUM_PORTS * 32-1:0] csr_port_tx_latency;
@@ -310,6 +312,7 @@ module wts_tx (
           .clk(clk),
           .rst_n(rst_n),
           .port_reset(port_reset[g/2]),
+          .speed(csr_port_speed[(g/2)*WTS_SPEED_W+:WTS_SPEED_W]),
           .read_beat(bm_rd_valid && bm_rd_mask[g]),
           .hold(stream_hold[g]),
           .start_ok(tas_start_ok[g]),

@@ -4,6 +4,7 @@ module wts_tx_stream (
     clk,
     rst_n,
     port_reset,
+    speed,
     read_beat,
     hold,
     start_ok,
@@ -66,10 +67,13 @@ module wts_tx_stream (
 
   localparam [WTS_TX_FIFO_PTR_W-1:0] LAST_SLOT = WTS_TX_FIFO_DEPTH[WTS_TX_FIFO_PTR_W-1:0] - 1'b1;
   localparam [WTS_TX_FIFO_COUNT_W-1:0] START_BEATS = WTS_TX_START_BEATS[WTS_TX_FIFO_COUNT_W-1:0];
+  localparam [WTS_TX_FIFO_COUNT_W-1:0] START_SLOW_BEATS =
+      WTS_TX_START_SLOW_BEATS[WTS_TX_FIFO_COUNT_W-1:0];
 
   input wire clk;
   input wire rst_n;
   input wire port_reset;
+  input wire [WTS_SPEED_W-1:0] speed;
   input wire read_beat;
   input wire hold;
   input wire start_ok;
@@ -329,7 +333,8 @@ module wts_tx_stream (
   // because a beat that owes its credit to the next entry lands only with it.
   wire ts_ready;
   wire [WTS_TX_CREDIT_COUNT_W:0] start_level = {1'b0, fifo_count} + {1'b0, beats_inflight};
-  wire start_deep = (fifo_count >= START_BEATS) || (start_level > {1'b0, START_BEATS});
+  wire start_slow;
+  wire start_deep = (fifo_count >= START_BEATS) || (start_level > {1'b0, START_BEATS}) || start_slow;
   // Start with the second entry staged or landing, so that the read port
   // has the time of two entries to fetch the third
   wire start_staged = head_last || (fetch_count == WTS_TX_STAGE_DEPTH[WTS_TX_STAGE_COUNT_W-1:0]);
@@ -354,6 +359,25 @@ module wts_tx_stream (
   reg [1:0] gear_state_next;
   reg gear_load;
   reg gear_end;
+
+  // Time the slow start. The speed code selects the wait after the third
+  // output beat of a frame that waits to start.
+  reg [WTS_TX_START_WAIT_W-1:0] start_wait;
+  wire [WTS_TX_START_WAIT_W-1:0] start_wait_limit =
+      WTS_TX_START_WAITS[WTS_TX_START_WAIT_W*speed+:WTS_TX_START_WAIT_W];
+  wire start_banked = (gear_state == WTS_TXG_IDLE) && (fifo_count >= START_SLOW_BEATS) &&
+      (speed != WTS_SPEED_10G);
+  assign start_slow = start_banked && (start_wait == start_wait_limit);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_wait <= {WTS_TX_START_WAIT_W{1'b0}};
+    end else if (!start_banked) begin
+      start_wait <= {WTS_TX_START_WAIT_W{1'b0}};
+    end else if (start_wait != start_wait_limit) begin
+      start_wait <= start_wait + 1'b1;
+    end
+  end
 
   // Rank the read request by the staged words a running frame has left,
   // then a frame that waits for its second entry to start

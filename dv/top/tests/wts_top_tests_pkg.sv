@@ -1032,6 +1032,7 @@ package wts_top_tests_pkg;
     `include "wts_top_frer_tests.svh"
     `include "wts_top_frer_latent_tests.svh"
     `include "wts_top_storage_tests.svh"
+    `include "wts_top_ct_start_tests.svh"
 
     task run_test(input string name);
       case (name)
@@ -1091,6 +1092,7 @@ package wts_top_tests_pkg;
         "ct_aligned_streams": test_ct_aligned_streams();
         "ct_multicast_streams": test_ct_multicast_streams();
         "stored_bcast_bursts": test_stored_bcast_bursts();
+        "ct_start_speeds": test_ct_start_speeds();
         "psfp_frer_random": test_psfp_frer_random();
         "split_recovery": test_split_recovery();
         default: check(0, {"unknown test ", name});

@@ -139,6 +139,7 @@ module tb_wts_tx #(
       .ptp_resid_lead(ptp_resid_lead),
       .ptp_addend(ptp_addend),
       .csr_port_stag(csr_port_stag),
+      .csr_port_speed({NUM_PORTS{WTS_SPEED_10G}}),
       .csr_rtag_etype(16'hF1C1),
       .csr_port_one_step(csr_port_one_step),
       .csr_port_tx_latency(csr_port_tx_latency),
