@@ -394,8 +394,10 @@ compiles go through ``ccache`` when it is installed.
 
 A test that fails for a known reason is listed in ``dv/known_issues.txt`` as
 its name followed by a ``#`` and the reason, one per line. It still runs and
-is reported as ``XFAIL``, which does not fail ``make test``. If it passes, it
-is reported as ``XPASS``, and you should remove it from the list.
+is reported as ``XFAIL``, which does not fail ``make test``. A listed test
+whose build fails or which runs past its time limit is still reported as
+``FAIL``, because it did not run its checks. If it passes, it is reported as
+``XPASS``, and you should remove it from the list.
 
 Build file lists
 ~~~~~~~~~~~~~~~~
