@@ -34,13 +34,19 @@ Not built
 Failing tests and missed targets
 --------------------------------
 
-- The cut-through latency target of 64 cycles is missed below 5 Gb/s, and
-  at 5 Gb/s for a copy whose edits remove bytes. ``top_ct_start_speeds``
-  measures 247 cycles at 1 Gb/s and 114 at 2.5 Gb/s for untagged frames,
-  and 345, 153 and 81 cycles at 1, 2.5 and 5 Gb/s for frames whose tag is
-  popped. The third output beat of a copy reaches ``wts_tx`` only after the
-  ingress has delivered byte 136, because the read context trails the
-  writer by one beat. The test fails and stays in.
+- The cut-through latency target of 64 cycles is missed at 1 and 2.5 Gb/s,
+  and at 5 Gb/s for a copy whose edits remove bytes. With the ingress and
+  egress ports at the same speed, the first egress word of an untagged
+  600-byte frame is valid 246 cycles after the ingress word with byte 64 at
+  1 Gb/s (``top_ct_latency_1g``, ``top_layout_ct_latency_1g``) and 113 to
+  114 cycles at 2.5 Gb/s (``top_ct_latency_2g5``,
+  ``top_layout_ct_latency_2g5``). ``top_ct_start_speeds`` measures 345, 153
+  and 81 cycles at 1, 2.5 and 5 Gb/s for frames whose tag is popped. The
+  third output beat of a copy reaches ``wts_tx`` only after the ingress has
+  delivered byte 136, because the read context of the buffer manager trails
+  the writer by one beat, and a start with fewer than three output beats
+  banked would underrun under the transmit contract. These tests fail and
+  stay in.
 - The flops of ``wts_tas`` at full size (budget 84,000) are not measured,
   because the full build was synthesized before its flop reduction.
 - The full build is not shown to meet the clock at full size. ``make
@@ -76,13 +82,6 @@ Failing tests and missed targets
   schedule of the same frames has not been written. The test stays in
   ``dv/known_issues.txt``, so its pass with the name seed is reported as an
   unexpected pass.
-
-- The cut-through latency target is met at 10 Gb/s only. With the ingress
-  and egress ports at the same speed, the first egress word is valid 71
-  cycles after the ingress word with byte 64 at 5 Gb/s, 134 to 135 cycles at
-  2.5 Gb/s and 326 to 327 cycles at 1 Gb/s, against 64 cycles
-  (``top_ct_latency_*`` and ``top_layout_ct_latency_*`` at 1, 2.5 and 5
-  Gb/s).
 
 Weaknesses
 ----------

@@ -1214,14 +1214,14 @@ given from the management bus.
      - Pass
      - 39 cycles (``CT_LATENCY speed=10G``)
    * - ``top_ct_latency_5g``, ``top_layout_ct_latency_5g``
-     - Fail
-     - 71 cycles
+     - Pass
+     - 62 cycles (full build) and 61 cycles (4-port build)
    * - ``top_ct_latency_2g5``, ``top_layout_ct_latency_2g5``
      - Fail
-     - 134 cycles (full build) and 135 cycles (4-port build)
+     - 113 cycles (full build) and 114 cycles (4-port build)
    * - ``top_ct_latency_1g``, ``top_layout_ct_latency_1g``
      - Fail
-     - 327 cycles (full build) and 326 cycles (4-port build)
+     - 246 cycles in both builds
 
 Tests not written yet
 ---------------------
