@@ -845,13 +845,23 @@ out of buffers.
      - 18.5
      - 0
      - yes
+   * - ``wts_frer``
+     - 21,484
+     - 24
+     - 9,675.5
+     - 41.8 %
+     - 519.1
+     - 40.6
+     - 1,558.3
+     - 11.2
+     - 0
+     - yes
 
 ``make pnr-ptp`` took 87 minutes on a machine shared with a full-size
-synthesis and the test runs. The other units have not been laid out with
-the present constraints. Detailed routing needs far more memory than the
-cell count suggests: ``wts_ptp`` held 5.5 GB and ``wts_frer`` 8.1 GB in
-their first routing iteration, and a run of ``make pnr-frer`` beside the
-full-size synthesis was stopped by the kernel for lack of memory at 8.1 GB,
+synthesis and the test runs, and ``make pnr-frer`` 52 minutes for the flow
+beside the test runs. The other units have not been laid out with the
+present constraints. Detailed routing needs far more memory than the cell
+count suggests: ``wts_ptp`` held 5.5 GB and ``wts_frer`` 9.3 GB at its peak,
 so only one or two units can be routed at a time on a 24 GB machine.
 
 Netlist simulation
