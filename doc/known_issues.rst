@@ -11,12 +11,12 @@ Not built
 ---------
 
 - ``make pnr`` runs every unit through the layout flow, but only
-  ``wts_pre`` and ``wts_ptp`` have been laid out (see the implementation
-  document). ``make pnr-frer`` reached its first detailed routing iteration
-  twice and was stopped both times for memory: once by the kernel at 8.1 GB
-  beside the full-size synthesis, and once to leave the synthesis's
-  buffering step its 12.7 GB. The other units have not been run, and the
-  large ones still need reduced sizes in ``syn/pnr.mk``.
+  ``wts_pre``, ``wts_ptp`` and ``wts_frer`` have been laid out (see the
+  implementation document). The other units have not been run, and the
+  large ones still need reduced sizes in ``syn/pnr.mk``. ``wts_tx``, whose
+  RTL changed with the per-port reset and the start rule, is 250,000 cells
+  at layout size, far beyond what the flow routes on one machine, so it was
+  synthesized again (``make synth-tx``) but not laid out.
 - The synthesized netlist of the layout build has neither passed the reset
   check from unknown state nor the test ``netlist_gates``. ``make netlist``
   builds both, but the Icarus compile of the netlist needed more than
