@@ -54,7 +54,8 @@ localparam integer WTS_TX_START_BEATS = 4;
 // target. The slower ports cannot meet it, so they take 16.
 localparam integer WTS_TX_START_SLOW_BEATS = 3;
 localparam integer WTS_TX_START_WAIT_W = 5;
-localparam [4*WTS_TX_START_WAIT_W-1:0] WTS_TX_START_WAITS = {5'd0, 5'd8, 5'd16, 5'd16};
+localparam [4*WTS_TX_START_WAIT_W-1:0] WTS_TX_START_WAITS =
+    (8 << (2 * WTS_TX_START_WAIT_W)) | (16 << WTS_TX_START_WAIT_W) | 16;
 localparam integer WTS_TX_CREDIT_COUNT_W = 4;
 
 // Padding of short frames, which always falls in the second beat
