@@ -252,12 +252,12 @@ must change.
      - 1,974
      - 1,972
    * - ``wts_tx``
-     - ``make synth-units``
-     - 249,672
-     - 44,402
-     - 0
-     - 1,019
-     - 983
+     - ``make synth-tx``
+     - 185,707
+     - 20,284
+     - 16
+     - 805
+     - 779
    * - ``wts_csr``
      - ``make synth-csr``
      - 139,474
@@ -604,8 +604,11 @@ model is counted.
      -
      - 48,633
 
-The synthesis table above still gives ``wts_tx`` at layout size with its
-output FIFOs in flops. You time the unit at full size in a work folder of
+The synthesis table above gives ``wts_tx`` at layout size with the
+per-port reset actions timed from the request's rise and the start rule of
+the lower port speeds. Its worst buffered path runs from a macro of the beat
+store into the credit count of a stream. The full-size figures below were
+measured before those two changes. You time the unit at full size in a work folder of
 its own by overriding its parameters on the command line, while the target
 itself keeps the layout parameters::
 

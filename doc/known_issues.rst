@@ -14,7 +14,7 @@ Not built
   ``wts_pre``, ``wts_ptp`` and ``wts_frer`` have been laid out (see the
   implementation document). The other units have not been run, and the
   large ones still need reduced sizes in ``syn/pnr.mk``. ``wts_tx``, whose
-  RTL changed with the per-port reset and the start rule, is 250,000 cells
+  RTL changed with the per-port reset and the start rule, is 186,000 cells
   at layout size, far beyond what the flow routes on one machine, so it was
   synthesized again (``make synth-tx``) but not laid out.
 - The synthesized netlist of the layout build has neither passed the reset
