@@ -688,49 +688,24 @@ design exceeds the flow's memory limit of 4,096 bits
 each of its 24 streams in a flop bank with a registered read for this
 reason, because as an array of 6,144 bits it was inferred as a memory.
 
-The figures below were measured on the RTL at the start of the present
-receive timestamp, flop reduction, held-byte and counter changes (the tree
-with the receive staging RAM, the shared output beat store of ``wts_tx``
-and the pending counter stores), so they do not include those changes.
-Yosys took 108 minutes with a peak of 6.2 GB, and the whole target 141
-minutes with a peak of 11.8 GB. The buffering step needed 12.7 GB, so it
-was run again alone after the first attempt was stopped by the kernel for
-lack of memory. The netlist holds 2,807,335 cells, 301,626 flops (budget
-320,000) and 2,619 macros, 2,224 of them ``fakeregfile_128x64``. Before
-buffering the worst slack is -46,026 ps, on macro pins such as the read
-address of ``u_bm.u_fi_ram``, which only shows the unbuffered nets.
+The figures below were measured on the RTL before the per-port reset
+actions timed from the request's rise, the start rule of the lower port
+speeds and the FRER counter engines per kind, which ``make synth-tx``,
+``make synth-frer`` and ``make synth-csr`` give at layout size. Yosys took
+66 minutes with a peak of 7.0 GB, and the whole target 94 minutes with a
+peak of 11.9 GB. The netlist holds 2,585,227 cells, 265,038 flops (budget
+320,000) and 2,635 macros. Before buffering the worst slack is -45,940 ps,
+on macro pins whose nets are not yet buffered.
 
-Buffering brings the design to 3,245,601 cells. The worst slack is then
--184.0 ps, with a total of -168,028 ps. Every one of the 500 worst
-endpoints that the report lists is a reader count or a bit of the free map
-in a bank of the output beat store of ``wts_tx``
-(``u_tx.u_store.g_bank[N].u_bank``), reached from the pointer FIFO of a
-transmit stream. The path runs from ``fifo_rd_ptr`` through the read
-selection of the bank, the compare of the entry and its reader count and
-the decrement, and takes about 2.75 ns. This path fails the clock at full
-size. The bank now registers each read grant and releases the entry one
-cycle later (review row T1), and ``wts_tx`` alone at full size then meets
-the clock with 605.5 ps of buffered slack (see the table of full-size
-units), but the whole switch has not been synthesized again since.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Start
-     - End
-     - Slack (ps)
-   * - ``u_tx.g_stream[2].u_stream.fifo_rd_ptr``
-     - ``u_tx.u_store.g_bank[1].u_bank.reader_count``
-     - -184.0
-   * - ``u_tx.g_stream[2].u_stream.fifo_rd_ptr``
-     - ``u_tx.u_store.g_bank[1].u_bank.free_map``
-     - -180.5
-   * - ``u_tx.g_stream[6].u_stream.fifo_rd_ptr``
-     - ``u_tx.u_store.g_bank[0].u_bank.free_map``
-     - -114.7
-   * - ``u_tx.g_stream[6].u_stream.fifo_rd_ptr``
-     - ``u_tx.u_store.g_bank[0].u_bank.reader_count``
-     - -113.4
+Buffering brings the design to 3,005,076 cells. The worst slack is then
+187.2 ps and the total negative slack 0, so the full build meets the clock
+before placement. The worst path runs from the scheduled commit register of
+the admission stage of ``wts_bm`` (``u_bm.u_admit``) into a pending count of
+the replication FIFOs (``u_bm.u_repl``), and the next one from a read row
+register of the beat store of ``wts_tx`` into the credit count of a
+transmit stream (280.7 ps). The paths of the beat store banks that failed
+by 184.0 ps before a bank released an entry one cycle after its read grant
+(review row T1) are no longer among the worst.
 
 The last full-size figure before the output beat store, measured on the RTL
 before the close tracker of ``wts_tas``, was 3,526,227 cells, 500,001 flops

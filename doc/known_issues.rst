@@ -47,18 +47,15 @@ Failing tests and missed targets
   the writer by one beat, and a start with fewer than three output beats
   banked would underrun under the transmit contract. These tests fail and
   stay in.
-- The flops of ``wts_tas`` at full size (budget 84,000) are not measured,
-  because the full build was synthesized before its flop reduction.
-- The full build is not shown to meet the clock at full size. ``make
-  synth``, run on the tree at the start of the present changes, gave
-  -184.0 ps of worst slack after buffering (total -168,028 ps), on the path
-  from the pointer FIFO of a transmit stream into the reader count and free
-  map of a bank of the output beat store of ``wts_tx`` (see the full design
-  section of the implementation document), and 301,626 flops, within the
-  budget. The bank now releases an entry one cycle after its read grant, and
-  ``wts_tx`` alone at full size then meets the clock with 605.5 ps of slack
-  after buffering, but ``make synth`` has not been run again on the whole
-  switch.
+- The flops of ``wts_tas`` at full size (budget 84,000) are not itemised.
+  ``make synth`` counts 265,038 flops for the whole switch, and the count
+  per unit has not been taken from its statistics.
+- The full build was synthesized and timed at full size (``make synth``:
+  265,038 flops, 187.2 ps of worst slack after buffering) on the RTL before
+  the per-port reset and start rule changes of ``wts_tx`` and the FRER
+  counter engines per kind. Those units meet the clock alone at layout size
+  (``make synth-tx``, ``make synth-frer``, ``make synth-csr``), but the whole
+  switch has not been synthesized with them.
 - ``.ci/run`` does not meet its budget of 60 minutes on two cores with a
   cold compiler cache. A run on two cores of the shared machine, with the
   tests in the coverage builds, had passed 90 of its 199 tests after 101
