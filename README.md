@@ -75,8 +75,8 @@ targets can also be run one by one.
 
 Every unit is built to the final microarchitecture of `doc/design.rst`, and
 each feature below has passing self-checking tests. `doc/known_issues.rst`
-lists what is missing and what still fails, notably the CI time on two cores
-and the full-size timing of the present RTL.
+lists what is missing and what still fails, notably the CI time on two cores,
+the cut-through latency at 1 and 2.5 Gb/s and the layout of most units.
 
 | Unit | Built and tested |
 |---|---|
