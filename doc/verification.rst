@@ -2853,14 +2853,11 @@ Results
 ~~~~~~~
 
 The figures below come from one complete ``make coverage`` run, the test
-step of ``make ci`` as ``.ci/run`` started it on a clean clone, over all 201
-tests of the default selection (80 whole-switch tests and 121 unit tests),
-with six jobs. Every test passed (``system_linerate_gcl`` as an unexpected
-pass of a known issue), every unit and the whole RTL are above 90% of their
-lines and branches, 33 points were never hit, and all cover points of the
-test plan were hit. The run was made before the beat store of ``wts_tx``
-released its entries one cycle late and before ``c_fifo_backlog`` had its
-row, so those lines of ``wts_tx_bank`` are not in it.
+step of ``make ci`` as ``.ci/run`` started it on a clean clone, over all 220
+tests of the default selection, with eight jobs. Every test passed or failed
+as a listed known issue (``system_linerate_gcl`` as an unexpected pass),
+every unit and the whole RTL are above 90% of their lines and branches, 33
+points were never hit, and all 51 cover points of the test plan were hit.
 
 .. list-table::
    :header-rows: 1
@@ -2875,14 +2872,14 @@ row, so those lines of ``wts_tx_bank`` are not in it.
      - 100.0% (25 of 25)
      - 100.0% (50 of 50)
    * - ``csr``
-     - 99.4% (170 of 171)
-     - 100.0% (194 of 194)
+     - 99.4% (171 of 172)
+     - 100.0% (192 of 192)
    * - ``fdb``
      - 99.0% (95 of 96)
      - 100.0% (146 of 146)
    * - ``frer``
-     - 100.0% (97 of 97)
-     - 98.1% (159 of 162)
+     - 100.0% (86 of 86)
+     - 98.1% (157 of 160)
    * - ``include``
      - 100.0% (14 of 14)
      - 100.0% (0 of 0)
@@ -2908,11 +2905,11 @@ row, so those lines of ``wts_tx_bank`` are not in it.
      - 98.7% (381 of 386)
      - 98.7% (513 of 520)
    * - ``tx``
-     - 99.5% (206 of 207)
-     - 99.2% (244 of 246)
+     - 99.5% (214 of 215)
+     - 99.2% (254 of 256)
    * - All
-     - 99.3% (1,533 of 1,544)
-     - 99.0% (2,290 of 2,312)
+     - 99.3% (1,531 of 1,542)
+     - 99.1% (2,296 of 2,318)
 
 The points that no test hit are listed in ``uncovered.txt`` of the report.
 An earlier run that merged 48 of the whole-switch tests with the unit tests

@@ -123,7 +123,7 @@ unless the row says otherwise.
 | `wts_rx` flops at full size, before mapping | 48,166 | 50,000 | `yosys -s syn/rx_flops.ys` (see the implementation document) |
 | `wts_tas` flops per port at layout size, before mapping | 6,899 | 7,000 | `make flops-tas` |
 | Formal proofs: free list (unbounded), cell accounting (14 steps), queue order (8 steps), vector recovery, gate-list copy-back, counter event FIFO level (unbounded) | 12 of 12 tasks pass | all pass | `make formal` |
-| Line and branch coverage of the RTL over all tests, and the cover points of the test plan | 99.3 % of the lines and 99.0 % of the branches, every unit at least 97.5 % and 98.1 %, every cover point hit | 90 % in all and in every unit, every cover point hit | `make coverage` |
+| Line and branch coverage of the RTL over all tests, and the cover points of the test plan | 99.3 % of the lines and 99.1 % of the branches, every unit at least 97.5 % and 98.1 %, all 51 cover points hit | 90 % in all and in every unit, every cover point hit | `make coverage` |
 | Mutants: 31 one-line faults | 28 killed, 1 proved equivalent, 2 waived | each killed, proved or waived | `make mutants` |
 | Lint and elaboration of both builds | clean | clean | `make lint elab` |
 | CI on two cores with a cold compiler cache, tests with coverage | Missed: 90 of 199 tests done after 101 minutes on two cores of a loaded machine, where stopped. On six cores of the same machine the run passed in 58 minutes | 60 minutes | `.ci/run` under `taskset -c 0,1` |
