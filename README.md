@@ -126,6 +126,6 @@ unless the row says otherwise.
 | Line and branch coverage of the RTL over all tests, and the cover points of the test plan | 99.3 % of the lines and 99.1 % of the branches, every unit at least 97.5 % and 98.1 %, all 51 cover points hit | 90 % in all and in every unit, every cover point hit | `make coverage` |
 | Mutants: 31 one-line faults | 28 killed, 1 proved equivalent, 2 waived | each killed, proved or waived | `make mutants` |
 | Lint and elaboration of both builds | clean | clean | `make lint elab` |
-| CI on two cores with a cold compiler cache, tests with coverage | Missed: 90 of 199 tests done after 101 minutes on two cores of a loaded machine, where stopped. On six cores of the same machine the run passed in 58 minutes | 60 minutes | `.ci/run` under `taskset -c 0,1` |
+| CI on two cores with a cold compiler cache, tests with coverage | Missed: 90 of 199 tests done after 101 minutes on two cores of a loaded machine, where stopped. On six cores of the same machine the run passed in 58 minutes, and on eight cores with a compiler cache warmed by earlier builds of the same tree in 28 minutes | 60 minutes | `.ci/run` under `taskset -c 0,1` |
 
 Most units are not laid out yet (see `doc/known_issues.rst`).
