@@ -109,7 +109,7 @@ elab: $(addprefix elab-,$(BUILDS)) share-check
 # declares a parameter, because its copies would then differ
 .PHONY: share-check
 share-check:
-	@tclsh syn/share_list.tcl rtl/wts_rtl.f
+	@tclsh syn/share_list.tcl $(filter %.v,$(call file_list,rtl/wts_rtl.f))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(ELAB_DIR)

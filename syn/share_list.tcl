@@ -44,23 +44,9 @@ proc shared_modules_with_parameters {modules files} {
   return $found
 }
 
-# Check the list against the files named on the command line
+# Check the list against the source files named on the command line
 if {[info exists argv0] && [file tail $argv0] eq "share_list.tcl"} {
-  set files {}
-  foreach arg $argv {
-    if {[string match *.f $arg]} {
-      set handle [open $arg]
-      foreach word [split [read $handle]] {
-        if {[string match *.v $word]} {
-          lappend files $word
-        }
-      }
-      close $handle
-    } else {
-      lappend files $arg
-    }
-  }
-  set bad [shared_modules_with_parameters $shared_modules $files]
+  set bad [shared_modules_with_parameters $shared_modules $argv]
   if {[llength $bad] > 0} {
     puts "share: modules with parameters on the shared list: $bad"
     exit 1
