@@ -159,6 +159,11 @@ M18, M20 and M26). Such a row fails as ambiguous if its line no longer holds
 the old text. For every row whose text repeats, the runner prints the other
 lines with the same text, so you can check that it changed the intended one.
 
+``make mutants-check`` (``dv/mutants/run --check``) runs no fault. It reads
+every row, or the rows you name, and fails each row whose ``line`` column does
+not hold its old text, printing the lines that do. Run it after an RTL change
+and move the column of each failing row to its present line.
+
 Each simulation gets fifteen times the duration of its unchanged run plus
 300 seconds. A mutant can run much longer than the unchanged run before the
 bench's own watchdog ends it.
@@ -306,7 +311,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M04
      - bm
-     - ``rtl/bm/wts_bm_release.v:240``
+     - ``rtl/bm/wts_bm_release.v:264``
      - ``walk_stream <= drop_head[CELL_W+FW+:WTS_STREAM_W];``
      - ``walk_stream <= ~drop_head[CELL_W+FW+:WTS_STREAM_W];``
      - data
@@ -314,7 +319,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M05
      - csr
-     - ``rtl/csr/wts_csr_stat.v:699``
+     - ``rtl/csr/wts_csr_stat.v:776``
      - ``access_rdata <= snapshot[decode_window];``
      - ``access_rdata <= ~snapshot[decode_window];``
      - data
@@ -330,7 +335,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M07
      - bm
-     - ``rtl/bm/wts_bm_read.v:475``
+     - ``rtl/bm/wts_bm_read.v:476``
      - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? urgent_index : any_index;``
      - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? any_index : urgent_index;``
      - data
@@ -338,7 +343,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M08
      - psfp
-     - ``rtl/psfp/wts_psfp_filter.v:287``
+     - ``rtl/psfp/wts_psfp_filter.v:411``
      - ``psfp_init_done <= 1'b0;``
      - ``psfp_init_done <= 1'b1;``
      - control
@@ -346,7 +351,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M09
      - frer
-     - ``rtl/frer/wts_frer_dec.v:84``
+     - ``rtl/frer/wts_frer_dec.v:83``
      - ``fi_in[WTS_FI_PTP_DOMAIN_LSB+:8] = prs_ph[WTS_PH_PTP_DOMAIN_LSB+:8];``
      - ``fi_in[WTS_FI_PTP_DOMAIN_LSB+:8] = ~prs_ph[WTS_PH_PTP_DOMAIN_LSB+:8];``
      - data
@@ -362,7 +367,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M11
      - csr
-     - ``rtl/csr/wts_csr_stat.v:703``
+     - ``rtl/csr/wts_csr_stat.v:780``
      - ``read_window <= decode_window;``
      - ``read_window <= ~decode_window;``
      - data
@@ -370,7 +375,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M12
      - csr
-     - ``rtl/csr/wts_csr_stat.v:135``
+     - ``rtl/csr/wts_csr_stat.v:129``
      - ``drop_q <= bm_drop;``
      - ``drop_q <= ~bm_drop;``
      - control
@@ -378,7 +383,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M13
      - psfp
-     - ``rtl/psfp/wts_psfp_filter.v:154``
+     - ``rtl/psfp/wts_psfp_filter.v:186``
      - ``wire applies_h2 = sid_hit_h2 && ram_rdata[WTS_FILTER_E_VALID_LSB] && pmask_h2[pcp_h2];``
      - ``wire applies_h2 = sid_hit_h2 || ram_rdata[WTS_FILTER_E_VALID_LSB] && pmask_h2[pcp_h2];``
      - data
@@ -394,7 +399,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M15
      - psfp
-     - ``rtl/psfp/wts_psfp_filter.v:247``
+     - ``rtl/psfp/wts_psfp_filter.v:270``
      - ``psfp_sf[WTS_SF_PASS_LSB] <= !blocked_h3 && !gate_closed_h3;``
      - ``psfp_sf[WTS_SF_PASS_LSB] <= blocked_h3 && !gate_closed_h3;``
      - data
@@ -402,7 +407,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M16
      - bm
-     - ``rtl/bm/wts_bm_write.v:304``
+     - ``rtl/bm/wts_bm_write.v:453``
      - ``if (lookup_valid && lookup_sidx == s[SIDX_W-1:0]) begin``
      - ``if (lookup_valid && lookup_sidx != s[SIDX_W-1:0]) begin``
      - control
@@ -410,7 +415,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M17
      - ptp
-     - ``rtl/ptp/wts_ptp.v:366``
+     - ``rtl/ptp/wts_ptp.v:392``
      - ``dly_time[i]  <= {WTS_TIME_W{1'b0}};``
      - ``dly_time[i]  <= {WTS_TIME_W{1'b1}};``
      - data
@@ -442,7 +447,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - proved
    * - M21
      - bm
-     - ``rtl/bm/wts_bm_read.v:478``
+     - ``rtl/bm/wts_bm_read.v:479``
      - ``wire [CELL_W-1:0] rd_cell = ctx_cell[rd_stream];``
      - ``wire [CELL_W-1:0] rd_cell = ~ctx_cell[rd_stream];``
      - data
@@ -450,7 +455,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M22
      - rx
-     - ``rtl/rx/wts_rx.v:189``
+     - ``rtl/rx/wts_rx.v:192``
      - ``wire preemptable = (s % 2) == 1;``
      - ``wire preemptable = (s % 2) != 1;``
      - data
@@ -458,7 +463,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M23
      - psfp
-     - ``rtl/psfp/wts_psfp_filter.v:308``
+     - ``rtl/psfp/wts_psfp_filter.v:432``
      - ``if (filter_tbl_valid) begin``
      - ``if (!(filter_tbl_valid)) begin``
      - control
@@ -466,7 +471,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M25
      - rx
-     - ``rtl/rx/wts_rx_arb.v:164``
+     - ``rtl/rx/wts_rx_arb.v:169``
      - ``wire [STREAM_INDEX_W-1:0] beat_index = any_urgent ? urgent_index : normal_index;``
      - ``wire [STREAM_INDEX_W-1:0] beat_index = any_urgent ? normal_index : urgent_index;``
      - control
@@ -482,7 +487,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - waived
    * - M27
      - bm
-     - ``rtl/bm/wts_bm_write.v:218``
+     - ``rtl/bm/wts_bm_write.v:348``
      - ``wr_beat_index[s] <= {WTS_BM_BEAT_IDX_W{1'b0}};``
      - ``wr_beat_index[s] <= {WTS_BM_BEAT_IDX_W{1'b1}};``
      - control
@@ -490,7 +495,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - waived
    * - M28
      - rx
-     - ``rtl/rx/wts_rx_stream.v:469``
+     - ``rtl/rx/wts_rx_stream.v:492``
      - ``hq_count <= {HDR_COUNT_W{1'b0}};``
      - ``hq_count <= {HDR_COUNT_W{1'b1}};``
      - control
@@ -498,7 +503,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M29
      - rx
-     - ``rtl/rx/wts_rx_arb.v:215``
+     - ``rtl/rx/wts_rx_arb.v:220``
      - ``.advance(hdr_confirm && hsel_express),``
      - ``.advance(hdr_confirm || hsel_express),``
      - control
@@ -514,7 +519,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M31
      - tas
-     - ``rtl/tas/wts_tas_regs.v:145``
+     - ``rtl/tas/wts_tas_regs.v:149``
      - ``wire [PORT_INDEX_W-1:0] regs_port_index = regs_port[PORT_INDEX_W-1:0];``
      - ``wire [PORT_INDEX_W-1:0] regs_port_index = ~regs_port[PORT_INDEX_W-1:0];``
      - control
@@ -522,7 +527,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M32
      - tas
-     - ``rtl/tas/wts_tas_gcl.v:480``
+     - ``rtl/tas/wts_tas_gcl.v:536``
      - ``error_count_q <= error_count_q + 1'b1;``
      - ``error_count_q <= error_count_q - 1'b1;``
      - control

@@ -9,6 +9,12 @@ MUTANTS ?=
 mutants:
 	@JOBS=$(JOBS) BUILD_DIR=$(BUILD_DIR) dv/mutants/run $(MUTANTS)
 
+.PHONY: mutants-check
+
+# Check that the line of every row holds its old text, without running it
+mutants-check:
+	@dv/mutants/run --check $(MUTANTS)
+
 .PHONY: checker-faults
 
 # Apply each deliberate test bug of dv/mutants/checker_faults.tsv to a copy

@@ -62,6 +62,7 @@ targets can also be run one by one.
 | `make test-long` | The long runs that repeat a check of `make test` at length, left out of CI to keep it within its budget: aging over two periods (`top_aging`), whose rules `fdb_aging` checks at unit level, and twelve more seeds of the random gate-list test (`top_sched_random_2`, `top_sched_random_3` and `top_sched_random_long_*`), whose checks `top_sched_random` makes on its own seed |
 | `make elab` | Yosys reads both builds and fails on a latch, a combinational loop, or an undriven or multiply driven net, and `make share-check` fails when a module of the shared-netlist list of `make synth` declares a parameter |
 | `make mutants` | The mutant rows of the landed units, each against its test |
+| `make mutants-check` | Checks that the line column of every mutant row still holds its old text, without running a fault |
 | `make formal` | Every SymbiYosys proof under `dv/formal`: the free list, the cell accounting of the buffer manager and the queue order (both bounded), vector recovery with latent error detection, the gate-list copy-back, and the level of the counter event FIFOs |
 | `make checker-faults` | Deliberate test bugs applied to a copy of the RTL, each of which must fire a named assertion (the no-duplicate and latent error checks of recovery, the announced close of the gate lists, the freeing of a cell at zero references, the queue order) |
 | `make linerate` | The line-rate runs (express, express and preemptable, gate lists on every port) at twice the traffic of `make test`, with their figures, left out of CI because `make test` runs the same checks on shorter traffic |
