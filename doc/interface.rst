@@ -202,10 +202,13 @@ Lengths
 The frame length is counted from the first byte of the destination address to
 the last byte of the FCS. The stored length excludes the FCS. A frame shorter
 than 64 bytes is a runt and is dropped on ingress without any other effect
-than the runt counter, unless the port's receive is disabled. A frame longer
-than the port's ``PORT_MAX_LEN`` is oversize: its first ``PORT_MAX_LEN - 4``
-bytes are stored and it is dropped as a receive error. The maximum SDU checks
-of the stream filter and of ``CLASS_MAX_SDU`` compare the stored length.
+than the runt counter, unless the port's receive is disabled. A runt that
+starts while its stream has no free header or end entry, or that fills a beat
+while the beat queue is full, is dropped as an overflow and counted in
+``RX_OVERFLOW``, not in ``RX_RUNTS``. A frame longer than the port's
+``PORT_MAX_LEN`` is oversize: its first ``PORT_MAX_LEN - 4`` bytes are stored
+and it is dropped as a receive error. The maximum SDU checks of the stream
+filter and of ``CLASS_MAX_SDU`` compare the stored length.
 
 Receive errors
 ~~~~~~~~~~~~~~
