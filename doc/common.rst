@@ -347,8 +347,8 @@ module does not have.
 Every build runs ``verilator --binary --timing --assert -Wall`` with
 ``+incdir+rtl/include``, the RTL waivers in ``rtl/lint_waivers.vlt`` and the
 testbench waivers in ``dv/lint_waivers.vlt``. Warnings are fatal. Each run
-gets ``+verilator+seed+1``, ``+verilator+rand+reset+2`` (so every variable
-starts random), ``+outdir=DIR`` for files it writes, and a time limit of 600
+gets one ``+verilator+seed`` (see below), ``+verilator+rand+reset+2`` (so
+every variable starts random), ``+outdir=DIR`` for files it writes, and a time limit of 600
 seconds unless ``NAME_TIME_LIMIT`` sets another. Because a variable can start low, a testbench should drive
 ``rst_n`` high at time zero and low shortly after, so that the asynchronous
 reset sees an edge.
@@ -385,11 +385,13 @@ if no test was selected. You can set ``JOBS`` (parallel builds and runs, the
 number of cores by default), ``SIM_BUILD_JOBS`` (C++ compile jobs within one
 build, 1 by default), ``BUILD_DIR`` (``build`` by default) and ``SIM_SEED``
 on the command line. ``SIM_SEED`` is the seed of the random initial values of
-the state that reset leaves alone (``+verilator+seed``) for every test.
-Without it, each whole-switch test draws its own seed from a checksum of its
-name, and the other tests take 1. The seed of a run is the first line of its
-log. Builds go to ``BUILD_DIR/sim/BUILD`` with their
-``build.log``, and runs to ``BUILD_DIR/test/NAME.log``. Verilator's C++
+the state that reset leaves alone (``+verilator+seed``). Without it, each
+whole-switch test draws its own seed from a checksum of its name, and the
+other tests take 1. A test whose ``NAME_ARGS`` carry ``+verilator+seed+N``
+keeps N even when ``SIM_SEED`` is set, and ``scripts/run_test`` then passes
+only that seed to the simulation. The seed of a run is the first line of its
+log and is printed with a failure. Builds go to ``BUILD_DIR/sim/BUILD`` with
+their ``build.log``, and runs to ``BUILD_DIR/test/NAME.log``. Verilator's C++
 compiles go through ``ccache`` when it is installed.
 
 A test that fails for a known reason is listed in ``dv/known_issues.txt`` as
