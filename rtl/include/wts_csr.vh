@@ -27,7 +27,6 @@ localparam integer WTS_TBL_STATUS_CODE_LSB = 4;
 localparam integer WTS_STAT_FILTERS = 1024;
 localparam integer WTS_STAT_FRER_INDICES = 256;
 localparam integer WTS_STAT_FRER_KINDS = 10;
-localparam integer WTS_STAT_RECOVERY_KINDS = 9;
 localparam integer WTS_STAT_REASON_SLOTS = 32;
 
 // AXI4-Lite responses
