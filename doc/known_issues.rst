@@ -34,6 +34,14 @@ Not built
 Failing tests and missed targets
 --------------------------------
 
+- A copy held ahead of its dequeue (an express prefetch or an opened
+  cut-through copy) is lost when ``PORT_RESET`` of its port is set and
+  cleared before the port enters reset. ``wts_tx`` empties the output queue
+  from the rise of ``csr_port_rst_req``, but ``wts_bm`` aborts held copies
+  only on ``csr_port_rst``. The dequeue then takes the held copy over and
+  reads on from the beat after the held ones, so ``wts_tx`` gets no first
+  beat and drops the rest of the copy without counting it
+  (``bm_held_reset``). The test fails and stays in.
 - The cut-through latency target of 64 cycles is missed at 1 and 2.5 Gb/s,
   and at 5 Gb/s for a copy whose edits remove bytes. With the ingress and
   egress ports at the same speed, the first egress word of an untagged

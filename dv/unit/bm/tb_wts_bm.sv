@@ -47,6 +47,7 @@ module tb_wts_bm;
     int sent_cycle[$];
     int dec_cycle;
     int end_cycle;
+    bit [NUM_PORTS-1:0] tx_discarded;
   endclass
 
   logic clk;
@@ -82,6 +83,8 @@ module tb_wts_bm;
   logic [13:0] csr_sched_cell_reserve;
   logic [13:0] csr_sched_desc_reserve;
   logic [NUM_PORTS-1:0] csr_port_rst;
+  // Reset requests of the ports, seen by the egress model
+  logic [NUM_PORTS-1:0] csr_port_rst_req;
   logic bm_enq_valid;
   logic [WTS_DESC_W-1:0] bm_enq_desc;
   logic bm_rd_valid;
@@ -627,7 +630,48 @@ module tb_wts_bm;
     end
   end
 
+  // A reset request empties the output queue of both streams of its port,
+  // as wts_tx does from its rise. A held frame is undone, to be read again
+  // from its head, and any other copy not yet sent is counted as discarded.
+  // A stream emptied this way takes no beat until the next first beat.
+  /* verilator lint_off PROCASSINIT */
+  bit tx_flushed[NS] = '{default: 1'b0};
+  int tx_discards[NUM_PORTS] = '{default: 0};
+  int tx_orphans = 0;
+  /* verilator lint_on PROCASSINIT */
+  logic [NUM_PORTS-1:0] req_q;
+
+  always @(posedge clk) req_q <= csr_port_rst_req;
+
   always @(posedge clk) begin
+    for (int s = 0; s < NS; s++) begin
+      automatic int p = s / 2;
+      if (rst_n && csr_port_rst_req[p]) begin
+        if (rx_frame[s] != null && !rx_superseded[s] && (rx_held[s] || rx_mid[s])) begin
+          automatic Frame f = rx_frame[s];
+          automatic int tc = csr_port_pcp_map[p*24+3*f.prio+:3];
+          if (f.delivered[p]) begin
+            f.delivered[p] = 1'b0;
+            delivered[p]--;
+          end
+          if (rx_held[s]) begin
+            last_read_id[p][f.stream][tc] = rx_held_last_id[s];
+          end else begin
+            f.tx_discarded[p] = 1'b1;
+            tx_discards[p]++;
+          end
+          if (f.ct_expect) ct_copies--;
+        end
+        repeat (held_credits[s]) credit_due[s].push_back(cycle + $urandom_range(1, credit_delay_max));
+        held_credits[s] = 0;
+        rx_frame[s] = null;
+        rx_held[s] = 1'b0;
+        rx_superseded[s] = 1'b0;
+        rx_mid[s] = 1'b0;
+        tx_flushed[s] = 1'b1;
+      end
+    end
+
     // Undo the copy of a held frame that the buffer manager discards, ahead
     // of a beat of the next frame in the same cycle
     for (int s = 0; s < NS; s++) begin
@@ -666,11 +710,21 @@ module tb_wts_bm;
       automatic bit first = bm_rd[WTS_RD_FIRST_LSB];
       automatic bit last = bm_rd[WTS_RD_LAST_LSB];
       automatic int bytes = bm_rd[WTS_RD_BYTES_LSB+:WTS_BEAT_BYTES_W];
+      automatic bit orphan = !first && rx_frame[s] == null && tx_flushed[s];
       beats_out++;
       outstanding[s]++;
       if (outstanding[s] > WTS_TX_CREDITS) check(0, $sformatf("stream %0d over its credits", s));
-      if (bm_pf_hold[s]) held_credits[s]++;
+      if (bm_pf_hold[s] && !orphan) held_credits[s]++;
       else credit_due[s].push_back(cycle + $urandom_range(1, credit_delay_max));
+
+      // A beat that comes after the request without a first beat is dropped
+      // by the egress unit, and the rest of its copy with it
+      if (orphan && !csr_port_rst_req[p] && !req_q[p]) begin
+        tx_orphans++;
+        check(0, $sformatf("stream %0d: beat without its first beat after a reset request, copy lost",
+                           s));
+      end
+      if (first) tx_flushed[s] = 1'b0;
       rx_mid[s] = !last;
       if (first) begin
         automatic int id = {bm_rd[23:16], bm_rd[15:8], bm_rd[7:0]};
@@ -787,6 +841,7 @@ module tb_wts_bm;
     csr_sched_cell_reserve = '0;
     csr_sched_desc_reserve = '0;
     csr_port_rst = '0;
+    csr_port_rst_req = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       csr_port_max_len[p*WTS_LEN_W+:WTS_LEN_W]   = MAX_LEN;
       csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W] = p % 4;
@@ -840,11 +895,12 @@ module tb_wts_bm;
             "%0d error-marked copies, at most %0d expected", err_copies, expect_err));
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
-      check(delivered[p] + deq_dropped[p] == expect_port[p], $sformatf(
-            "port %0d: %0d delivered + %0d dropped, %0d expected",
+      check(delivered[p] + deq_dropped[p] + tx_discards[p] == expect_port[p], $sformatf(
+            "port %0d: %0d delivered + %0d dropped + %0d discarded in egress, %0d expected",
             p,
             delivered[p],
             deq_dropped[p],
+            tx_discards[p],
             expect_port[p]
             ));
     end
@@ -1809,6 +1865,76 @@ module tb_wts_bm;
     check_ledger();
   endtask
 
+  // A copy held ahead of its dequeue, an express prefetch of class 6 or an
+  // opened cut-through copy of class 5, sees a reset request of 1 or 3
+  // cycles at every offset from its hold, while the port enters no reset.
+  // The copy is dequeued once the request has fallen and must then leave
+  // whole, read again from its head.
+  task automatic test_held_reset();
+    Frame f;
+    int cases = 0;
+    int left = 0;
+    decide_min = 1;
+    decide_max = 1;
+    uniform_edits = 1'b1;
+    for (int kind = 0; kind < 2; kind++) begin
+      if (kind == 1) begin
+        ct_setup(3);
+        beat_percent = 30;
+      end else begin
+        beat_percent = 100;
+      end
+      for (int width = 1; width <= 3; width += 2) begin
+        for (int offset = 0; offset <= 12; offset++) begin
+          automatic string name = $sformatf("%s, request of %0d cycles %0d after the hold",
+                                            (kind == 0) ? "prefetch" : "opened copy", width, offset);
+          automatic int waited = 0;
+          deq_held[1] = 1'b1;
+          if (kind == 0) begin
+            send_one(0, 400, 4'b0010, 6, 1'b0, 1'b0, name, f);
+            while (queues[1*WTS_NUM_TC+6].size() == 0) @(posedge clk);
+            @(negedge clk);
+            pf_drive(1, 1'b1, 6, 1'b0);
+          end else begin
+            send_one(0, 600, 4'b0010, 5, 1'b1, 1'b1, name, f);
+          end
+
+          // Wait for the hold, then pulse the request
+          while (!bm_pf_hold[2] && waited < 200) begin
+            @(negedge clk);
+            waited++;
+          end
+          check(bm_pf_hold[2], $sformatf("%s: copy held", name));
+          repeat (offset) @(negedge clk);
+          csr_port_rst_req[1] = 1'b1;
+          repeat (width) @(negedge clk);
+          csr_port_rst_req[1] = 1'b0;
+
+          // Release and dequeue the copy
+          if (kind == 0) begin
+            pf_drive(1, 1'b0, 6, 1'b1);
+            @(negedge clk);
+            pf_drive(1, 1'b0, 6, 1'b0);
+          end
+          deq_held[1] = 1'b0;
+          while (!f.ended) @(posedge clk);
+          drain(5000);
+          check(f.delivered[1], $sformatf("%s: copy left whole", name));
+          check(bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS, $sformatf(
+                "%s: buffer idle, holds %b, free %0d", name, bm_pf_hold, bm_free_count));
+          if (f.delivered[1]) left++;
+          cases++;
+        end
+      end
+    end
+    $display("[%0d] held reset: %0d cases, %0d copies left whole, %0d beats without a first beat",
+             cycle, cases, left, tx_orphans);
+    fixed_dest = -1;
+    fixed_stream = -1;
+    fixed_prio = -1;
+    check_ledger();
+  endtask
+
   // A stored copy was enqueued after the given cycle
   function automatic bit stored_after(int since);
     foreach (enq_cycle[i]) if (!enq_ct[i] && enq_cycle[i] > since) return 1'b1;
@@ -2043,6 +2169,10 @@ module tb_wts_bm;
       end
       "pf_window": begin
         test_pf_window();
+      end
+      "held_reset": begin
+        test_held_reset();
+        report_ct();
       end
       "ct_map": begin
         test_ct_map();

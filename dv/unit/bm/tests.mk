@@ -170,3 +170,12 @@ bm_pf_window_SRCS := $(BM_SRCS)
 bm_pf_window_FLAGS := $(BM_LAYOUT_FLAGS)
 bm_pf_window_BUILD := bm_layout
 bm_pf_window_ARGS := +seed=25 +test=pf_window
+
+# Reset requests withdrawn while an express prefetch or an opened cut-through
+# copy is held, the copy dequeued after the request
+WTS_TESTS += bm_held_reset
+bm_held_reset_TOP := tb_wts_bm
+bm_held_reset_SRCS := $(BM_SRCS)
+bm_held_reset_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_held_reset_BUILD := bm_layout
+bm_held_reset_ARGS := +seed=26 +test=held_reset
