@@ -41,7 +41,11 @@ Failing tests and missed targets
   only on ``csr_port_rst``. The dequeue then takes the held copy over and
   reads on from the beat after the held ones, so ``wts_tx`` gets no first
   beat and drops the rest of the copy without counting it
-  (``bm_held_reset``). The test fails and stays in.
+  (``bm_held_reset``). At the ports some copies never leave and others
+  leave long after their gate opened (``top_port_reset_held``). ``wts_tx``
+  also counts a held first beat that the request drops in the edit pipeline
+  in ``TX_DISCARDS``, although the copy is still queued
+  (``tx_held_drop``). The tests fail and stay in.
 - The cut-through latency target of 64 cycles is missed at 1 and 2.5 Gb/s,
   and at 5 Gb/s for a copy whose edits remove bytes. With the ingress and
   egress ports at the same speed, the first egress word of an untagged

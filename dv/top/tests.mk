@@ -72,6 +72,8 @@ TOP_TESTS += stored_bcast_bursts:49:1500000 frer_latent_reset:50:1500000
 # Port reset requests withdrawn during a MAC stall or on an idle port, and the cut-through
 # latency at every speed
 TOP_TESTS += port_reset_withdraw:57:300000 port_reset_pulse:58:300000 port_reset_idle:59:300000
+# Port reset requests withdrawn while a prefetched or opened copy waits for its gate
+TOP_TESTS += port_reset_held:71:300000
 TOP_TESTS += ct_latency_1g:60:200000 ct_latency_2g5:61:200000 ct_latency_5g:62:200000 \
   ct_latency_10g:63:200000
 # One cut-through frame at a time between idle ports at 1, 2.5, 5 and 10 Gb/s

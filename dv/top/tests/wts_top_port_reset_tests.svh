@@ -268,3 +268,144 @@
       expect_delivered("idle");
       final_checks();
     endtask
+
+    // Copies that wait held for the gate of class 5 on a 10 Gb/s port, a stored copy prefetched
+    // on the express stream or a cut-through copy opened at its decision, see PORT_RESET set and
+    // cleared at once. A preemptable frame stalled on the MAC keeps the port out of reset, and the
+    // request cuts it. Each held copy must leave whole when the gate opens, or count once in
+    // TX_DISCARDS.
+    task test_port_reset_held();
+      int target = fast_port_base + 1;
+      int source = fast_port_base;
+      int pmac_source = fast_port_base + 2;
+      bit [47:0] destination = station(2400);
+      wts_gate_list list;
+      wts_copy copies[$];
+      bit cut_due[$];
+      int outcome[$];
+      longint base;
+      longint discards_before;
+      longint discards;
+      int whole = 0;
+      int cut = 0;
+      int missing = 0;
+      logic [31:0] status;
+      time_log.clear();
+      time_log.recording = 1;
+      wait_init();
+      mac_insert(1, destination, 12'(1 << target), 1);
+
+      // Classes 0 to 3 preemptable, class 5 closed for 6 us of every 8 us
+      tx_verify_status[target] = 2'(WTS_VERIFY_SUCCEEDED);
+      reg_write(port_reg(target, WTS_REG_PORT_PREEMPT), 32'h0F);
+      model.preempt_classes[target] = 8'h0F;
+      set_port_bit(target, WTS_PORT_CTRL_PREEMPT_EN, 1);
+      wait_cycles(20);
+      check(model.preempt_active(target), $sformatf("port %0d preemption active", target));
+      list = sched_list('{8'hDF, 8'hFF}, '{6000, 2000}, '{0, 0}, 8000);
+      base = ((latest_ns() + 30000) / 1000) * 1000;
+      sched_change(target, list, base, "held list");
+      while (latest_ns() < base) @(tick);
+      board.collect_unmatched = 1;
+      stat_read(port_stat(target, WTS_STAT_TX_DISCARDS), discards_before);
+
+      for (int cut_through = 0; cut_through < 2; cut_through++) begin
+        set_port_bit(target, WTS_PORT_CTRL_CUT_THROUGH, 1'(cut_through));
+        for (int k = 0; k < 6; k++) begin
+          string phase = $sformatf("%s, request %0d cycles in",
+                                   cut_through ? "opened copy" : "prefetch", 40 * k);
+          wts_verdict stalled;
+          wts_verdict held;
+          longint limit;
+
+          // Stall a preemptable frame on the MAC after its first word
+          sched_wait_phase(list, 50, 150);
+          stalled = send(pmac_source, 0, frame_of(destination, station(2402),
+                                                  {ctag(pcp_of(target, 2), 1)}, 1200));
+          limit = cycle + 5000;
+          while (!tx_open[2*target+1] && cycle < limit) @(tick);
+          tx_blocked[target] = 1;
+          check(tx_open[2*target+1], $sformatf("%s: preemptable frame started", phase));
+
+          // Hold a class 5 copy and pulse the request
+          held = send(source, 0, frame_of(destination, station(2401), {ctag(pcp_of(target, 5), 1)},
+                                          cut_through ? 600 : 300));
+          check(held.copies.size() == 1 && held.cut_through == 1'(cut_through) &&
+                held.copies[0].port == target, $sformatf(
+                "%s: model %s frame %0d for port %0d only", phase,
+                cut_through ? "cuts through" : "stores", held.frame_id, target));
+          foreach (stalled.copies[c]) begin
+            board.withdraw(stalled.copies[c]);
+            copies.push_back(stalled.copies[c]);
+            cut_due.push_back(1);
+          end
+          foreach (held.copies[c]) begin
+            board.withdraw(held.copies[c]);
+            copies.push_back(held.copies[c]);
+            cut_due.push_back(0);
+          end
+          if (!cut_through) wait_rx_idle(100);
+          wait_cycles(40 * k);
+          reset_request_withdraw(target, -1);
+          check((latest_ns() - list.start) % list.cycle_time < 6000, $sformatf(
+                "%s: request withdrawn while the gate is closed", phase));
+          wait_cycles(50);
+          tx_blocked[target] = 0;
+        end
+      end
+      drain();
+
+      // The preemptable frames end with the error word, the held copies leave whole
+      foreach (copies[c]) outcome.push_back(0);
+      foreach (board.unmatched[f]) begin
+        wts_frame frame = board.unmatched[f];
+        int found = -1;
+        foreach (copies[c]) begin
+          if (found >= 0 || outcome[c] != 0 || frame.stream / 2 != target) continue;
+          if (!cut_due[c] && !frame.err && wts_scoreboard::same(copies[c].data, frame.data)) begin
+            found = c;
+            outcome[c] = 1;
+            whole++;
+          end else if (cut_due[c] && reset_cut_of(copies[c], frame)) begin
+            found = c;
+            outcome[c] = 2;
+            cut++;
+          end
+        end
+        if (found < 0)
+          check(0, $sformatf("held: stream %0d sent a frame that is no expected copy: %s",
+                             frame.stream, reset_stray_text(frame, copies)));
+      end
+      board.unmatched = {};
+      board.collect_unmatched = 0;
+      foreach (copies[c]) begin
+        if (outcome[c] != 1) begin
+          model.tx_frames[target]--;
+          model.tx_octets[target] -= copies[c].data.size() + FCS_BYTES;
+        end
+        if (outcome[c] == 2) model.tx_errors[target]++;
+        if (outcome[c] == 0 && !cut_due[c]) begin
+          missing++;
+          note($sformatf("held: frame %0d (%0d bytes) never left", copies[c].frame_id,
+                         copies[c].data.size()));
+        end
+        check(outcome[c] != 0 || !cut_due[c], $sformatf(
+              "held: preemptable frame %0d ends with the error word", copies[c].frame_id));
+      end
+      stat_read(port_stat(target, WTS_STAT_TX_DISCARDS), discards);
+      discards -= discards_before;
+      note($sformatf("held: %0d held copies, %0d whole, %0d missing, %0d preemptable frames cut, TX_DISCARDS %0d",
+                     copies.size() - cut, whole, missing, cut, discards));
+      check(whole + discards == copies.size() / 2 && discards == missing, $sformatf(
+            "held: whole %0d + TX_DISCARDS %0d != %0d held copies, %0d missing", whole, discards,
+            copies.size() / 2, missing));
+
+      // The port never entered reset
+      reg_read(WTS_WIN_GLOBAL + 20'(WTS_REG_IRQ_STATUS), status);
+      check(!status[WTS_IRQ_PORT_RESET_DONE], $sformatf(
+            "held: port %0d never entered reset, IRQ_STATUS %03x", target, status));
+      set_port_bit(target, WTS_PORT_CTRL_CUT_THROUGH, 0);
+      reg_write(tas_reg(target, WTS_TAS_REG_GATE_CTRL), 0);
+      expect_delivered("held");
+      final_checks();
+    endtask

@@ -1101,6 +1101,7 @@ package wts_top_tests_pkg;
         "port_reset_withdraw": test_port_reset_withdraw();
         "port_reset_pulse": test_port_reset_pulse();
         "port_reset_idle": test_port_reset_idle();
+        "port_reset_held": test_port_reset_held();
         "ct_latency_1g": test_ct_latency(WTS_SPEED_1G);
         "ct_latency_2g5": test_ct_latency(WTS_SPEED_2G5);
         "ct_latency_5g": test_ct_latency(WTS_SPEED_5G);

@@ -171,6 +171,7 @@ module tb_wts_tx #(
   bit back_to_back = 1'b0;
   bit hold_test = 1'b0;
   bit held_reset_test = 1'b0;
+  bit held_drop_test = 1'b0;
   bit group_test = 1'b0;
   bit pulse_test = 1'b0;
   int pulse_cycles = 6;
@@ -1124,6 +1125,53 @@ module tb_wts_tx #(
     end
   endtask
 
+  // A reset request that comes while the first beats of a held frame pass
+  // the edit pipeline drops them there. The buffer manager aborts the held
+  // copy and reads it again, so the dropped first beat gives no discard
+  // event either.
+  task automatic held_drop_phase();
+    tx_frame f;
+    int events_before;
+    int waited;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      int s = 2 * p;
+      int delay = p % 4;
+      wait_idle(s);
+      @(posedge clk);
+      pf_hold[s] <= 1'b1;
+      f = make_frame(s);
+      limit[s] = 5;
+      events_before = discard_events;
+      send_q[s].push_back(f);
+
+      // Raise the request 0 to 3 cycles after the first beat is read
+      waited = 0;
+      while (!(bm_rd_valid && bm_rd_mask[s] && bm_rd[WTS_RD_FIRST_LSB]) && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (delay) @(posedge clk);
+      csr_port_rst_req[p] <= 1'b1;
+      repeat (2) @(posedge clk);
+      csr_port_rst_req[p] <= 1'b0;
+
+      // Discard the held frame once its reads have passed the edits
+      while (limit[s] != 0 && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (4) @(posedge clk);
+      discard_held(p, f);
+      pf_hold[s] <= 1'b0;
+      repeat (20) @(posedge clk);
+      check(discard_events == events_before, $sformatf(
+            "port %0d: %0d discard events for a held frame whose first beat a request dropped %0d cycles after its read",
+            p, discard_events - events_before, delay));
+      held_reset_frames++;
+      $display("held frames: port %0d request %0d cycles after the first held beat", p, delay);
+    end
+  endtask
+
   // Frame of a length within the given range
   function automatic tx_frame make_sized_frame(int stream, int shortest, int longest);
     tx_frame f;
@@ -1226,6 +1274,7 @@ module tb_wts_tx #(
     back_to_back = $test$plusargs("back_to_back");
     hold_test = $test$plusargs("hold_test");
     held_reset_test = $test$plusargs("held_reset_test");
+    held_drop_test = $test$plusargs("held_drop_test");
     group_test = $test$plusargs("group_test");
     pulse_test = $test$plusargs("pulse_test");
     void'($value$plusargs("pulse=%d", pulse_cycles));
@@ -1352,6 +1401,12 @@ module tb_wts_tx #(
       held_reset_phase();
       for (int i = 0; i < 20000 && !traffic_done(); i++) @(posedge clk);
       check(traffic_done(), "traffic after the held frames in port resets drained");
+    end
+
+    if (held_drop_test) begin
+      held_drop_phase();
+      for (int i = 0; i < 20000 && !traffic_done(); i++) @(posedge clk);
+      check(traffic_done(), "traffic after the held frames dropped by requests drained");
     end
 
     // Cut long and short frames on every port, the short ones with the next

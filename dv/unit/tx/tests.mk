@@ -120,6 +120,15 @@ tx_held_reset_BUILD := tx_unit
 tx_held_reset_FLAGS := dv/unit/tx/waivers.vlt
 tx_held_reset_ARGS := +seed=13 +held_reset_test +frames=40
 
+# A held frame whose first beat a reset request drops in the edit pipeline
+# gives no discard event
+WTS_TESTS += tx_held_drop
+tx_held_drop_TOP := tb_wts_tx
+tx_held_drop_SRCS := $(TX_SRCS)
+tx_held_drop_BUILD := tx_unit
+tx_held_drop_FLAGS := dv/unit/tx/waivers.vlt
+tx_held_drop_ARGS := +seed=27 +held_drop_test +frames=40
+
 # Copies whose first beat edits leave in the edit state when their port
 # enters reset
 WTS_TESTS += tx_port_reset_lagged
