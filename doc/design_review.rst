@@ -11,7 +11,8 @@ requirements through the design. The cases V1 to V4 were found by reading
 the RTL of the shared reads, the opened cut-through copies and the head
 cache line by line against the specification. The cases E1 to E4 were found
 by reasoning about the egress path for faults that would hang a port or
-keep a copy for good. The cases A1 to A5 come from a review of the move of
+keep a copy for good, and the case E7 by reasoning about a reset request
+withdrawn while a copy is held. The cases A1 to A5 come from a review of the move of
 the receive staging, the output FIFOs and the held times into RAM and
 offsets. The case K1 was found by reasoning about the counter engines
 against the event rates of the receive unit, and the case K3 by reading the
@@ -404,6 +405,28 @@ that covers it. A test named here as not written yet is listed in
        part 2 of ``top_tx_overrun``. ``top_sched_random`` fails, because its
        model still expects such frames to wait for a later list (see the
        known issues).
+   * - E7
+     - ``PORT_RESET`` is set and cleared before the port enters reset while
+       an express prefetch or an opened cut-through copy is held.
+       ``wts_tx`` empties the held beats at the rise of
+       ``csr_port_rst_req``, but ``wts_bm`` aborted held copies only on
+       ``csr_port_rst``. The dequeue then took the held copy over and read
+       on from the beat after the held ones, so the copy had no first beat
+       and was lost uncounted.
+     - high
+     - ``wts_bm`` takes ``csr_port_rst_req`` as well. While it or
+       ``csr_port_rst`` is high, a copy held with ``bm_pf_hold`` high is
+       aborted, also against its own dequeue in that cycle, and no prefetch
+       is taken and no copy opened. ``wts_tx`` leaves a held first beat that
+       the request drops in the edit pipeline uncounted, as it already did
+       for held entries in its queue.
+     - ``bm_held_reset`` (52 requests of 1 or 3 cycles at offsets 0 to 12
+       from the hold of a prefetch or an opened copy, every copy left whole),
+       ``tx_held_drop`` (the request 0 to 3 cycles after the first held beat
+       was read, no discard event) and ``top_port_reset_held`` (12 held
+       copies whole, ``TX_DISCARDS`` 0, the port never in reset) fail before
+       the fix and pass after it. ``a_held_reset_abort`` of the buffer
+       manager checker fires on a copy of the RTL with the old abort rule.
    * - A1
      - The receive staging moves into a RAM. Waiting for the write grant of
        the byte-64 beat, the write, two header reads and the read register

@@ -34,18 +34,6 @@ Not built
 Failing tests and missed targets
 --------------------------------
 
-- A copy held ahead of its dequeue (an express prefetch or an opened
-  cut-through copy) is lost when ``PORT_RESET`` of its port is set and
-  cleared before the port enters reset. ``wts_tx`` empties the output queue
-  from the rise of ``csr_port_rst_req``, but ``wts_bm`` aborts held copies
-  only on ``csr_port_rst``. The dequeue then takes the held copy over and
-  reads on from the beat after the held ones, so ``wts_tx`` gets no first
-  beat and drops the rest of the copy without counting it
-  (``bm_held_reset``). At the ports some copies never leave and others
-  leave long after their gate opened (``top_port_reset_held``). ``wts_tx``
-  also counts a held first beat that the request drops in the edit pipeline
-  in ``TX_DISCARDS``, although the copy is still queued
-  (``tx_held_drop``). The tests fail and stay in.
 - The cut-through latency target of 64 cycles is missed at 1 and 2.5 Gb/s,
   and at 5 Gb/s for a copy whose edits remove bytes. With the ingress and
   egress ports at the same speed, the first egress word of an untagged
@@ -95,6 +83,15 @@ Failing tests and missed targets
 Weaknesses
 ----------
 
+- A released express prefetch can be counted twice when its port enters
+  reset before its dequeue. Once ``tas_pf_release`` has lowered
+  ``bm_pf_hold``, ``wts_tx`` owns the held beats, so a reset request
+  discards the frame and counts it in ``TX_DISCARDS`` (or cuts it with the
+  error word if it has started). If ``csr_port_rst`` then rises before the
+  dequeue that the release announced, qm drains the copy as a drop dequeue
+  and ``wts_bm`` reports it as a ``PORT_FLUSH`` copy drop as well. The
+  window is the few cycles from the release to the dequeue. The case was
+  found by reasoning about the released state, and no test reaches it.
 - A bank of the ``wts_tx`` beat store offers a freed entry for allocation
   one cycle late when it has no other free entry. The next choice
   (``alloc_onehot``, ``alloc_ok``) is taken from the free map of the cycle

@@ -1086,6 +1086,18 @@ Test plan
      - The request set and cleared on an idle last port, then three frames
        through it, which must all leave whole with ``TX_DISCARDS`` at 0
      - Withdrawn per-port reset
+   * - ``top_port_reset_held``
+     - Port 9 with classes 0 to 3 preemptable and class 5 closed for 6 us of
+       every 8 us. A 1,200-byte preemptable frame stalls on the MAC after
+       its first word, which keeps the port out of reset, while a class 5
+       copy waits for its gate, a stored 300-byte copy prefetched or a
+       cut-through 600-byte copy opened at its decision. ``PORT_RESET`` is
+       set and cleared at once 0 to 200 cycles after the class 5 frame was
+       sent, six times for each kind. The preemptable frames must end with
+       the error word, every class 5 copy must leave whole when its gate
+       opens or count once in ``TX_DISCARDS``, and ``PORT_RESET_DONE`` must
+       stay clear
+     - Withdrawn per-port reset of a held copy
    * - ``top_ct_latency_1g``, ``top_ct_latency_2g5``, ``top_ct_latency_5g``,
        ``top_ct_latency_10g`` and their ``top_layout_`` versions
      - One 600-byte express frame through a static entry between two idle
@@ -1210,6 +1222,10 @@ given from the management bus.
    * - ``top_port_reset_idle``
      - Pass
      - Three frames whole, ``TX_DISCARDS`` 0
+   * - ``top_port_reset_held``
+     - Pass
+     - 12 class 5 copies whole and 12 preemptable frames cut after 24 bytes
+       with the error word. ``TX_DISCARDS`` 0, ``PORT_RESET_DONE`` clear
    * - ``top_ct_latency_10g``, ``top_layout_ct_latency_10g``
      - Pass
      - 39 cycles (``CT_LATENCY speed=10G``)

@@ -566,6 +566,7 @@ module wts_top (
       .csr_class_max_sdu(csr_class_max_sdu),
       .csr_sched_cell_reserve(csr_sched_cell_reserve),
       .csr_sched_desc_reserve(csr_sched_desc_reserve),
+      .csr_port_rst_req(csr_port_rst_req),
       .csr_port_rst(csr_port_rst),
       .bm_enq_valid(bm_enq_valid),
       .bm_enq_desc(bm_enq_desc),

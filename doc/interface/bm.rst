@@ -145,8 +145,9 @@ Opened cut-through copies
 
 At the commit of a cut-through frame the read side looks at every admitted
 copy. A copy is opened when its queue held no copy at the commit
-(``qm_queue_busy``), its port is not in reset, and its egress stream, the
-express or preemptable stream of its class in ``pre_tc_pmac``, is idle: no
+(``qm_queue_busy``), its port has no reset request and is not in reset (see
+Port reset), and its egress stream, the express or preemptable stream of its
+class in ``pre_tc_pmac``, is idle: no
 context reading, releasing, holding or finishing a copy, and
 ``tx_stream_busy`` low. The opened copies of the frame are loaded in one
 cycle, the first cycle after the commit in which no cut-through dequeue
@@ -167,10 +168,10 @@ the start rule, the cells whose last beat the held reads ended are finished,
 one per cycle, and the context reads on. A copy whose last beat was read
 while it was held gives back its queue charges then. Any other dequeue on
 the stream, a dequeue of the same head cell on the port's other stream, or
-``csr_port_rst`` of the port aborts the held copy exactly as an aborted
-prefetch: its reads stop, ``bm_pf_discard`` of the stream pulses once the
-held beats are in the output FIFO, and the copy is read again when it is
-dequeued. An opened copy thus never changes the order of a queue.
+a reset of the port (see Port reset) aborts the held copy exactly as an
+aborted prefetch: its reads stop, ``bm_pf_discard`` of the stream pulses
+once the held beats are in the output FIFO, and the copy is read again when
+it is dequeued. An opened copy thus never changes the order of a queue.
 
 Express prefetch
 ~~~~~~~~~~~~~~~~
@@ -213,9 +214,9 @@ express output FIFO of ``wts_tx`` for its gate to open.
      - The port's prefetch is not idle, so no descriptor is taken
 
 A descriptor on ``qm_pf_valid`` is taken in its cycle when the choice of its
-port is still valid with the same class, the copy is stored, the port is not
-in reset, its prefetch is idle, its express context is neither reading
-nor releasing a copy and ``tx_stream_busy`` of the express stream is low. Otherwise it is ignored. A taken descriptor loads the
+port is still valid with the same class, the copy is stored, the port has no
+reset request and is not in reset, its prefetch is idle, its express context
+is neither reading nor releasing a copy and ``tx_stream_busy`` of the express stream is low. Otherwise it is ignored. A taken descriptor loads the
 express context as a dequeue would, and ``bm_pf_hold`` rises in the next
 cycle. The context then reads the first five beats of the copy
 (``WTS_BM_PF_BEATS``), following the link of the head cell for the fifth,
@@ -234,6 +235,10 @@ The states of a port's prefetch are these:
    * - State
      - Left when
      - Next state
+   * - held
+     - ``csr_port_rst_req`` or ``csr_port_rst`` of the port, also in the
+       cycle of the dequeue
+     - aborted
    * - held
      - ``tas_pf_release`` of the port
      - released, ``bm_pf_hold`` low from the next cycle
@@ -556,6 +561,20 @@ output. ``bm_port_flushed[p]`` is high when no admitted copy to ``p`` is
 waiting, queued or being read and no drop event of the port is waiting, which
 is ``Pd[p] = 0`` and both read contexts of the port idle. It is also high
 outside reset when the port holds nothing.
+
+Held copies follow ``wts_tx``, which empties the output queues of the port
+from the rise of ``csr_port_rst_req[p]`` even if the request falls before the
+port enters reset. While ``csr_port_rst_req[p]`` or ``csr_port_rst[p]`` is
+high, no express prefetch is taken and no cut-through copy is opened for port
+``p``, and every copy of the port that is held with ``bm_pf_hold`` high is
+aborted, also when its own dequeue comes in that cycle. Its held beats leave
+the output queue uncounted, and the copy is read again from its head when it
+is dequeued, so it leaves whole or is discarded and counted by ``wts_tx``
+like any other dequeued copy. A released prefetch (``bm_pf_hold`` low) is not
+aborted by the request alone. ``wts_tx`` then treats its beats as a queued
+frame that it discards or cuts and counts, and the dequeue takes the copy
+over as usual. Admission and the drop reason of a drop dequeue follow
+``csr_port_rst`` only.
 
 Latencies
 ~~~~~~~~~

@@ -280,6 +280,15 @@ credit of its last beat comes back when the next first beat of the stream
 passes the edit pipeline. You can keep the hold high and send the beats of
 another frame, or lower it.
 
+A per-port reset request empties the held frame with the rest of the queue.
+While the hold is high, its entries and a first beat of it that the request
+drops in the edit pipeline give no ``tx_stat`` event, because the buffer
+manager aborts the held copy and reads it again at its dequeue. Once a
+request has seen the hold high, the hold must stay high until a discard
+pulse. Do not raise the hold while ``csr_port_rst_req`` or ``csr_port_rst``
+is high. A first beat that leaves the edit pipeline in the cycle of the
+discard pulse belongs to the next copy and is counted.
+
 Per-port reset
 ^^^^^^^^^^^^^^
 
@@ -330,8 +339,8 @@ a per-port reset discards before its first word is valid gives one
 the copies whose first beat arrives while ``csr_port_rst_req`` or
 ``csr_port_rst`` is high, and the copies whose first beat is in the edit
 pipeline or the output queue, with no word of it sent, when the reset empties
-the queue. A stream reports its sent frames before its discards, and it counts up
-to 31 pending discards.
+the queue, except for a held frame (see Held frames). A stream reports its
+sent frames before its discards, and it counts up to 31 pending discards.
 
 ``tx_stream_busy[s]`` is high while stream ``s`` has a beat in the edit
 pipeline, an open frame in the edit state, an entry in its output queue or a

@@ -18,6 +18,10 @@ module wts_bm_chk #(
     input logic frer_end_valid,
     input logic qm_deq_valid,
     input logic [4:0] qm_deq_stream,
+    input logic [NUM_PORTS-1:0] held_port_reset,
+    input logic [NUM_STREAMS-1:0] hs_live,
+    input logic [NUM_STREAMS-1:0] bm_pf_hold,
+    input logic deq_merge,
     input logic [NUM_STREAMS-1:0] bm_rd_ctx_free,
     input logic bm_rd_valid,
     input logic [4:0] bm_rd_stream,
@@ -102,6 +106,23 @@ module wts_bm_chk #(
   a_ctx_busy_after_deq :
   assert property (qm_deq_valid |=> !bm_rd_ctx_free[$past(qm_deq_stream)])
   else $error("wts_bm: stream %0d free right after its dequeue", $past(qm_deq_stream));
+
+  // A copy held with the hold up ends at a reset request of its port,
+  // because the egress queue that holds its beats is emptied from the rise,
+  // and no copy is held while the request stands
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_held
+    a_held_reset_abort :
+    assert property (held_port_reset[s/2] && bm_pf_hold[s] |=> !hs_live[s])
+    else $error("wts_bm: stream %0d keeps a held copy after a reset request of its port", s);
+
+    a_held_reset_no_load :
+    assert property (held_port_reset[s/2] && !hs_live[s] |=> !hs_live[s])
+    else $error("wts_bm: stream %0d holds a new copy during a reset request of its port", s);
+  end
+
+  a_held_reset_merge :
+  assert property (deq_merge |-> !(held_port_reset[qm_deq_stream/2] && bm_pf_hold[qm_deq_stream]))
+  else $error("wts_bm: stream %0d took over a held copy during a port reset", qm_deq_stream);
 
   // Internal queues never overflow
   a_frame_fifo :
@@ -388,6 +409,10 @@ bind wts_bm wts_bm_chk #(
     .frer_end_valid(frer_end_valid),
     .qm_deq_valid(qm_deq_valid),
     .qm_deq_stream(qm_deq_stream),
+    .held_port_reset(csr_port_rst_req | csr_port_rst),
+    .hs_live(u_read.hs_live),
+    .bm_pf_hold(bm_pf_hold),
+    .deq_merge(u_read.deq_merge),
     .bm_rd_ctx_free(bm_rd_ctx_free),
     .bm_rd_valid(bm_rd_valid),
     .bm_rd_stream(bm_rd[WTS_RD_STREAM_LSB+:WTS_STREAM_W]),

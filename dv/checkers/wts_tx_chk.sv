@@ -20,6 +20,7 @@ module wts_tx_chk #(
     input logic [NUM_PORTS*8-1:0] tx_p_tkeep,
     input logic [NUM_PORTS-1:0] tx_p_tlast,
     input logic [NUM_PORTS-1:0] tx_p_tuser,
+    input logic [NUM_PORTS-1:0] csr_port_rst_req,
     input logic [NUM_PORTS-1:0] csr_port_rst,
     input logic [2*NUM_PORTS-1:0] tx_credit,
     input logic [2*NUM_PORTS-1:0] bm_pf_hold,
@@ -150,6 +151,30 @@ module wts_tx_chk #(
     assert property (bm_pf_discard[s] |-> bm_pf_hold[s])
     else $error("wts_tx: stream %0d discard without hold", s);
 
+    // A reset request empties the output queue, held beats included, so a
+    // held frame seen by a request must end with a discard, never a release
+    logic held_flushed;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_flushed <= 1'b0;
+      end else begin
+        held_flushed <= !bm_pf_discard[s] && (held_flushed ||
+            ((csr_port_rst_req[s/2] || csr_port_rst[s/2]) && bm_pf_hold[s]));
+      end
+    end
+
+    a_held_reset_discard :
+    assert property (held_flushed |-> bm_pf_hold[s])
+    else $error("wts_tx: stream %0d released a held frame that a port reset emptied", s);
+
+    a_hold_not_in_reset :
+    assert property ($rose(bm_pf_hold[s]) |-> $past(!csr_port_rst_req[s/2] && !csr_port_rst[s/2]))
+    else $error("wts_tx: stream %0d hold raised while its port reset is requested", s);
+
+    c_held_reset :
+    cover property ((csr_port_rst_req[s/2] && !csr_port_rst[s/2]) && bm_pf_hold[s]);
+
     c_held_discarded :
     cover property (bm_pf_discard[s]);
   end
@@ -186,6 +211,7 @@ bind wts_tx wts_tx_chk #(
     .tx_p_tkeep(tx_p_tkeep),
     .tx_p_tlast(tx_p_tlast),
     .tx_p_tuser(tx_p_tuser),
+    .csr_port_rst_req(csr_port_rst_req),
     .csr_port_rst(csr_port_rst),
     .tx_credit(tx_credit),
     .bm_pf_hold(bm_pf_hold),

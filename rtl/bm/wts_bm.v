@@ -34,6 +34,7 @@ module wts_bm (
     csr_class_max_sdu,
     csr_sched_cell_reserve,
     csr_sched_desc_reserve,
+    csr_port_rst_req,
     csr_port_rst,
     bm_enq_valid,
     bm_enq_desc,
@@ -92,6 +93,7 @@ module wts_bm (
   input wire [NUM_PORTS * WTS_NUM_TC * WTS_LEN_W-1:0] csr_class_max_sdu;
   input wire [14-1:0] csr_sched_cell_reserve;
   input wire [14-1:0] csr_sched_desc_reserve;
+  input wire [NUM_PORTS-1:0] csr_port_rst_req;
   input wire [NUM_PORTS-1:0] csr_port_rst;
   output wire bm_enq_valid;
   output wire [WTS_DESC_W-1:0] bm_enq_desc;
@@ -527,6 +529,7 @@ module wts_bm (
       .open_pool(commit_pool),
       .pre_tc_pmac(pre_tc_pmac),
       .tx_stream_busy(tx_stream_busy),
+      .port_rst_req(csr_port_rst_req),
       .port_rst(csr_port_rst),
       .tx_credit(tx_credit),
       .csr_port_speed(csr_port_speed),

@@ -26,6 +26,7 @@ module wts_bm_read (
     open_pool,
     pre_tc_pmac,
     tx_stream_busy,
+    port_rst_req,
     port_rst,
     tx_credit,
     csr_port_speed,
@@ -146,6 +147,7 @@ module wts_bm_read (
   input wire open_pool;
   input wire [NUM_PORTS * WTS_NUM_TC-1:0] pre_tc_pmac;
   input wire [NUM_STREAMS-1:0] tx_stream_busy;
+  input wire [NUM_PORTS-1:0] port_rst_req;
   input wire [NUM_PORTS-1:0] port_rst;
   input wire [NUM_STREAMS-1:0] tx_credit;
   input wire [NUM_PORTS * WTS_SPEED_W-1:0] csr_port_speed;
@@ -295,7 +297,7 @@ module wts_bm_read (
   wire [PIDX_W-1:0] pf_in_pidx = qm_pf_desc[WTS_DESC_PORT_LSB+:PIDX_W];
   wire [SIDX_W-1:0] pf_in_sidx = {pf_in_pidx, 1'b0};
   wire [CELL_W-1:0] pf_in_head = qm_pf_desc[WTS_DESC_HEAD_LSB+:CELL_W];
-  wire pf_in_fits = tas_pf_valid[pf_in_pidx] && !port_rst[pf_in_pidx] &&
+  wire pf_in_fits = tas_pf_valid[pf_in_pidx] && !port_rst_req[pf_in_pidx] && !port_rst[pf_in_pidx] &&
       (tas_pf_tc[pf_in_pidx*WTS_TC_W+:WTS_TC_W] == qm_pf_desc[WTS_DESC_TC_LSB+:WTS_TC_W]) &&
       !qm_pf_desc[WTS_DESC_CT_LSB] && hs_idle[pf_in_sidx] && !hs_owed[pf_in_sidx] &&
       !hs_owed_next[pf_in_sidx] && !ctx_active[pf_in_sidx] && !ctx_dropping[pf_in_sidx] &&
@@ -385,6 +387,7 @@ module wts_bm_read (
       .deq_head(deq_head),
       .deq_port(deq_port),
       .pre_tc_pmac(pre_tc_pmac),
+      .port_rst_req(port_rst_req),
       .port_rst(port_rst),
       .tx_stream_busy(tx_stream_busy),
       .probe_hit(probe_hit),
@@ -556,6 +559,7 @@ module wts_bm_read (
       .pf_in_head(pf_in_head),
       .op_open(op_open),
       .op_head(op_head),
+      .port_rst_req(port_rst_req),
       .port_rst(port_rst),
       .tas_pf_valid(tas_pf_valid),
       .tas_pf_release(tas_pf_release),

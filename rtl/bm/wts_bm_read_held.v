@@ -14,6 +14,7 @@ module wts_bm_read_held (
     pf_in_head,
     op_open,
     op_head,
+    port_rst_req,
     port_rst,
     tas_pf_valid,
     tas_pf_release,
@@ -82,6 +83,7 @@ module wts_bm_read_held (
   input wire [CELL_W-1:0] pf_in_head;
   input wire [NUM_STREAMS-1:0] op_open;
   input wire [CELL_W-1:0] op_head;
+  input wire [NUM_PORTS-1:0] port_rst_req;
   input wire [NUM_PORTS-1:0] port_rst;
   input wire [NUM_PORTS-1:0] tas_pf_valid;
   input wire [NUM_PORTS-1:0] tas_pf_release;
@@ -133,9 +135,20 @@ module wts_bm_read_held (
     end
   end
 
+  // The egress unit empties its queue from the rise of a reset request,
+  // and held beats go with it while the hold is up. The held copy is then
+  // aborted, so that its dequeue reads it again from its head.
+  reg [NUM_STREAMS-1:0] hs_flushed;
+
+  always @(*) begin
+    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+      hs_flushed[s] = hs_hold[s] && (port_rst_req[s/2] || port_rst[s/2]);
+    end
+  end
+
   // A dequeue of the held copy on its stream continues it
   assign deq_merge = deq_read && hs_live[deq_sidx] && (deq_ct == hs_ct[deq_sidx]) &&
-      (deq_head == hs_head[deq_sidx]);
+      (deq_head == hs_head[deq_sidx]) && !hs_flushed[deq_sidx];
 
   // Cell finishes owed by held copies that their dequeue took over, the head
   // cell first
@@ -175,7 +188,7 @@ module wts_bm_read_held (
       hs_end_now[s] = hs_read_now[s] && rd_cell_end;
       hs_last_now[s] = hs_read_now[s] && rd_last;
       pf_load_here[s] = pf_load && (pf_in_sidx == s[SIDX_W-1:0]);
-      hs_abort_now[s] = hs_live[s] && !hs_merge_here[s] && (port_rst[s/2] ||
+      hs_abort_now[s] = hs_live[s] && !hs_merge_here[s] && (port_rst[s/2] || hs_flushed[s] ||
           (qm_deq_valid && ((deq_sidx == s[SIDX_W-1:0]) ||
           ((deq_port == s_port[s]) && (deq_head == hs_head[s])))) ||
           (!hs_ct[s] && (hs_state[s] == HS_HELD) && !tas_pf_release[s/2] && !tas_pf_valid[s/2]));

@@ -306,6 +306,13 @@ module wts_tx (
     for (g = 0; g < NUM_STREAMS; g = g + 1) begin : g_stream
       wire stream_hit = edit_push_mask[g];
 
+      // Count no first beat of a held frame that a port reset drops, because
+      // the buffer manager aborts the held copy and reads it again at its
+      // dequeue. The first beat of a copy read after the abort can reach the
+      // edit output in the cycle of the discard pulse, so the pulse ends the
+      // exception.
+      wire discard_counted = edit_discard[g] && !(stream_hold[g] && !stream_discard[g]);
+
       wire [15:0] tpid = csr_port_stag[g/2] ? WTS_TX_TPID_STAG : WTS_TX_TPID_CTAG;
 
       wts_tx_stream u_stream (
@@ -336,7 +343,7 @@ module wts_tx (
           .read_entry0(store_read_entry0[WTS_TXQ_W*((g/2)%READ_PORTS)+:WTS_TXQ_W]),
           .read_entry1(store_read_entry1[WTS_TXQ_W*((g/2)%READ_PORTS)+:WTS_TXQ_W]),
           .credit_direct(edit_credit[CREDIT_W*g+:CREDIT_W]),
-          .discard_first(edit_discard[g] || edit_cancel_q[g]),
+          .discard_first(discard_counted || edit_cancel_q[g]),
           .rec_push(edit_ts_push[g]),
           .rec_one_step(csr_port_one_step[g/2]),
           .rec_alloc_ptr(rec_alloc_ptr),

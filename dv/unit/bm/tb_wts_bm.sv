@@ -83,7 +83,6 @@ module tb_wts_bm;
   logic [13:0] csr_sched_cell_reserve;
   logic [13:0] csr_sched_desc_reserve;
   logic [NUM_PORTS-1:0] csr_port_rst;
-  // Reset requests of the ports, seen by the egress model
   logic [NUM_PORTS-1:0] csr_port_rst_req;
   logic bm_enq_valid;
   logic [WTS_DESC_W-1:0] bm_enq_desc;
@@ -152,6 +151,7 @@ module tb_wts_bm;
       .csr_class_max_sdu(csr_class_max_sdu),
       .csr_sched_cell_reserve(csr_sched_cell_reserve),
       .csr_sched_desc_reserve(csr_sched_desc_reserve),
+      .csr_port_rst_req(csr_port_rst_req),
       .csr_port_rst(csr_port_rst),
       .bm_enq_valid(bm_enq_valid),
       .bm_enq_desc(bm_enq_desc),
