@@ -697,6 +697,13 @@ files that the fault changes.
      - ``frer_stat_flood``
      - ``a_record_passed``
      - fired
+   * - C14
+     - ``rtl/bm/wts_bm_read_held.v``
+     - ``hs_flushed[s] = hs_hold[s] && (port_rst_req[s/2] || port_rst[s/2]);``
+     - ``hs_flushed[s] = hs_hold[s] && (port_rst[s/2] || (port_rst_req[s/2] && 1'b0));``
+     - ``bm_held_reset``
+     - ``a_held_reset_abort``
+     - fired
 
 C01 leaves a late number unmarked in the vector history, so its next copy
 passes as well. C02 makes match recovery pass every repeat. Both break the
@@ -722,7 +729,9 @@ descriptor behind, and appends it behind a freed descriptor when the dequeue
 empties the queue. Both are also found by the bounded proofs of the
 verification document. C13 lets ``wts_frer_stat`` pass only generation
 events, so every recovery record is lost on its way to the FRER engines,
-which ``a_record_passed`` of ``wts_frer_stat_chk`` reports.
-The results are those of one
-run of ``make checker-faults``, except C13, which was run by the same script
-with the csr and FRER rows alone.
+which ``a_record_passed`` of ``wts_frer_stat_chk`` reports. C14 lets a held
+copy survive a reset request of its port, so its dequeue takes over beats
+that ``wts_tx`` has already emptied, which ``a_held_reset_abort`` of
+``wts_bm_chk`` reports. The results are those of one run of ``make
+checker-faults``, except C13, which was run by the same script with the csr
+and FRER rows alone, and C14, which was run by it with its own row alone.
