@@ -420,13 +420,17 @@ that covers it. A test named here as not written yet is listed in
        is taken and no copy opened. ``wts_tx`` leaves a held first beat that
        the request drops in the edit pipeline uncounted, as it already did
        for held entries in its queue.
-     - ``bm_held_reset`` (52 requests of 1 or 3 cycles at offsets 0 to 12
-       from the hold of a prefetch or an opened copy, every copy left whole),
+     - ``bm_held_reset`` (78 requests at offsets 0 to 12 from the hold of a
+       prefetch or an opened copy: 52 of 1 or 3 cycles before the dequeue,
+       every copy left whole, and 26 of 10 cycles that meet the dequeue,
+       every copy discarded and counted once),
        ``tx_held_drop`` (the request 0 to 3 cycles after the first held beat
        was read, no discard event) and ``top_port_reset_held`` (12 held
        copies whole, ``TX_DISCARDS`` 0, the port never in reset) fail before
-       the fix and pass after it. ``a_held_reset_abort`` of the buffer
-       manager checker fires on a copy of the RTL with the old abort rule.
+       the fix and pass after it. ``a_held_reset_abort`` and
+       ``a_held_reset_merge`` of the buffer manager checker fire on copies of
+       the RTL without the abort or without the block of the take-over
+       (checker faults C14 and C15).
    * - A1
      - The receive staging moves into a RAM. Waiting for the write grant of
        the byte-64 beat, the write, two header reads and the read register

@@ -704,6 +704,13 @@ files that the fault changes.
      - ``bm_held_reset``
      - ``a_held_reset_abort``
      - fired
+   * - C15
+     - ``rtl/bm/wts_bm_read_held.v``
+     - ``(deq_head == hs_head[deq_sidx]) && !hs_flushed[deq_sidx];``
+     - ``(deq_head == hs_head[deq_sidx]);``
+     - ``bm_held_reset``
+     - ``a_held_reset_merge``
+     - fired
 
 C01 leaves a late number unmarked in the vector history, so its next copy
 passes as well. C02 makes match recovery pass every repeat. Both break the
@@ -732,6 +739,8 @@ events, so every recovery record is lost on its way to the FRER engines,
 which ``a_record_passed`` of ``wts_frer_stat_chk`` reports. C14 lets a held
 copy survive a reset request of its port, so its dequeue takes over beats
 that ``wts_tx`` has already emptied, which ``a_held_reset_abort`` of
-``wts_bm_chk`` reports. The results are those of one run of ``make
-checker-faults``, except C13, which was run by the same script with the csr
-and FRER rows alone, and C14, which was run by it with its own row alone.
+``wts_bm_chk`` reports. C15 lets a dequeue that comes in the first cycle of
+the request take the held copy over, which ``a_held_reset_merge`` reports.
+The results are those of one run of ``make checker-faults``, except C13,
+which was run by the same script with the csr and FRER rows alone, and C14
+and C15, which were run by it with their own rows alone.

@@ -631,15 +631,18 @@ module tb_wts_bm;
   end
 
   // A reset request empties the output queue of both streams of its port,
-  // as wts_tx does from its rise. A held frame is undone, to be read again
-  // from its head, and any other copy not yet sent is counted as discarded.
-  // A stream emptied this way takes no beat until the next first beat.
+  // as wts_tx does from its rise. A frame read by a held copy while its hold
+  // is still up is undone, to be read again from its head, and no beat of
+  // that copy may come again before its first beat. Any other copy not yet
+  // whole is counted as discarded, and the rest of its beats are dropped.
   /* verilator lint_off PROCASSINIT */
   bit tx_flushed[NS] = '{default: 1'b0};
+  bit rx_read_held[NS] = '{default: 1'b0};
   int tx_discards[NUM_PORTS] = '{default: 0};
   int tx_orphans = 0;
   /* verilator lint_on PROCASSINIT */
   logic [NUM_PORTS-1:0] req_q;
+  logic [NS-1:0] live_q;
 
   always @(posedge clk) req_q <= csr_port_rst_req;
 
@@ -650,17 +653,19 @@ module tb_wts_bm;
         if (rx_frame[s] != null && !rx_superseded[s] && (rx_held[s] || rx_mid[s])) begin
           automatic Frame f = rx_frame[s];
           automatic int tc = csr_port_pcp_map[p*24+3*f.prio+:3];
+          automatic bit held_now = rx_read_held[s] && bm_pf_hold[s];
           if (f.delivered[p]) begin
             f.delivered[p] = 1'b0;
             delivered[p]--;
           end
-          if (rx_held[s]) begin
+          if (held_now) begin
             last_read_id[p][f.stream][tc] = rx_held_last_id[s];
+            if (f.ct_expect) ct_copies--;
+            tx_flushed[s] = 1'b1;
           end else begin
             f.tx_discarded[p] = 1'b1;
             tx_discards[p]++;
           end
-          if (f.ct_expect) ct_copies--;
         end
         repeat (held_credits[s]) credit_due[s].push_back(cycle + $urandom_range(1, credit_delay_max));
         held_credits[s] = 0;
@@ -668,7 +673,6 @@ module tb_wts_bm;
         rx_held[s] = 1'b0;
         rx_superseded[s] = 1'b0;
         rx_mid[s] = 1'b0;
-        tx_flushed[s] = 1'b1;
       end
     end
 
@@ -710,7 +714,7 @@ module tb_wts_bm;
       automatic bit first = bm_rd[WTS_RD_FIRST_LSB];
       automatic bit last = bm_rd[WTS_RD_LAST_LSB];
       automatic int bytes = bm_rd[WTS_RD_BYTES_LSB+:WTS_BEAT_BYTES_W];
-      automatic bit orphan = !first && rx_frame[s] == null && tx_flushed[s];
+      automatic bit orphan = !first && rx_frame[s] == null;
       beats_out++;
       outstanding[s]++;
       if (outstanding[s] > WTS_TX_CREDITS) check(0, $sformatf("stream %0d over its credits", s));
@@ -719,12 +723,15 @@ module tb_wts_bm;
 
       // A beat that comes after the request without a first beat is dropped
       // by the egress unit, and the rest of its copy with it
-      if (orphan && !csr_port_rst_req[p] && !req_q[p]) begin
+      if (orphan && tx_flushed[s] && !csr_port_rst_req[p] && !req_q[p]) begin
         tx_orphans++;
         check(0, $sformatf("stream %0d: beat without its first beat after a reset request, copy lost",
                            s));
       end
-      if (first) tx_flushed[s] = 1'b0;
+      if (first) begin
+        tx_flushed[s] = 1'b0;
+        rx_read_held[s] = live_q[s];
+      end
       rx_mid[s] = !last;
       if (first) begin
         automatic int id = {bm_rd[23:16], bm_rd[15:8], bm_rd[7:0]};
@@ -805,6 +812,9 @@ module tb_wts_bm;
       end
     end
     end
+
+    // Note the held contexts of this cycle, whose reads are on bm_rd next
+    live_q = dut.u_read.hs_live;
   end
 
   // Drop events
@@ -994,6 +1004,10 @@ module tb_wts_bm;
     drain(20000);
     traffic_on = 1'b0;
   endtask
+
+  // Request lengths of the held reset test, the last one long enough to
+  // meet the dequeue
+  localparam int HELD_RESET_WIDTHS[3] = '{1, 3, 10};
 
   // Exact admission model
   int m_qcells[NQ];
@@ -1866,14 +1880,18 @@ module tb_wts_bm;
   endtask
 
   // A copy held ahead of its dequeue, an express prefetch of class 6 or an
-  // opened cut-through copy of class 5, sees a reset request of 1 or 3
-  // cycles at every offset from its hold, while the port enters no reset.
-  // The copy is dequeued once the request has fallen and must then leave
-  // whole, read again from its head.
+  // opened cut-through copy of class 5, sees a reset request at every offset
+  // from 0 to 12 cycles after its hold, while the port enters no reset. A
+  // request of 1 or 3 cycles ends before the dequeue, and the copy must
+  // then leave whole, read again from its head. A request of 10 cycles
+  // meets the dequeue, which comes a few cycles before its rise, in the
+  // same cycle or after it, and the copy must then leave whole or be
+  // discarded and counted once by the egress.
   task automatic test_held_reset();
     Frame f;
     int cases = 0;
     int left = 0;
+    int discarded = 0;
     decide_min = 1;
     decide_max = 1;
     uniform_edits = 1'b1;
@@ -1884,8 +1902,10 @@ module tb_wts_bm;
       end else begin
         beat_percent = 100;
       end
-      for (int width = 1; width <= 3; width += 2) begin
+      foreach (HELD_RESET_WIDTHS[w]) begin
         for (int offset = 0; offset <= 12; offset++) begin
+          automatic int width = HELD_RESET_WIDTHS[w];
+          automatic bit meet = (width > 3);
           automatic string name = $sformatf("%s, request of %0d cycles %0d after the hold",
                                             (kind == 0) ? "prefetch" : "opened copy", width, offset);
           automatic int waited = 0;
@@ -1899,40 +1919,56 @@ module tb_wts_bm;
             send_one(0, 600, 4'b0010, 5, 1'b1, 1'b1, name, f);
           end
 
-          // Wait for the hold, then pulse the request
+          // Wait for the hold, then raise the request
           while (!bm_pf_hold[2] && waited < 200) begin
             @(negedge clk);
             waited++;
           end
           check(bm_pf_hold[2], $sformatf("%s: copy held", name));
           repeat (offset) @(negedge clk);
+
+          // Release the copy after the request, or 0 to 5 cycles before a
+          // long one, so that its dequeue comes before, with or after the rise
+          if (meet) begin
+            held_release(kind);
+            repeat (offset % 6) @(negedge clk);
+          end
           csr_port_rst_req[1] = 1'b1;
           repeat (width) @(negedge clk);
           csr_port_rst_req[1] = 1'b0;
-
-          // Release and dequeue the copy
-          if (kind == 0) begin
-            pf_drive(1, 1'b0, 6, 1'b1);
-            @(negedge clk);
-            pf_drive(1, 1'b0, 6, 1'b0);
-          end
-          deq_held[1] = 1'b0;
+          if (!meet) held_release(kind);
           while (!f.ended) @(posedge clk);
           drain(5000);
-          check(f.delivered[1], $sformatf("%s: copy left whole", name));
+          if (meet)
+            check(f.delivered[1] != f.tx_discarded[1], $sformatf(
+                  "%s: copy left whole %0d times and was discarded %0d times", name,
+                  f.delivered[1], f.tx_discarded[1]));
+          else check(f.delivered[1], $sformatf("%s: copy left whole", name));
           check(bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS, $sformatf(
                 "%s: buffer idle, holds %b, free %0d", name, bm_pf_hold, bm_free_count));
           if (f.delivered[1]) left++;
+          if (f.tx_discarded[1]) discarded++;
           cases++;
         end
       end
     end
-    $display("[%0d] held reset: %0d cases, %0d copies left whole, %0d beats without a first beat",
-             cycle, cases, left, tx_orphans);
+    $display("[%0d] held reset: %0d cases, %0d copies left whole, %0d discarded, %0d beats without a first beat",
+             cycle, cases, left, discarded, tx_orphans);
     fixed_dest = -1;
     fixed_stream = -1;
     fixed_prio = -1;
     check_ledger();
+  endtask
+
+  // Release a held prefetch with its choice, and let the queue model
+  // dequeue port 1
+  task automatic held_release(int kind);
+    if (kind == 0) begin
+      pf_drive(1, 1'b0, 6, 1'b1);
+      @(negedge clk);
+      pf_drive(1, 1'b0, 6, 1'b0);
+    end
+    deq_held[1] = 1'b0;
   endtask
 
   // A stored copy was enqueued after the given cycle
