@@ -335,7 +335,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M07
      - bm
-     - ``rtl/bm/wts_bm_read.v:476``
+     - ``rtl/bm/wts_bm_read.v:479``
      - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? urgent_index : any_index;``
      - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? any_index : urgent_index;``
      - data
@@ -447,7 +447,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - proved
    * - M21
      - bm
-     - ``rtl/bm/wts_bm_read.v:479``
+     - ``rtl/bm/wts_bm_read.v:482``
      - ``wire [CELL_W-1:0] rd_cell = ctx_cell[rd_stream];``
      - ``wire [CELL_W-1:0] rd_cell = ~ctx_cell[rd_stream];``
      - data
@@ -702,6 +702,20 @@ files that the fault changes.
      - ``frer_stat_flood``
      - ``a_record_passed``
      - fired
+   * - C14
+     - ``rtl/bm/wts_bm_read_held.v``
+     - ``hs_flushed[s] = hs_hold[s] && (port_rst_req[s/2] || port_rst[s/2]);``
+     - ``hs_flushed[s] = hs_hold[s] && (port_rst[s/2] || (port_rst_req[s/2] && 1'b0));``
+     - ``bm_held_reset``
+     - ``a_held_reset_abort``
+     - fired
+   * - C15
+     - ``rtl/bm/wts_bm_read_held.v``
+     - ``(deq_head == hs_head[deq_sidx]) && !hs_flushed[deq_sidx];``
+     - ``(deq_head == hs_head[deq_sidx]);``
+     - ``bm_held_reset``
+     - ``a_held_reset_merge``
+     - fired
 
 C01 leaves a late number unmarked in the vector history, so its next copy
 passes as well. C02 makes match recovery pass every repeat. Both break the
@@ -727,7 +741,11 @@ descriptor behind, and appends it behind a freed descriptor when the dequeue
 empties the queue. Both are also found by the bounded proofs of the
 verification document. C13 lets ``wts_frer_stat`` pass only generation
 events, so every recovery record is lost on its way to the FRER engines,
-which ``a_record_passed`` of ``wts_frer_stat_chk`` reports.
-The results are those of one
-run of ``make checker-faults``, except C13, which was run by the same script
-with the csr and FRER rows alone.
+which ``a_record_passed`` of ``wts_frer_stat_chk`` reports. C14 lets a held
+copy survive a reset request of its port, so its dequeue takes over beats
+that ``wts_tx`` has already emptied, which ``a_held_reset_abort`` of
+``wts_bm_chk`` reports. C15 lets a dequeue that comes in the first cycle of
+the request take the held copy over, which ``a_held_reset_merge`` reports.
+The results are those of one run of ``make checker-faults``, except C13,
+which was run by the same script with the csr and FRER rows alone, and C14
+and C15, which were run by it with their own rows alone.
