@@ -598,15 +598,24 @@ Lower port speeds
 
 The tables above are for 10 Gb/s ports. Below 10 Gb/s the start rule of
 ``wts_tx`` sets the latency of a copy, because the beats that the rule waits
-for arrive at the ingress rate. A cut-through read context reads
-a beat only when the writer has stored the next one, and ``wts_rx`` issues
-a beat one word after its last byte, so the third output beat of a copy
-without edits reaches the output queue when the ingress has delivered byte
-136. That is 72 bytes after byte 64, or ``221 / R`` cycles with ``R`` in
-Gb/s. The queue write follows about 9 cycles later, and the first word is
-valid one cycle after the wait of the port speed. A copy whose edits remove
-bytes (a popped tag in the test) waits for one ingress beat more, ``98.3 / R``
-cycles.
+for arrive at the ingress rate. A cut-through read context for such a port
+reads each beat in the cycle after the writer stored it, and ``wts_rx``
+issues a beat one word after its last byte, so the third output beat of a
+copy without edits is read when the ingress has delivered byte 104. That is
+40 bytes after byte 64, or ``123 / R`` cycles with ``R`` in Gb/s. The queue
+write follows about 8 cycles later, and the first word is valid one cycle
+after the wait of the port speed, or as soon as the queue holds the beats of
+the port speed. A copy whose edits remove bytes (a popped tag in the test)
+waits for one ingress beat more, ``98.3 / R`` cycles.
+
+The wait cannot be shorter. The last beat of a cut-through copy waits about
+14 cycles for the end record, so the MAC must have 22 cycles of its line rate
+banked when the frame starts (8 of them margin). At 2.5 Gb/s that is 13
+cycles after the third beat, and at 1 Gb/s the 8-word allowance of the MAC
+alone needs the third beat banked, which comes 123 cycles after byte 64. A
+read context that trails the writer by one beat banks the same time, so at
+10 Gb/s, where the writer is ahead of every opened copy by the time of the
+header pipeline, it still trails and the copy starts as a stored one.
 
 ``top_ct_start_speeds`` sends one 600- to 603-byte express frame at a time
 between two idle cut-through ports of the same speed, with the egress MAC
@@ -617,35 +626,28 @@ each set of four frames.
    :header-rows: 1
 
    * - Speed
-     - Wait (cycles)
+     - Start rule of a cut-through copy
      - Untagged frame, cycles after byte 64
      - Popped tag, cycles after byte 64
    * - 10 Gb/s
-     - not used
+     - as a stored copy
      - 39
      - 49
    * - 5 Gb/s
-     - 8
-     - 62
-     - 81
+     - 4 beats, or 3 and 18 cycles
+     - 52
+     - 71
    * - 2.5 Gb/s
-     - 16
-     - 114
-     - 153
+     - 4 beats, or 3 and 13 cycles
+     - 71
+     - 111
    * - 1 Gb/s
-     - 16
-     - 247
-     - 345
+     - 3 beats
+     - 132
+     - 230
 
-Only 10 Gb/s, and 5 Gb/s for a copy without edits that remove bytes, meet
-the target of 64 cycles. The others are listed in the known issues. A lower
-start threshold cannot help, because the MAC may take the first 9 words at
-once and the rule of 3 beats only just covers them. If the read context
-passed each beat to ``wts_tx`` as soon as the writer has stored it, with the
-error marker carried separately, a copy would leave ``98.3 / R`` cycles
-earlier. That would bring an unedited copy at 2.5 Gb/s to about 75 cycles
-with the present wait, or within the target with a wait of 4, while 1 Gb/s
-would still miss it.
+10 Gb/s, and 5 Gb/s for a copy without edits that remove bytes, meet the
+target of 64 cycles. The others are listed in the known issues.
 
 All 24 streams at byte 64
 ~~~~~~~~~~~~~~~~~~~~~~~~~

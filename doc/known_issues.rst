@@ -37,15 +37,15 @@ Failing tests and missed targets
 - The cut-through latency target of 64 cycles is missed at 1 and 2.5 Gb/s,
   and at 5 Gb/s for a copy whose edits remove bytes. With the ingress and
   egress ports at the same speed, the first egress word of an untagged
-  600-byte frame is valid 246 cycles after the ingress word with byte 64 at
-  1 Gb/s (``top_ct_latency_1g``, ``top_layout_ct_latency_1g``) and 113 to
-  114 cycles at 2.5 Gb/s (``top_ct_latency_2g5``,
-  ``top_layout_ct_latency_2g5``). ``top_ct_start_speeds`` measures 345, 153
-  and 81 cycles at 1, 2.5 and 5 Gb/s for frames whose tag is popped. The
-  third output beat of a copy reaches ``wts_tx`` only after the ingress has
-  delivered byte 136, because the read context of the buffer manager trails
-  the writer by one beat, and a start with fewer than three output beats
-  banked would underrun under the transmit contract. These tests fail and
+  600-byte frame is valid 132 cycles after the ingress word with byte 64 at
+  1 Gb/s (``top_ct_latency_1g``, ``top_layout_ct_latency_1g``) and 71
+  cycles at 2.5 Gb/s (``top_ct_latency_2g5``, ``top_layout_ct_latency_2g5``).
+  ``top_ct_start_speeds`` measures 230, 111 and 71 cycles at 1, 2.5 and
+  5 Gb/s for frames whose tag is popped. At 1 Gb/s the MAC's allowance of 8
+  words needs the third output beat banked, which the ingress completes 123
+  cycles after byte 64. At 2.5 and 5 Gb/s the start must bank 22 cycles of
+  line rate ahead of the last beat, which waits about 14 cycles for the end
+  record (see the design document, Lower port speeds). These tests fail and
   stay in.
 - The flops of ``wts_tas`` at full size (budget 84,000) are not itemised.
   ``make synth`` counts 265,038 flops for the whole switch, and the count
@@ -342,11 +342,13 @@ Weaknesses
   deadlines at a time step and at the wrap of the seconds, but not at this
   wrap, and no whole-switch test runs across either wrap. The case was
   found by reasoning about the checker.
-- Below 10 Gb/s a cut-through copy can start with 3 output beats banked,
-  and its margin against an underrun is only the wait of the port speed (8
-  cycles at 5 Gb/s, 16 below), by reasoning, not by proof. A beat that
-  reaches the queue later than the ingress rate predicts, behind other reads
-  of the buffer manager or in the receive arbitration, uses up that margin.
+- Below 10 Gb/s a cut-through copy starts with 22 cycles of line rate
+  banked ahead of its last beat, which waits about 14 cycles for the end
+  record, so its margin against an underrun is 8 cycles, by reasoning, not
+  by proof. A beat that reaches the queue later than the ingress rate
+  predicts, behind other reads of the buffer manager, in the receive
+  arbitration or behind the end records of other frames, uses up that
+  margin.
   Note that the testbench MAC starts a frame with an allowance of 8 words
   and takes a word only while it holds a whole one, so every word from the
   ninth on is taken ``24.576 / R`` cycles (a quarter of a beat time) later

@@ -300,12 +300,20 @@ so does every queue.
 A cut-through read context follows the writer of its ingress stream. At the
 dequeue it takes the number of beats written so far, or, if the frame has
 already retired, the stored size from the end record at the head cell. From
-then on it counts every beat the writer stores. The context reads a beat
-only when the writer has stored the beat after it or has ended the frame, so
-the beat that turns out to be the last can still carry the error marker.
-The last beat also waits for the end record, unless the frame was cut. A
-copy therefore trails the writer by one beat, and its last beat leaves the
-buffer no earlier than the cycle after the end record.
+then on it counts every beat the writer stores. For an egress port below
+10 Gb/s it can read a beat in the cycle after the writer stored it. At
+10 Gb/s it reads a beat only when the writer has stored the next one or
+ended the frame, which banks the wait for the end record in ``wts_tx`` (see
+its Transmission section). The last beat waits for the end record, unless
+the frame was cut, so it leaves the buffer no earlier than the cycle after
+the end record.
+
+The writer cuts a frame only when it needs a new cell. A context that reads
+the last slot of a cell before the writer has stored the next beat cannot
+read the link yet, so it takes the next cell from the writer when the beat
+is stored. If the writer cuts the frame there instead, the context reads a
+marker beat: a last beat of one zero byte with ``err`` set, which reads no
+data and finishes no cell. Such a context never shares its read.
 
 .. list-table::
    :header-rows: 1
@@ -320,7 +328,8 @@ buffer no earlier than the cycle after the end record.
      - ``err = 1``
      - the end record's reason
    * - cut after its commit (no free cell)
-     - ``err = 1`` on the last stored beat, 32 bytes
+     - ``err = 1`` on the last stored beat, 32 bytes, or on a marker beat
+       after it if the copy had read that beat before the cut
      - ``BUFFER_FULL``
 
 In every case the cells are released by the copies as they are read and by

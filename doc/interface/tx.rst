@@ -144,25 +144,31 @@ last), ``tas_start_ok`` of the stream is high (the start control of
 ``wts_tas``), and one of these holds:
 
 - its last output beat is in the queue;
-- the queue holds 4 output beats (128 bytes) of it;
-- the queue entries plus the read beats of the stream that have passed
-  ``bm_rd`` but have not yet reached the queue number at least 5;
-- the port runs below 10 Gb/s (``PORT_CTRL.SPEED``), and the queue has held
-  3 output beats of the frame for the wait of that speed.
+- for a stored copy, the queue holds 4 output beats (128 bytes) of it;
+- for a stored copy, the queue entries plus the read beats of the stream
+  that have passed ``bm_rd`` but have not yet reached the queue number at
+  least 5;
+- for a cut-through copy (its first beat carries length 0) on a port below
+  10 Gb/s, the queue holds the output beats of its port speed
+  (``PORT_CTRL.SPEED``) in the table below, or it has held 3 output beats of
+  the frame for the wait of that speed. At 10 Gb/s a cut-through copy starts
+  by the rules of a stored copy.
 
 .. list-table::
    :header-rows: 1
 
    * - Port speed
-     - Wait after the third output beat (cycles)
+     - Output beats of a cut-through copy
+     - Wait after its third output beat (cycles)
    * - 1 Gb/s
-     - 16
+     - 3
+     - 0
    * - 2.5 Gb/s
-     - 16
+     - 4
+     - 13
    * - 5 Gb/s
-     - 8
-   * - 10 Gb/s
-     - rule not used
+     - 4
+     - 18
 
 The cycle in which the unit loads the first word of a frame, one cycle before
 that word is valid, pulses ``tx_frame_start`` of the stream.
@@ -189,8 +195,8 @@ ready, as the next sections describe. Once the
 first word is valid, ``tvalid`` stays high until the last word is accepted,
 and every word but the last has all 8 bytes enabled.
 
-To keep a frame free of gaps, the buffer manager must deliver the remaining
-beats in time. The MAC can accept word ``w`` of a frame no earlier than
+To keep a stored frame free of gaps, the buffer manager must deliver the
+remaining beats in time. The MAC can accept word ``w`` of a frame no earlier than
 ``(w - 8) * 24.576 Gb/s / R`` cycles after the first word, where ``R`` is the
 port's line rate, and a beat takes 4 cycles from ``bm_rd`` to the gearbox.
 With 4 beats banked at the start (or due within 3 cycles) and 8 credits,
@@ -200,25 +206,23 @@ and has a beat ready at least once every ``floor(98.3 / R)`` cycles with
 1 Gb/s). A returned credit then reaches the queue as a beat at least 12 cycles
 before it is needed at 10 Gb/s.
 
-The rule of 3 output beats below 10 Gb/s needs no faster service. The third
-beat was on ``bm_rd`` at least ``w + 4`` cycles before the first word is
-valid, where ``w`` is the wait, and beat ``3 + i`` is due on ``bm_rd``
-``(1 + i) * 98.3 / R - 4`` cycles after the first word. A service every
-``T`` cycles puts it there ``(1 + i) * T - w - 4`` cycles after the first
-word at the latest, which is in time for every ``i`` when ``T`` is at most
-``98.3 / R``.
-
 For a cut-through copy the ingress port delivers the beats, at least at the
-egress rate because of the cut-through rule. After the MAC has taken the
-first 9 words, it can take one output beat every ``98.3 / R`` cycles, which
-is the rate at which the beats of a copy from an ingress port of the same
-speed reach the queue. With 3 output beats banked, each later beat therefore
-reaches the queue when the MAC can first ask for it, and the wait is the
-margin against a beat that arrives late, for example behind other reads of
-the buffer manager or in the receive arbitration. The 4 banked beats of the
-other rules give a margin of about one beat time more. Output beats are
-counted after the edits, so a copy whose edits remove bytes waits for one
-ingress beat more before it has 3 output beats.
+egress rate because of the cut-through rule. Below 10 Gb/s the buffer
+manager passes each beat on in the cycle after it is stored, but the last
+beat waits for the end record, which comes about 14 cycles later. After the MAC has taken the first
+8 words, it takes one output beat every ``98.3 / R`` cycles, the rate at
+which the beats of a copy from an ingress port of the same speed reach the
+queue. With ``B`` beats stored when the frame starts, the last beat is in
+time if ``(4 * B - 11) * 24.576 / R`` cycles cover the wait for the end
+record, and with 3 beats banked for ``w`` cycles if ``w + 24.576 / R`` do.
+The table gives each speed 22 cycles, which leaves 8 cycles of margin against
+a beat that arrives late, behind other reads of the buffer manager or in the
+receive arbitration. The rule of ``B`` beats starts a copy whose writer is
+far ahead, such as an opened copy, without the wait. At 10 Gb/s the buffer
+manager holds back the newest beat of a copy until the next one is stored,
+and the 4 banked beats of a stored copy then cover the same time. Output beats are counted
+after the edits, so a copy whose edits remove bytes waits for one ingress
+beat more.
 
 The beat store has two banks. Each bank keeps one copy of its entries per
 read port and has one read port for every 4 egress ports (3 at full size, 1

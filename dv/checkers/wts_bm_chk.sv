@@ -28,6 +28,11 @@ module wts_bm_chk #(
     input logic [NUM_STREAMS-1:0] ctx_first,
     input logic [CELL_W-1:0] ctx_cell[NUM_STREAMS],
     input logic [1:0] ctx_slot[NUM_STREAMS],
+    input logic [NUM_STREAMS-1:0] ctx_link_defer,
+    input logic [NUM_STREAMS-1:0] ctx_cut,
+    input logic rd_mark,
+    input logic [5:0] bm_rd_bytes,
+    input logic [255:0] bm_rd_data,
     input logic load_valid,
     input logic [4:0] load_stream,
     input logic [CELL_W-1:0] load_head,
@@ -158,13 +163,19 @@ module wts_bm_chk #(
   bit order_ok;
   int take_stream;
 
+  // A context that read the last slot of a cell before its link was written
+  // takes the link as the writer stores it
   always_ff @(posedge clk) begin
     if (link_wr_en) link_shadow[link_wr_addr] <= link_wr_data;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (rd_take[s]) begin
         last_cell[s] <= data_rd_addr[CELL_W+1:2];
         last_slot[s] <= data_rd_addr[1:0];
-        next_cell[s] <= link_shadow[data_rd_addr[CELL_W+1:2]];
+        next_cell[s] <= (link_wr_en && link_wr_addr == data_rd_addr[CELL_W+1:2]) ?
+            link_wr_data : link_shadow[data_rd_addr[CELL_W+1:2]];
+      end
+      if (link_wr_en && ctx_link_defer[s] && link_wr_addr == last_cell[s]) begin
+        next_cell[s] <= link_wr_data;
       end
     end
   end
@@ -179,7 +190,7 @@ module wts_bm_chk #(
           take_ok = 1'b0;
           take_stream = s;
         end
-        if (!ctx_first[s] && ((last_slot[s] == 2'd3) ?
+        if (!ctx_first[s] && !ctx_link_defer[s] && ((last_slot[s] == 2'd3) ?
             (ctx_slot[s] != 2'd0 || ctx_cell[s] != next_cell[s]) :
             (ctx_slot[s] != last_slot[s] + 2'd1 || ctx_cell[s] != last_cell[s]))) begin
           order_ok = 1'b0;
@@ -236,6 +247,25 @@ module wts_bm_chk #(
   assert property (first_ok)
   else $error("wts_bm: stream %0d takes its first beat in cell %0d, loaded with head %0d",
               first_stream, ctx_cell[first_stream], head_loaded[first_stream]);
+
+  // A deferred context reads only the marker of a frame cut at its next
+  // cell, alone, and the marker is a last beat of one zero byte with the
+  // error marker
+  a_mark_cut :
+  assert property (rd_fire && rd_mark |-> (ctx_cut & rd_take) == rd_take && $countones(rd_take) == 1)
+  else $error("wts_bm: marker read for a frame that was not cut, or shared");
+
+  a_defer_mark :
+  assert property (rd_fire && (rd_take & ctx_link_defer) != '0 |-> rd_mark)
+  else $error("wts_bm: deferred context takes a beat other than the marker");
+
+  a_mark_beat :
+  assert property (rd_fire && rd_mark && !rd_silent |=> bm_rd_valid && bm_rd_last && bm_rd_err &&
+                   bm_rd_bytes == 6'd1 && bm_rd_data == '0)
+  else $error("wts_bm: marker beat is not one zero byte with the error marker");
+
+  c_ct_mark :
+  cover property (rd_fire && rd_mark && !rd_silent);
 
   a_take_on_read :
   assert property (rd_take != '0 |-> rd_fire)
@@ -398,6 +428,11 @@ bind wts_bm wts_bm_chk #(
     .ctx_first(u_read.ctx_first),
     .ctx_cell(u_read.ctx_cell),
     .ctx_slot(u_read.ctx_slot),
+    .ctx_link_defer(u_read.ctx_link_defer),
+    .ctx_cut(u_read.ctx_cut),
+    .rd_mark(u_read.rd_mark),
+    .bm_rd_bytes(bm_rd[WTS_RD_BYTES_LSB+:WTS_BEAT_BYTES_W]),
+    .bm_rd_data(bm_rd[WTS_BEAT_DATA_W-1:0]),
     .load_valid(u_read.deq_load),
     .load_stream(5'(u_read.load_sidx)),
     .load_head(u_read.load_head),

@@ -50,7 +50,10 @@ module wts_tx_stream_chk (
     input logic drop_late,
     input logic reset_cut,
     input logic flush,
-    input logic [3:0] flush_count
+    input logic [3:0] flush_count,
+    input logic frame_start,
+    input logic frame_ct,
+    input logic [1:0] speed
 );
 
   `include "wts_defs.vh"
@@ -133,6 +136,14 @@ module wts_tx_stream_chk (
   a_no_underrun :
   assert property (gear_end && !allow_underrun |-> port_reset || reset_cut)
   else $error("wts_tx_stream: frame ended early with the error word, its next beat missing");
+
+  // A cut-through frame below 10 Gb/s starts whole or with 3 beats banked
+  a_ct_start_banked :
+  assert property (frame_start && frame_ct && speed != 2'd3 |-> fifo_last_count != '0 || fifo_count >= 4'd3)
+  else $error("wts_tx_stream: cut-through frame started with %0d beats", fifo_count);
+
+  c_ct_start_waited :
+  cover property (frame_start && frame_ct && speed != 2'd3 && fifo_last_count == '0 && fifo_count == 4'd3);
 
   // Statistics queue and credits
   a_stat_room :
@@ -241,5 +252,8 @@ bind wts_tx_stream wts_tx_stream_chk u_wts_tx_stream_chk (
     .drop_late(drop_late),
     .reset_cut(reset_cut),
     .flush(flush),
-    .flush_count(flush_count)
+    .flush_count(flush_count),
+    .frame_start(frame_start),
+    .frame_ct(frame_ct),
+    .speed(speed)
 );

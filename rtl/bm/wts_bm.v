@@ -175,6 +175,7 @@ module wts_bm (
   wire track_beat_last;
   wire track_beat_cut;
   wire [WTS_BEAT_BYTES_W-1:0] track_beat_bytes;
+  wire [CELL_W-1:0] track_beat_cell;
   wire track_end_valid;
   wire [ENTRY_W-1:0] track_end_entry;
   wire track_end_good;
@@ -346,6 +347,7 @@ module wts_bm (
       .track_beat_last(track_beat_last),
       .track_beat_cut(track_beat_cut),
       .track_beat_bytes(track_beat_bytes),
+      .track_beat_cell(track_beat_cell),
       .track_end_valid(track_end_valid),
       .track_end_entry(track_end_entry),
       .track_end_good(track_end_good),
@@ -560,6 +562,7 @@ module wts_bm (
       .track_beat_last(track_beat_last),
       .track_beat_cut(track_beat_cut),
       .track_beat_bytes(track_beat_bytes),
+      .track_beat_cell(track_beat_cell),
       .track_end_valid(track_end_valid),
       .track_end_entry(track_end_entry),
       .track_end_good(track_end_good),

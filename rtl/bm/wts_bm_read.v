@@ -59,6 +59,7 @@ module wts_bm_read (
     track_beat_last,
     track_beat_cut,
     track_beat_bytes,
+    track_beat_cell,
     track_end_valid,
     track_end_entry,
     track_end_good,
@@ -118,6 +119,7 @@ module wts_bm_read (
   localparam integer ENTRY_W = SIDX_W + WTS_BM_FRAME_PTR_W;
   localparam integer END_W = 1 + BW + WTS_BEAT_BYTES_W;
   localparam [WTS_BEAT_BYTES_W-1:0] FULL_BEAT = WTS_BEAT_BYTES[WTS_BEAT_BYTES_W-1:0];
+  localparam [WTS_BEAT_BYTES_W-1:0] MARK_BYTES = {{(WTS_BEAT_BYTES_W - 1) {1'b0}}, 1'b1};
   localparam integer PIDX_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam integer TCS_W = NUM_PORTS * WTS_TC_W;
 
@@ -179,6 +181,7 @@ module wts_bm_read (
   input wire track_beat_last;
   input wire track_beat_cut;
   input wire [WTS_BEAT_BYTES_W-1:0] track_beat_bytes;
+  input wire [CELL_W-1:0] track_beat_cell;
   input wire track_end_valid;
   input wire [ENTRY_W-1:0] track_end_entry;
   input wire track_end_good;
@@ -219,6 +222,7 @@ module wts_bm_read (
   reg [NUM_STREAMS-1:0] ctx_active;
   reg [NUM_STREAMS-1:0] ctx_ready;
   reg [NUM_STREAMS-1:0] ctx_link_wait;
+  reg [NUM_STREAMS-1:0] ctx_link_defer;
   reg [NUM_STREAMS-1:0] ctx_first;
   reg [NUM_STREAMS-1:0] ctx_dropping;
   reg [NUM_STREAMS-1:0] ctx_pool;
@@ -411,14 +415,18 @@ module wts_bm_read (
   // ---------------------------------------------------------------------
   // Read selection
 
-  // Pick a context, urgent ones first. A cut-through context holds back the
-  // newest beat of its writer until the next one is stored or the frame
-  // ends, because the beat that turns out to be the last must carry the
-  // error marker. The last beat also waits for the end record unless the
-  // frame was cut. A held read never finishes a cell, and a prefetch stops
-  // after PF_BEATS beats until the dequeue arrives. A cell finish owed by a
-  // held copy goes first, so no other read may finish a cell while one is
-  // owed.
+  // Pick a context, urgent ones first. A cut-through context for a port below
+  // 10 Gb/s reads each beat as soon as its writer has stored it. At 10 Gb/s
+  // it holds back the newest beat until the next one is stored or the frame
+  // ends, which banks the wait for the end record in wts_tx. The last beat
+  // waits for the end record unless the frame was cut. A context that has
+  // read the last slot of a cell before the writer stored the next beat
+  // defers its link and stands still until the writer names the next cell,
+  // or, if the writer cuts the frame there, reads a one-byte marker beat that
+  // carries the error marker.
+  // A held read never finishes a cell, and a prefetch stops after PF_BEATS
+  // beats until the dequeue arrives. A cell finish owed by a held copy goes
+  // first, so no other read may finish a cell while one is owed.
   reg [NUM_STREAMS-1:0] rd_eligible;
   reg [NUM_STREAMS-1:0] rd_urgent;
   reg [NUM_STREAMS-1:0] rd_beat_ready;
@@ -430,11 +438,12 @@ module wts_bm_read (
     rd_level = {CREDIT_W{1'b0}};
     rd_speed = {WTS_SPEED_W{1'b0}};
     for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      rd_would_done[s] = (ctx_slot[s] == LAST_SLOT) || (ctx_lead[s] == ONE_BEAT);
+      rd_would_done[s] = (ctx_slot[s] == LAST_SLOT) || ((ctx_lead[s] == ONE_BEAT) && ctx_written[s]);
       rd_level = CREDITS_RESET - ctx_credits[s];
       rd_speed = csr_port_speed[(s/2)*WTS_SPEED_W+:WTS_SPEED_W];
-      rd_beat_ready[s] = (ctx_lead[s] > ONE_BEAT) || ((ctx_lead[s] == ONE_BEAT) &&
-          ctx_written[s] && (ctx_ended[s] || ctx_cut[s]));
+      rd_beat_ready[s] = ctx_link_defer[s] ? ctx_cut[s] : ((ctx_lead[s] > ONE_BEAT) ||
+          ((ctx_lead[s] == ONE_BEAT) && (ctx_written[s] ? (ctx_ended[s] || ctx_cut[s]) :
+          (rd_speed != WTS_SPEED_10G))));
       rd_eligible[s] = ctx_active[s] && ctx_ready[s] && !ctx_link_wait[s] && rd_beat_ready[s] &&
           (ctx_silent[s] || ctx_credits[s] != {CREDIT_W{1'b0}}) && done_ready && !hs_block[s] &&
           !(owed_any && rd_would_done[s] && !hs_live[s]);
@@ -478,13 +487,15 @@ module wts_bm_read (
   // Issue the beat read
   wire [CELL_W-1:0] rd_cell = ctx_cell[rd_stream];
   wire [WTS_BM_BEAT_IDX_W-1:0] rd_slot = ctx_slot[rd_stream];
-  wire rd_last = (ctx_lead[rd_stream] == ONE_BEAT);
-  wire rd_cross = (rd_slot == LAST_SLOT) && !rd_last;
+  wire rd_mark = ctx_link_defer[rd_stream];
+  wire rd_last = ((ctx_lead[rd_stream] == ONE_BEAT) && ctx_written[rd_stream]) || rd_mark;
+  wire rd_cross = (rd_slot == LAST_SLOT) && (ctx_lead[rd_stream] > ONE_BEAT);
+  wire rd_defer = (rd_slot == LAST_SLOT) && !rd_last && !rd_cross;
   wire rd_first = ctx_first[rd_stream];
   wire rd_silent = ctx_silent[rd_stream];
-  wire rd_cell_end = (rd_slot == LAST_SLOT) || rd_last;
+  wire rd_cell_end = !rd_mark && ((rd_slot == LAST_SLOT) || rd_last);
 
-  assign data_rd_en = rd_fire && !rd_silent;
+  assign data_rd_en = rd_fire && !rd_silent && !rd_mark;
   assign data_rd_addr = {rd_cell, rd_slot};
   assign fi_rd_en = rd_fire && rd_first && !rd_silent;
   assign fi_rd_addr = rd_cell;
@@ -511,7 +522,7 @@ module wts_bm_read (
       .NUM_CELLS(NUM_CELLS)
   ) u_group (
       .ctx_active(ctx_active),
-      .ctx_silent(ctx_silent),
+      .ctx_silent(ctx_silent | ctx_link_defer),
       .ctx_cell(ctx_cell_bus),
       .ctx_slot(ctx_slot_bus),
       .ctx_edit(ctx_edit_bus),
@@ -583,9 +594,9 @@ module wts_bm_read (
       .bm_pf_busy(bm_pf_busy)
   );
 
-  // Carry the beat to the egress streams. A cut frame ends on a full beat.
-  // Its entry never recorded a last beat, so the recorded count belongs to
-  // an older frame.
+  // Carry the beat to the egress streams. A cut frame ends on a full beat or
+  // on the marker beat. Its entry never recorded a last beat, so the
+  // recorded count belongs to an older frame.
   wts_bm_read_beat #(
       .NUM_PORTS(NUM_PORTS)
   ) u_beat (
@@ -598,10 +609,11 @@ module wts_bm_read (
       .rd_last(rd_last),
       .rd_cross(rd_cross),
       .rd_silent(rd_silent),
+      .rd_mark(rd_mark),
       .rd_len(ctx_len[rd_stream]),
       .rd_edit(ctx_edit[rd_stream]),
       .rd_err(ctx_cut[rd_stream] || ctx_bad[rd_stream]),
-      .rd_last_bytes(ctx_cut[rd_stream] ? FULL_BEAT : ctx_last_bytes[rd_stream]),
+      .rd_last_bytes(rd_mark ? MARK_BYTES : ctx_cut[rd_stream] ? FULL_BEAT : ctx_last_bytes[rd_stream]),
       .load_here(load_here),
       .data_rd_data(data_rd_data),
       .fi_rd_data(fi_rd_data),
@@ -682,6 +694,7 @@ module wts_bm_read (
       ctx_active <= {NUM_STREAMS{1'b0}};
       ctx_ready <= {NUM_STREAMS{1'b0}};
       ctx_link_wait <= {NUM_STREAMS{1'b0}};
+      ctx_link_defer <= {NUM_STREAMS{1'b0}};
       ctx_first <= {NUM_STREAMS{1'b0}};
       ctx_dropping <= {NUM_STREAMS{1'b0}};
       ctx_ct <= {NUM_STREAMS{1'b0}};
@@ -724,12 +737,22 @@ module wts_bm_read (
           if (rd_cross) begin
             ctx_link_wait[s] <= 1'b1;
           end
+          if (rd_defer) begin
+            ctx_link_defer[s] <= 1'b1;
+          end
+        end
+        if (beat_hit[s] && !track_beat_cut) begin
+          ctx_link_defer[s] <= 1'b0;
+        end
+        if (rd_take[s] && rd_mark) begin
+          ctx_link_defer[s] <= 1'b0;
         end
         if (r1_cross && r1_follow[s]) begin
           ctx_link_wait[s] <= 1'b0;
         end
         if (hs_abort_now[s]) begin
           ctx_active[s] <= 1'b0;
+          ctx_link_defer[s] <= 1'b0;
         end
         // A held cut-through copy that has read its last beat reports the
         // read end when its dequeue takes it over
@@ -741,6 +764,7 @@ module wts_bm_read (
           ctx_ready[s] <= 1'b1;
           ctx_first[s] <= 1'b1;
           ctx_link_wait[s] <= 1'b0;
+          ctx_link_defer[s] <= 1'b0;
           ctx_ct[s] <= 1'b1;
           ctx_silent[s] <= 1'b0;
           ctx_lead[s] <= probe_beats;
@@ -767,6 +791,7 @@ module wts_bm_read (
         ctx_ready[load_sidx] <= !load_ct || probe_hit;
         ctx_first[load_sidx] <= 1'b1;
         ctx_link_wait[load_sidx] <= 1'b0;
+        ctx_link_defer[load_sidx] <= 1'b0;
         ctx_ct[load_sidx] <= load_ct;
         ctx_silent[load_sidx] <= deq_silent;
         if (!load_ct) begin
@@ -812,6 +837,10 @@ module wts_bm_read (
       end
       if (r1_cross && r1_follow[s]) begin
         ctx_cell[s] <= link_rd_data;
+      end
+      // Take the next cell of a deferred link from the writer
+      if (beat_hit[s] && !track_beat_cut && (ctx_link_defer[s] || (rd_take[s] && rd_defer))) begin
+        ctx_cell[s] <= track_beat_cell;
       end
       if (op_open[s]) begin
         ctx_cell[s] <= op_head;

@@ -10,6 +10,7 @@ module wts_bm_read_beat (
     rd_last,
     rd_cross,
     rd_silent,
+    rd_mark,
     rd_len,
     rd_edit,
     rd_err,
@@ -41,6 +42,7 @@ module wts_bm_read_beat (
   input wire rd_last;
   input wire rd_cross;
   input wire rd_silent;
+  input wire rd_mark;
   input wire [WTS_LEN_W-1:0] rd_len;
   input wire [WTS_EDIT_W-1:0] rd_edit;
   input wire rd_err;
@@ -62,6 +64,7 @@ module wts_bm_read_beat (
   reg [WTS_LEN_W-1:0] r1_len;
   reg [WTS_EDIT_W-1:0] r1_edit;
   reg r1_silent;
+  reg r1_mark;
   reg r1_err;
   reg [WTS_BEAT_BYTES_W-1:0] r1_last_bytes;
 
@@ -71,12 +74,14 @@ module wts_bm_read_beat (
       r1_valid  <= 1'b0;
       r1_cross  <= 1'b0;
       r1_silent <= 1'b0;
+      r1_mark   <= 1'b0;
       r1_take   <= {NUM_STREAMS{1'b0}};
       r1_follow <= {NUM_STREAMS{1'b0}};
     end else begin
       r1_valid  <= rd_fire;
       r1_cross  <= rd_fire && rd_cross;
       r1_silent <= rd_fire && rd_silent;
+      r1_mark   <= rd_fire && rd_mark;
       r1_take   <= rd_take;
       r1_follow <= rd_take & ~load_here;
     end
@@ -98,6 +103,7 @@ module wts_bm_read_beat (
   // that takes it
   wire [WTS_BEAT_BYTES_W-1:0] r1_bytes = r1_last ? r1_last_bytes : FULL_BEAT;
   wire r1_err_mark = r1_last && r1_err;
+  wire [WTS_BEAT_DATA_W-1:0] r1_data = r1_mark ? {WTS_BEAT_DATA_W{1'b0}} : data_rd_data;
 
   wire [WTS_STREAM_W-1:0] r1_stream_number;
 
@@ -112,15 +118,7 @@ module wts_bm_read_beat (
   assign bm_rd_valid = r1_valid && !r1_silent;
   assign bm_rd_mask = (r1_valid && !r1_silent) ? r1_take : {NUM_STREAMS{1'b0}};
   assign bm_rd = {
-    fi_rd_data,
-    r1_len,
-    r1_edit,
-    r1_err_mark,
-    r1_bytes,
-    r1_last,
-    r1_first,
-    r1_stream_number,
-    data_rd_data
+    fi_rd_data, r1_len, r1_edit, r1_err_mark, r1_bytes, r1_last, r1_first, r1_stream_number, r1_data
   };
 
 endmodule

@@ -41,6 +41,7 @@ module wts_bm_write (
     track_beat_last,
     track_beat_cut,
     track_beat_bytes,
+    track_beat_cell,
     track_end_valid,
     track_end_entry,
     track_end_good,
@@ -124,6 +125,7 @@ module wts_bm_write (
   output wire track_beat_last;
   output wire track_beat_cut;
   output wire [WTS_BEAT_BYTES_W-1:0] track_beat_bytes;
+  output wire [CELL_W-1:0] track_beat_cell;
   output wire track_end_valid;
   output wire [ENTRY_W-1:0] track_end_entry;
   output wire track_end_good;
@@ -288,6 +290,7 @@ module wts_bm_write (
   assign track_beat_last = beat_last;
   assign track_beat_cut = beat_cut;
   assign track_beat_bytes = beat_bytes;
+  assign track_beat_cell = beat_cell;
   assign track_end_valid = end_valid;
   assign track_end_entry = end_entry;
   assign track_end_good = end_good;

@@ -232,6 +232,9 @@ module wts_tx (
   reg [NUM_STREAMS-1:0] edit_orphan;
   wire [NUM_STREAMS-1:0] read_first;
 
+  // A cut-through copy carries no stored length
+  wire read_ct = (bm_rd[WTS_RD_LEN_LSB+:WTS_LEN_W] == {WTS_LEN_W{1'b0}});
+
   // Count a copy that a port reset ends in the edit state, unless it is a
   // held frame or what a discard left of one
   reg [NUM_STREAMS-1:0] edit_cancel_q;
@@ -314,6 +317,8 @@ module wts_tx (
           .port_reset(port_reset[g/2]),
           .speed(csr_port_speed[(g/2)*WTS_SPEED_W+:WTS_SPEED_W]),
           .read_beat(bm_rd_valid && bm_rd_mask[g]),
+          .read_first(read_first[g]),
+          .read_ct(read_ct),
           .hold(stream_hold[g]),
           .start_ok(tas_start_ok[g]),
           .discard(stream_discard[g]),

@@ -6,6 +6,8 @@ module wts_tx_stream (
     port_reset,
     speed,
     read_beat,
+    read_first,
+    read_ct,
     hold,
     start_ok,
     discard,
@@ -67,14 +69,15 @@ module wts_tx_stream (
 
   localparam [WTS_TX_FIFO_PTR_W-1:0] LAST_SLOT = WTS_TX_FIFO_DEPTH[WTS_TX_FIFO_PTR_W-1:0] - 1'b1;
   localparam [WTS_TX_FIFO_COUNT_W-1:0] START_BEATS = WTS_TX_START_BEATS[WTS_TX_FIFO_COUNT_W-1:0];
-  localparam [WTS_TX_FIFO_COUNT_W-1:0] START_SLOW_BEATS =
-      WTS_TX_START_SLOW_BEATS[WTS_TX_FIFO_COUNT_W-1:0];
+  localparam [WTS_TX_FIFO_COUNT_W-1:0] CT_WAIT_BEATS = WTS_TX_CT_WAIT_BEATS[WTS_TX_FIFO_COUNT_W-1:0];
 
   input wire clk;
   input wire rst_n;
   input wire port_reset;
   input wire [WTS_SPEED_W-1:0] speed;
   input wire read_beat;
+  input wire read_first;
+  input wire read_ct;
   input wire hold;
   input wire start_ok;
   input wire discard;
@@ -328,13 +331,30 @@ module wts_tx_stream (
     end
   end
 
+  // Note whether the newest frame read is cut through. While the head frame
+  // is not whole, it is the newest one. At 10 Gb/s the buffer manager banks
+  // a beat of a cut-through copy, so it starts as a stored one.
+  reg frame_ct;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_ct <= 1'b0;
+    end else if (read_beat && read_first) begin
+      frame_ct <= read_ct;
+    end
+  end
+
   // Start a frame only when it is whole or deep enough to run without a gap.
-  // Beats still in the edit pipeline count as well, with one beat of margin,
-  // because a beat that owes its credit to the next entry lands only with it.
+  // Beats still in the edit pipeline count as well for a stored frame, with
+  // one beat of margin, because a beat that owes its credit to the next entry
+  // lands only with it.
   wire ts_ready;
   wire [WTS_TX_CREDIT_COUNT_W:0] start_level = {1'b0, fifo_count} + {1'b0, beats_inflight};
-  wire start_slow;
-  wire start_deep = (fifo_count >= START_BEATS) || (start_level > {1'b0, START_BEATS}) || start_slow;
+  wire start_waited;
+  wire [WTS_TX_FIFO_COUNT_W-1:0] ct_beats = WTS_TX_CT_BEATS[WTS_TX_FIFO_COUNT_W*speed+:WTS_TX_FIFO_COUNT_W];
+  wire start_stored = (fifo_count >= START_BEATS) || (start_level > {1'b0, START_BEATS});
+  wire start_ct = (fifo_count >= ct_beats) || start_waited;
+  wire start_deep = (frame_ct && speed != WTS_SPEED_10G) ? start_ct : start_stored;
   // Start with the second entry staged or landing, so that the read port
   // has the time of two entries to fetch the third
   wire start_staged = head_last || (fetch_count == WTS_TX_STAGE_DEPTH[WTS_TX_STAGE_COUNT_W-1:0]);
@@ -370,20 +390,19 @@ module wts_tx_stream (
   reg head_started;
   wire head_fresh = head_ready && head_first && !head_started;
 
-  // Time the slow start. The speed code selects the wait after the third
-  // output beat of a frame that waits to start.
-  reg [WTS_TX_START_WAIT_W-1:0] start_wait;
-  wire [WTS_TX_START_WAIT_W-1:0] start_wait_limit =
-      WTS_TX_START_WAITS[WTS_TX_START_WAIT_W*speed+:WTS_TX_START_WAIT_W];
-  wire start_banked = (gear_state == WTS_TXG_IDLE) && (fifo_count >= START_SLOW_BEATS) &&
-      (speed != WTS_SPEED_10G);
-  assign start_slow = start_banked && (start_wait == start_wait_limit);
+  // Time the start of a cut-through frame from its third output beat
+  reg [WTS_TX_CT_WAIT_W-1:0] start_wait;
+  wire [WTS_TX_CT_WAIT_W-1:0] start_wait_limit =
+      WTS_TX_CT_WAITS[WTS_TX_CT_WAIT_W*speed+:WTS_TX_CT_WAIT_W];
+  wire start_banked = (gear_state == WTS_TXG_IDLE) && frame_ct && (speed != WTS_SPEED_10G) &&
+      (fifo_count >= CT_WAIT_BEATS);
+  assign start_waited = start_banked && (start_wait == start_wait_limit);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_wait <= {WTS_TX_START_WAIT_W{1'b0}};
+      start_wait <= {WTS_TX_CT_WAIT_W{1'b0}};
     end else if (!start_banked) begin
-      start_wait <= {WTS_TX_START_WAIT_W{1'b0}};
+      start_wait <= {WTS_TX_CT_WAIT_W{1'b0}};
     end else if (start_wait != start_wait_limit) begin
       start_wait <= start_wait + 1'b1;
     end
@@ -715,8 +734,7 @@ module wts_tx_stream (
   wire head_two_step = !head_loaded && !rec_landing && recq_valid && !recq_one_step &&
       !recq_stale_any;
   wire [32:0] const_lo = {1'b0, tx_latency[15:0], 16'h0000} - {1'b0, head_const[31:0]};
-  wire [31:0] const_hi = {16'h0000, tx_latency[31:16]} - head_const[63:32] -
-      {31'd0, head_borrow};
+  wire [31:0] const_hi = {16'h0000, tx_latency[31:16]} - head_const[63:32] - {31'd0, head_borrow};
 
   // Ask the store for one read at a time: release an abandoned two-step
   // record, release the oldest record after a reset or a discard, or load it
@@ -739,8 +757,8 @@ module wts_tx_stream (
     end
   end
 
-  assign rec_req = capture_drop || release_head || load_head;
-  assign rec_ptr = capture_drop ? capture_ptr : recq_ptr;
+  assign rec_req  = capture_drop || release_head || load_head;
+  assign rec_ptr  = capture_drop ? capture_ptr : recq_ptr;
   assign recq_pop = head_granted || two_step_take;
 
   always @(posedge clk or negedge rst_n) begin

@@ -477,6 +477,11 @@ module tb_wts_system;
                        dut.bm_enq_desc[WTS_DESC_CT_LSB]));
       if (dut.qm_deq_valid)
         note($sformatf("trace %0d: qm_deq stream %0d", cycle, dut.qm_deq_stream));
+      if (dut.bm_rd_valid)
+        note($sformatf("trace %0d: bm_rd stream %0d first %b last %b bytes %0d err %b mask %h", cycle,
+                       dut.bm_rd[WTS_RD_STREAM_LSB+:5], dut.bm_rd[WTS_RD_FIRST_LSB],
+                       dut.bm_rd[WTS_RD_LAST_LSB], dut.bm_rd[WTS_RD_BYTES_LSB+:6],
+                       dut.bm_rd[WTS_RD_ERR_LSB], dut.bm_rd_mask));
       for (int p = 0; p < NUM_PORTS; p++)
         if (tx_e_tvalid[p] && !trace_tx_before[p])
           note($sformatf("trace %0d: tx_e_tvalid port %0d", cycle, p));

@@ -581,6 +581,7 @@ module tb_wts_bm;
   /* verilator lint_off PROCASSINIT */
   int beats_out = 0;
   int err_copies = 0;
+  int marker_beats = 0;
   int ct_copies = 0;
   int ct_early = 0;
   int bad_early = 0;
@@ -723,24 +724,35 @@ module tb_wts_bm;
         automatic Frame f = rx_frame[s];
         automatic int   b = rx_beat_index[s];
         automatic int   beats = (f.cut_beats > 0) ? f.cut_beats : (f.len + 31) / 32;
-        automatic int   want = (b == beats - 1 && f.cut_beats == 0) ? f.len - 32 * b : 32;
-        automatic bit   same = (bytes == want) && (last == (b == beats - 1));
+        // A cut frame ends on its last stored beat, or, if that beat was
+        // read before the cut, on a marker beat of one zero byte after it
+        automatic bit   mark = (f.cut_beats > 0) && (b == beats);
+        automatic bit   cut_end = (f.cut_beats > 0) && (b == beats - 1);
+        automatic int   want = mark ? 1 : (b == beats - 1 && f.cut_beats == 0) ? f.len - 32 * b : 32;
+        automatic bit   same = (bytes == want) && (cut_end || last == (b >= beats - 1));
         automatic bit   err_due = last && f.ct_expect && (!f.good || f.cut_beats > 0);
-        for (int i = 0; i < want && i < 32; i++) if (bm_rd[8*i+:8] != f.data[32*b+i]) same = 0;
-        if (b < beats)
+        for (int i = 0; i < want && i < 32; i++)
+          if (bm_rd[8*i+:8] != (mark ? 8'h00 : f.data[32*b+i])) same = 0;
+        if (b < beats || mark)
           check(same && bm_rd[WTS_RD_ERR_LSB] == err_due, $sformatf(
                 "frame %0d beat %0d on stream %0d: %0d bytes, last %0b, error %0b, expected %0d, %0b, %0b",
-                f.id, b, s, bytes, last, bm_rd[WTS_RD_ERR_LSB], want, b == beats - 1, err_due));
+                f.id, b, s, bytes, last, bm_rd[WTS_RD_ERR_LSB], want, b >= beats - 1, err_due));
         else check(0, $sformatf("frame %0d: beat past its end", f.id));
+        if (mark) marker_beats++;
 
-        // The reader never passes the writer's newest beat or the end record
+        // The reader never passes the writer. Below 10 Gb/s a beat is read
+        // once it is stored, at 10 Gb/s once the next one is, and the last
+        // beat once the end record is in.
         if (last) begin
           if (f.cut_beats == 0)
             check(f.ended && f.end_cycle < cycle, $sformatf(
                   "frame %0d: last beat read before its end record", f.id));
-        end else begin
+        end else if (csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W] == WTS_SPEED_10G) begin
           check(f.sent_cycle.size() > b + 1 && f.sent_cycle[b+1] < cycle, $sformatf(
                 "frame %0d: beat %0d read before beat %0d was written", f.id, b, b + 1));
+        end else begin
+          check(f.sent_cycle.size() > b && f.sent_cycle[b] < cycle, $sformatf(
+                "frame %0d: beat %0d read before it was written", f.id, b));
         end
         if (bm_rd[WTS_RD_ERR_LSB]) err_copies++;
         rx_beat_index[s]++;
@@ -1453,12 +1465,22 @@ module tb_wts_bm;
     check_ledger();
   endtask
 
+  // Count the destinations below 10 Gb/s, whose copies read each beat once
+  // it is stored
+  function automatic int slow_copies(logic [NUM_PORTS-1:0] dest);
+    slow_copies = 0;
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (dest[p] && csr_port_speed[p*WTS_SPEED_W+:WTS_SPEED_W] != WTS_SPEED_10G) slow_copies++;
+  endfunction
+
   // A cut-through frame that grows past its reservation is cut after its
-  // second cell. Every copy ends with the error marker on a full last beat,
-  // whatever the last beat of the frame stored before in the same entry.
+  // second cell. Every copy ends with the error marker, on a full last beat
+  // or on a marker beat, whatever the last beat of the frame stored before in
+  // the same entry.
   task automatic test_ct_cut();
     Frame f;
     int   err_before;
+    int   marker_before;
     ct_setup(3);
     ct_percent = 100;
     uniform_edits = 1'b1;
@@ -1482,8 +1504,17 @@ module tb_wts_bm;
       drain(20000);
     end
 
-    for (int i = 0; i < 4; i++) begin
+    // Slow beats to ports below 10 Gb/s in the second half, so the copies
+    // have read the last stored beat before the cut and end on the marker
+    // beat
+    for (int i = 0; i < 8; i++) begin
       fixed_dest = (i % 2 == 0) ? 4'b0010 : 4'b1010;
+      beat_percent = (i < 4) ? 100 : 5;
+      if (i == 4) begin
+        csr_port_speed[1*WTS_SPEED_W+:WTS_SPEED_W] = WTS_SPEED_2G5;
+        csr_port_speed[3*WTS_SPEED_W+:WTS_SPEED_W] = WTS_SPEED_5G;
+      end
+      marker_before = marker_beats;
       min_len = 1000;
       max_len = 1000;
       csr_port_max_len[0*WTS_LEN_W+:WTS_LEN_W] = 256;
@@ -1498,16 +1529,22 @@ module tb_wts_bm;
       wait_cycles(1);
       csr_port_max_len[0*WTS_LEN_W+:WTS_LEN_W] = MAX_LEN;
       drain(20000);
-      $display("[%0d] ct cut: frame %0d to ports %b, %0d copies error-marked", cycle, f.id, f.dest,
-               err_copies - err_before);
+      $display("[%0d] ct cut: frame %0d to ports %b, %0d copies error-marked, %0d on a marker beat",
+               cycle, f.id, f.dest, err_copies - err_before, marker_beats - marker_before);
+      if (i >= 4)
+        check(marker_beats - marker_before == slow_copies(f.dest), $sformatf(
+              "frame %0d: %0d copies end on a marker beat, %0d expected", f.id,
+              marker_beats - marker_before, slow_copies(f.dest)));
       check(f.ct_expect, $sformatf("frame %0d cut through", f.id));
       check(f.delivered == f.dest, $sformatf("frame %0d: every copy ends", f.id));
       check(err_copies - err_before == $countones(f.dest), $sformatf(
             "frame %0d: %0d error-marked copies, %0d expected", f.id, err_copies - err_before,
             $countones(f.dest)));
     end
-    check(frame_drops[WTS_DROP_BUFFER_FULL] == 4, $sformatf(
-          "%0d frames cut at their reservation, 4 expected", frame_drops[WTS_DROP_BUFFER_FULL]));
+    csr_port_speed[1*WTS_SPEED_W+:WTS_SPEED_W] = WTS_SPEED_10G;
+    csr_port_speed[3*WTS_SPEED_W+:WTS_SPEED_W] = WTS_SPEED_10G;
+    check(frame_drops[WTS_DROP_BUFFER_FULL] == 8, $sformatf(
+          "%0d frames cut at their reservation, 8 expected", frame_drops[WTS_DROP_BUFFER_FULL]));
     fixed_dest = -1;
     fixed_stream = -1;
     fixed_prio = -1;
