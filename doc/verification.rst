@@ -1215,13 +1215,13 @@ given from the management bus.
      - 39 cycles (``CT_LATENCY speed=10G``)
    * - ``top_ct_latency_5g``, ``top_layout_ct_latency_5g``
      - Pass
-     - 62 cycles (full build) and 61 cycles (4-port build)
+     - 52 cycles in both builds
    * - ``top_ct_latency_2g5``, ``top_layout_ct_latency_2g5``
      - Fail
-     - 113 cycles (full build) and 114 cycles (4-port build)
+     - 71 cycles in both builds
    * - ``top_ct_latency_1g``, ``top_layout_ct_latency_1g``
      - Fail
-     - 246 cycles in both builds
+     - 132 cycles in both builds
 
 Tests not written yet
 ---------------------
@@ -2670,6 +2670,11 @@ point. Many points are hit by the whole-switch tests as well.
      - ``c_shared_read``
      - One read of the cell RAM is taken by several read contexts
      - ``bm_ct_flush``, ``bm_ct_group``, ``bm_ct_multicast``
+   * - ``wts_bm_chk``
+     - ``c_ct_mark``
+     - A cut-through copy below 10 Gb/s ends on the marker beat of a frame
+       cut after its last stored beat
+     - ``bm_ct_cut``
    * - ``wts_tas_gcl_chk``
      - ``c_switchover``
      - A gate list switchover swaps the banks
@@ -2763,6 +2768,11 @@ point. Many points are hit by the whole-switch tests as well.
      - ``c_land_at_head``
      - A beat read from the store lands at the head of the queue
      - ``tx_edit``, ``tx_port_reset``, ``tx_held``
+   * - ``wts_tx_stream_chk``
+     - ``c_ct_start_waited``
+     - A cut-through frame below 10 Gb/s starts with 3 beats after the wait
+       of its speed
+     - ``top_ct_latency_2g5``, ``top_ct_start_speeds``
    * - ``wts_tx_edit_chk``
      - ``c_shared_beat``
      - Several streams keep one beat in the edit pipeline
