@@ -177,6 +177,7 @@ module wts_bm (
   wire track_beat_last;
   wire track_beat_cut;
   wire [WTS_BEAT_BYTES_W-1:0] track_beat_bytes;
+  wire [CELL_W-1:0] track_beat_cell;
   wire track_end_valid;
   wire [ENTRY_W-1:0] track_end_entry;
   wire track_end_good;
@@ -348,6 +349,7 @@ module wts_bm (
       .track_beat_last(track_beat_last),
       .track_beat_cut(track_beat_cut),
       .track_beat_bytes(track_beat_bytes),
+      .track_beat_cell(track_beat_cell),
       .track_end_valid(track_end_valid),
       .track_end_entry(track_end_entry),
       .track_end_good(track_end_good),
@@ -563,6 +565,7 @@ module wts_bm (
       .track_beat_last(track_beat_last),
       .track_beat_cut(track_beat_cut),
       .track_beat_bytes(track_beat_bytes),
+      .track_beat_cell(track_beat_cell),
       .track_end_valid(track_end_valid),
       .track_end_entry(track_end_entry),
       .track_end_good(track_end_good),
