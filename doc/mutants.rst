@@ -335,7 +335,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M07
      - bm
-     - ``rtl/bm/wts_bm_read.v:479``
+     - ``rtl/bm/wts_bm_read.v:488``
      - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? urgent_index : any_index;``
      - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? any_index : urgent_index;``
      - data
@@ -407,7 +407,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M16
      - bm
-     - ``rtl/bm/wts_bm_write.v:453``
+     - ``rtl/bm/wts_bm_write.v:456``
      - ``if (lookup_valid && lookup_sidx == s[SIDX_W-1:0]) begin``
      - ``if (lookup_valid && lookup_sidx != s[SIDX_W-1:0]) begin``
      - control
@@ -447,7 +447,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - proved
    * - M21
      - bm
-     - ``rtl/bm/wts_bm_read.v:482``
+     - ``rtl/bm/wts_bm_read.v:491``
      - ``wire [CELL_W-1:0] rd_cell = ctx_cell[rd_stream];``
      - ``wire [CELL_W-1:0] rd_cell = ~ctx_cell[rd_stream];``
      - data
@@ -487,7 +487,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - waived
    * - M27
      - bm
-     - ``rtl/bm/wts_bm_write.v:348``
+     - ``rtl/bm/wts_bm_write.v:351``
      - ``wr_beat_index[s] <= {WTS_BM_BEAT_IDX_W{1'b0}};``
      - ``wr_beat_index[s] <= {WTS_BM_BEAT_IDX_W{1'b1}};``
      - control
