@@ -77,6 +77,14 @@ TOP_TESTS += ct_latency_1g:60:200000 ct_latency_2g5:61:200000 ct_latency_5g:62:2
 # One cut-through frame at a time between idle ports at 1, 2.5, 5 and 10 Gb/s
 TOP_TESTS += ct_start_speeds:70:1500000
 
+# Port reset requests that meet a copy held for its gate, an express prefetch or an opened
+# cut-through copy, each on three seeds
+TOP_TESTS += port_reset_held_pf:76:500000 port_reset_held_pf_2:176:500000 \
+  port_reset_held_pf_3:276:500000
+TOP_TESTS += port_reset_held_ct:77:900000 port_reset_held_ct_2:177:900000 \
+  port_reset_held_ct_3:277:900000
+$(foreach t,port_reset_held_ct port_reset_held_ct_2 port_reset_held_ct_3,$(eval top_$(t)_TIME_LIMIT := 1200))
+
 define TOP_TEST_RULE
 WTS_TESTS += top_$(1)
 top_$(1)_TOP := tb_wts_system

@@ -75,8 +75,10 @@
                      target, stall_cycles, cut_index));
     endtask
 
-    // Set PORT_RESET[target] and clear it again, hold_cycles apart or back to back for -1
-    task reset_request_withdraw(input int target, input int hold_cycles);
+    // Set PORT_RESET[target] and clear it again, hold_cycles apart or back to back for -1, and
+    // give the cycles in which the two writes were raised
+    task reset_request_withdraw(input int target, input int hold_cycles, output longint set_at,
+                                output longint clear_at);
       wts_axil_request set_request = new();
       wts_axil_request clear_request = new();
       set_request.write = 1;
@@ -100,6 +102,8 @@
             "PORT_RESET writes answered OKAY");
       note($sformatf("PORT_RESET bit %0d written in cycle %0d, cleared in cycle %0d", target,
                      set_request.raised, clear_request.raised));
+      set_at = set_request.raised;
+      clear_at = clear_request.raised;
     endtask
 
     // Sort the egress frames of the port into whole copies, one cut copy and strays, then
@@ -180,6 +184,8 @@
       wts_verdict verdicts[$];
       longint discards_before;
       longint stall_start;
+      longint set_at;
+      longint clear_at;
       logic [31:0] status;
       board.collect_unmatched = 1;
       stat_read(port_stat(target, WTS_STAT_TX_DISCARDS), discards_before);
@@ -190,7 +196,7 @@
 
       // Request and withdraw the reset inside the stall
       wait_cycles(request_delay);
-      reset_request_withdraw(target, hold_cycles);
+      reset_request_withdraw(target, hold_cycles, set_at, clear_at);
       check(cycle - stall_start < stall_cycles, $sformatf(
             "%s: reset withdrawn %0d cycles into the stall", phase, cycle - stall_start));
       while (cycle - stall_start < stall_cycles) @(tick);
@@ -245,6 +251,8 @@
       int lengths[$] = '{1400, 500, 64};
       wts_verdict verdicts[$];
       longint discards_before;
+      longint set_at;
+      longint clear_at;
       logic [31:0] status;
       int polls = 0;
       wait_init();
@@ -252,7 +260,7 @@
       stat_read(port_stat(target, WTS_STAT_TX_DISCARDS), discards_before);
 
       note($sformatf("idle: reset requested and withdrawn on port %0d", target));
-      reset_request_withdraw(target, 0);
+      reset_request_withdraw(target, 0, set_at, clear_at);
       do begin
         reg_read(WTS_WIN_GLOBAL + 20'(WTS_REG_PORT_RESET_STATUS), status);
         polls++;

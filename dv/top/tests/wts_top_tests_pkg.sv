@@ -1035,6 +1035,7 @@ package wts_top_tests_pkg;
     `include "wts_top_port_reset_tests.svh"
     `include "wts_top_ct_latency_tests.svh"
     `include "wts_top_ct_start_tests.svh"
+    `include "wts_top_port_reset_held_tests.svh"
 
     task run_test(input string name);
       case (name)
@@ -1101,6 +1102,10 @@ package wts_top_tests_pkg;
         "port_reset_withdraw": test_port_reset_withdraw();
         "port_reset_pulse": test_port_reset_pulse();
         "port_reset_idle": test_port_reset_idle();
+        "port_reset_held_pf", "port_reset_held_pf_2", "port_reset_held_pf_3":
+          test_port_reset_held_pf();
+        "port_reset_held_ct", "port_reset_held_ct_2", "port_reset_held_ct_3":
+          test_port_reset_held_ct();
         "ct_latency_1g": test_ct_latency(WTS_SPEED_1G);
         "ct_latency_2g5": test_ct_latency(WTS_SPEED_2G5);
         "ct_latency_5g": test_ct_latency(WTS_SPEED_5G);
