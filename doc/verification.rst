@@ -1086,6 +1086,39 @@ Test plan
      - The request set and cleared on an idle last port, then three frames
        through it, which must all leave whole with ``TX_DISCARDS`` at 0
      - Withdrawn per-port reset
+   * - ``top_port_reset_held_pf``, ``top_port_reset_held_pf_2``,
+       ``top_port_reset_held_pf_3``, ``top_layout_port_reset_held_pf``
+     - A gate list on the second fast port closes class 5 for 14 us of every
+       20 us, and classes 0 to 3 are preemptable. An express class 5 frame
+       of 100 to 600 bytes is stored while its gate is closed, so it waits as
+       the port's express prefetch. In a control round its first word must be
+       valid within 8 cycles of the opening, which only a held copy can meet
+       (a dequeued copy needs 2 cycles to its first read, 3 to its queue
+       entry and 4 to its first word). In the other rounds ``PORT_RESET`` of
+       the port is set and cleared while the copy is held, once on a port
+       with nothing else to send and twice while a 600-byte preemptable frame
+       is stalled on the MAC after its first word, which keeps the port out
+       of reset (``IRQ_STATUS.PORT_RESET_DONE`` must stay clear). The stalled
+       frame must end with the error word. The held copy must leave whole or
+       count exactly once, in ``QUEUE_DROP`` of its class when the port
+       entered reset and in ``TX_DISCARDS`` when it did not. No frame may
+       carry bytes of two frames, ``TX_ERRORS`` must count the cut frames,
+       and every counter must match the model at the end. A last control
+       round follows. The seeds change the frame lengths, the request time
+       and the gap between the two writes
+     - Withdrawn per-port reset with a held copy
+   * - ``top_port_reset_held_ct``, ``top_port_reset_held_ct_2``,
+       ``top_port_reset_held_ct_3``
+     - The rounds of ``top_port_reset_held_pf`` with a cut-through frame of
+       1,300 to 1,500 bytes between two idle cut-through ports, first at
+       10 Gb/s (the first two fast ports) and then at 5 Gb/s (the next two).
+       Byte 64 of the frame is placed as many cycles before the opening as
+       600 bytes take on the wire, so the copy is opened while its gate is
+       closed and the frame still arrives when the gate opens. A control
+       round must start the copy within 8 cycles of the opening and before
+       its ingress ends. The request is written 60 cycles or more after
+       byte 64 and before the ingress ends, and judged as above
+     - Withdrawn per-port reset with an opened cut-through copy
    * - ``top_ct_latency_1g``, ``top_ct_latency_2g5``, ``top_ct_latency_5g``,
        ``top_ct_latency_10g`` and their ``top_layout_`` versions
      - One 600-byte express frame through a static entry between two idle
@@ -1210,6 +1243,26 @@ given from the management bus.
    * - ``top_port_reset_idle``
      - Pass
      - Three frames whole, ``TX_DISCARDS`` 0
+   * - ``top_port_reset_held_pf``, ``top_port_reset_held_pf_2``,
+       ``top_port_reset_held_pf_3``, ``top_layout_port_reset_held_pf``
+     - Fail
+     - The control copy starts 3 cycles after the opening, so it was held.
+       On the idle port the request enters reset and the held copy counts
+       once in ``QUEUE_DROP[5]``. With the preemptable frame stalled the port
+       stays out of reset and that frame is cut after 24 bytes with the
+       error word, but the held copy is lost with ``TX_DISCARDS`` and
+       ``QUEUE_DROP`` unchanged. Later copies start 12 cycles after the
+       opening, so the prefetch no longer holds them and the second stalled
+       round reaches no held copy
+   * - ``top_port_reset_held_ct``, ``top_port_reset_held_ct_2``,
+       ``top_port_reset_held_ct_3``
+     - Fail
+     - The control copy starts 4 cycles after the opening, before its
+       ingress ends, at 10 and 5 Gb/s. The idle port enters reset and counts
+       the opened copy once in ``QUEUE_DROP[5]``. Both stalled rounds at each
+       speed lose the opened copy without a count, and the copy of the last
+       control round never leaves while the list runs. It leaves after the
+       list is stopped
    * - ``top_ct_latency_10g``, ``top_layout_ct_latency_10g``
      - Pass
      - 39 cycles (``CT_LATENCY speed=10G``)
