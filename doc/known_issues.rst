@@ -79,22 +79,6 @@ Failing tests and missed targets
   schedule of the same frames has not been written. The test stays in
   ``dv/known_issues.txt``, so its pass with the name seed is reported as an
   unexpected pass.
-- A copy held ahead of its dequeue is lost without a count when a
-  ``PORT_RESET`` request comes and goes while the port stays out of reset.
-  ``top_port_reset_held_pf`` (express prefetch) and
-  ``top_port_reset_held_ct`` (opened cut-through copy at 10 and 5 Gb/s),
-  with their seeds ``_2`` and ``_3`` and ``top_layout_port_reset_held_pf``,
-  hold a class 5 copy for its closed gate while a preemptable frame is
-  stalled on the MAC, and set and clear the request during the stall. The
-  stalled frame ends with the error word as specified, but the held copy
-  never leaves when its gate opens, and neither ``TX_DISCARDS`` nor
-  ``QUEUE_DROP`` counts it. After such a loss the port's prefetch no longer
-  holds the next express copy (first word 12 cycles after the opening
-  instead of 3), and after a lost cut-through copy the next copy of the
-  class does not leave at its openings at all. It leaves once the list is
-  stopped, or is flushed when the port next enters reset. A request on a
-  port with nothing else in progress enters reset and releases the held copy
-  with ``PORT_FLUSH`` as specified. These tests fail and stay in.
 
 Weaknesses
 ----------

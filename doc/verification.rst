@@ -1261,24 +1261,21 @@ given from the management bus.
        with the error word. ``TX_DISCARDS`` 0, ``PORT_RESET_DONE`` clear
    * - ``top_port_reset_held_pf``, ``top_port_reset_held_pf_2``,
        ``top_port_reset_held_pf_3``, ``top_layout_port_reset_held_pf``
-     - Fail
+     - Pass
      - The control copy starts 3 cycles after the opening, so it was held.
        On the idle port the request enters reset and the held copy counts
        once in ``QUEUE_DROP[5]``. With the preemptable frame stalled the port
-       stays out of reset and that frame is cut after 24 bytes with the
-       error word, but the held copy is lost with ``TX_DISCARDS`` and
-       ``QUEUE_DROP`` unchanged. Later copies start 12 cycles after the
-       opening, so the prefetch no longer holds them and the second stalled
-       round reaches no held copy
+       stays out of reset, that frame is cut with the error word, and the
+       held copy leaves whole at the opening with ``TX_DISCARDS`` at 0
    * - ``top_port_reset_held_ct``, ``top_port_reset_held_ct_2``,
        ``top_port_reset_held_ct_3``
-     - Fail
+     - Pass
      - The control copy starts 4 cycles after the opening, before its
        ingress ends, at 10 and 5 Gb/s. The idle port enters reset and counts
-       the opened copy once in ``QUEUE_DROP[5]``. Both stalled rounds at each
-       speed lose the opened copy without a count, and the copy of the last
-       control round never leaves while the list runs. It leaves after the
-       list is stopped
+       the opened copy once in ``QUEUE_DROP[5]``. In both stalled rounds at
+       each speed the opened copy is read again from its head and leaves
+       whole, 11 cycles (10 Gb/s) and 13 cycles (5 Gb/s) after the opening,
+       with ``TX_DISCARDS`` at 0
    * - ``top_ct_latency_10g``, ``top_layout_ct_latency_10g``
      - Pass
      - 39 cycles (``CT_LATENCY speed=10G``)

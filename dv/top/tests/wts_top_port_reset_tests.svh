@@ -298,6 +298,8 @@
       int cut = 0;
       int missing = 0;
       logic [31:0] status;
+      longint set_at;
+      longint clear_at;
       time_log.clear();
       time_log.recording = 1;
       wait_init();
@@ -354,7 +356,7 @@
           end
           if (!cut_through) wait_rx_idle(100);
           wait_cycles(40 * k);
-          reset_request_withdraw(target, -1);
+          reset_request_withdraw(target, -1, set_at, clear_at);
           check((latest_ns() - list.start) % list.cycle_time < 6000, $sformatf(
                 "%s: request withdrawn while the gate is closed", phase));
           wait_cycles(50);
