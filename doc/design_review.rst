@@ -16,7 +16,8 @@ withdrawn while a copy is held. The cases A1 to A5 come from a review of the mov
 the receive staging, the output FIFOs and the held times into RAM and
 offsets. The case K1 was found by reasoning about the counter engines
 against the event rates of the receive unit, and the case K3 by reading the
-RTL of ``wts_frer_stat`` against those of the recovery unit. The case T1
+RTL of ``wts_frer_stat`` against those of the recovery unit, and the case
+K4 by measuring the cut-through latency at every port speed. The case T1
 comes from the timing of the full-size synthesis. The table keeps every
 finding with its failing case, its severity, the fix and the test or run
 that covers it. A test named here as not written yet is listed in
@@ -599,6 +600,30 @@ that covers it. A test named here as not written yet is listed in
        ``top_frer_latent_reset``, ``top_counters_linerate``,
        ``system_counter_flood``, ``system_counter_flood_frer``,
        ``system_counter_flood_drop`` and ``system_mgmt_bound`` pass.
+   * - K4
+     - Below 10 Gb/s the first word of a cut-through copy came 71 to 326
+       cycles after byte 64 against a target of 64, because the start rule
+       waited for 4 output beats that arrive at the ingress rate, and the
+       read context held back each beat until the writer stored the next.
+       Reading each beat at once left the last beat, which waits about 14
+       cycles for the end record, without the beat time that the held-back
+       beat had banked, and frames underran at 10 Gb/s.
+     - medium
+     - Below 10 Gb/s the read context reads each beat in the cycle after it
+       is stored. A context that read the last slot of a cell before the
+       next beat takes the next cell from the writer, and a frame cut there
+       ends on a one-byte marker beat with the error marker. ``wts_tx``
+       starts such a copy with 4 beats (3 at 1 Gb/s) or with 3 beats after
+       18 cycles at 5 Gb/s and 13 at 2.5 Gb/s, which banks 22 cycles of
+       line rate ahead of the last beat. At 10 Gb/s the context still
+       trails the writer by one beat and the copy starts as a stored one.
+     - ``top_ct_start_speeds`` gives 52, 71 and 132 cycles at 5, 2.5 and
+       1 Gb/s (71, 111 and 230 with a popped tag) and 39 at 10 Gb/s, with
+       no underrun (``a_no_underrun``). The 2.5 and 1 Gb/s figures and the
+       popped tag at 5 Gb/s still miss the target and are listed.
+       ``bm_ct_cut`` ends copies on the marker beat (``a_mark_beat``,
+       ``c_ct_mark``), ``a_ct_start_banked`` checks the start, and
+       ``top_ct_aligned`` (62) and ``top_ct_multicast`` (60) are unchanged.
    * - G1
      - ``top_gate_list`` failed with seed 1 and passed with seed 2: a 207-byte
        class 2 frame on port 9 seemed to start 109 ns before its close. With
