@@ -274,18 +274,18 @@ must change.
      - 899
    * - ``wts_bm``
      - ``make synth-bm``
-     - 102,517
-     - 10,512
+     - 102,775
+     - 10,521
      - 216
-     - -2,950
-     - 497
+     - -4,195
+     - 483
    * - ``wts_top``
      - ``make synth``
-     - 2,807,335
-     - 301,626
-     - 2,619
-     - -46,026
-     - -184
+     - 2,617,561
+     - 268,676
+     - 2,635
+     - -79,844
+     - 183
 
 Every unit meets 2,604 ps at layout
 size once its high-fanout nets are buffered. Before buffering, ``wts_prs`` and ``wts_bm`` fail
@@ -688,24 +688,30 @@ design exceeds the flow's memory limit of 4,096 bits
 each of its 24 streams in a flop bank with a registered read for this
 reason, because as an array of 6,144 bits it was inferred as a memory.
 
-The figures below were measured on the RTL before the per-port reset
-actions timed from the request's rise, the start rule of the lower port
-speeds and the FRER counter engines per kind, which ``make synth-tx``,
-``make synth-frer`` and ``make synth-csr`` give at layout size. Yosys took
-66 minutes with a peak of 7.0 GB, and the whole target 94 minutes with a
-peak of 11.9 GB. The netlist holds 2,585,227 cells, 265,038 flops (budget
-320,000) and 2,635 macros. Before buffering the worst slack is -45,940 ps,
-on macro pins whose nets are not yet buffered.
+The figures below were measured on the RTL before the cut-through reads
+below 10 Gb/s and the abort of held copies at a reset request, which change
+``wts_bm`` and ``wts_tx`` only (``make synth-bm`` and ``make synth-tx`` give
+them at layout size). Yosys took 73 minutes with a peak of 7.1 GB, and the
+whole target 93 minutes. The netlist holds 2,617,561 cells, 268,676 flops
+(budget 320,000) and 2,635 macros. Before buffering the worst slack is
+-79,844 ps, on macro pins whose nets are not yet buffered.
 
-Buffering brings the design to 3,005,076 cells. The worst slack is then
-187.2 ps and the total negative slack 0, so the full build meets the clock
-before placement. The worst path runs from the scheduled commit register of
-the admission stage of ``wts_bm`` (``u_bm.u_admit``) into a pending count of
-the replication FIFOs (``u_bm.u_repl``), and the next one from a read row
-register of the beat store of ``wts_tx`` into the credit count of a
-transmit stream (280.7 ps). The paths of the beat store banks that failed
-by 184.0 ps before a bank released an entry one cycle after its read grant
-(review row T1) are no longer among the worst.
+Buffering brings the design to 3,037,537 cells. The worst slack is then
+182.7 ps and the total negative slack 0, so the full build meets the clock
+before placement. The worst path runs from the read pointer of one transmit
+stream's queue through the read row of the beat store it shares into the
+credit count of another stream of the same read port (``u_tx``), and the
+next ones into the pending counts of the replication FIFOs of ``wts_bm``
+(``u_bm.u_repl``, 187.2 ps).
+
+The flops of each unit, summed over its modules from the statistics of
+this run (``build/syn/full/reports/asap7/wts_top/base/synth_stat.txt``), are
+78,965 in ``wts_tas`` (budget 84,000), 48,228 in ``wts_tx`` and 48,166 in
+``wts_rx`` (budget 50,000 each), 42,393 in ``wts_csr``, 12,260 in
+``wts_psfp``, 6,991 in ``wts_qm``, 4,247 in ``wts_frer``, 3,644 in
+``wts_ptp``, 3,421 in ``wts_prs`` and 2,811 in ``wts_fdb``. The other 17,550
+are those of ``wts_bm`` and ``wts_pre``, whose modules are placed directly
+under the top.
 
 The last full-size figure before the output beat store, measured on the RTL
 before the close tracker of ``wts_tas``, was 3,526,227 cells, 500,001 flops

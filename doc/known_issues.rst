@@ -47,15 +47,12 @@ Failing tests and missed targets
   line rate ahead of the last beat, which waits about 14 cycles for the end
   record (see the design document, Lower port speeds). These tests fail and
   stay in.
-- The flops of ``wts_tas`` at full size (budget 84,000) are not itemised.
-  ``make synth`` counts 265,038 flops for the whole switch, and the count
-  per unit has not been taken from its statistics.
 - The full build was synthesized and timed at full size (``make synth``:
-  265,038 flops, 187.2 ps of worst slack after buffering) on the RTL before
-  the per-port reset and start rule changes of ``wts_tx`` and the FRER
-  counter engines per kind. Those units meet the clock alone at layout size
-  (``make synth-tx``, ``make synth-frer``, ``make synth-csr``), but the whole
-  switch has not been synthesized with them.
+  268,676 flops, 182.7 ps of worst slack after buffering) on the RTL before
+  the cut-through reads below 10 Gb/s and the abort of held copies at a
+  reset request. ``wts_bm`` and ``wts_tx``, the units they change, meet the
+  clock alone at layout size (``make synth-bm``, ``make synth-tx``), but the
+  whole switch has not been synthesized with them.
 - ``.ci/run`` does not meet its budget of 60 minutes on two cores with a
   cold compiler cache. A run on two cores of the shared machine, with the
   tests in the coverage builds, had passed 90 of its 199 tests after 101
