@@ -253,11 +253,11 @@ must change.
      - 1,972
    * - ``wts_tx``
      - ``make synth-tx``
-     - 185,707
-     - 20,284
+     - 185,235
+     - 20,292
      - 16
-     - 805
-     - 779
+     - 787
+     - 765
    * - ``wts_csr``
      - ``make synth-csr``
      - 139,474
@@ -668,9 +668,9 @@ without wires, so placement will take part of the margin.
      - ``u_meter.word_p2``
      - 420
    * - ``wts_bm``
-     - ``qm_deq_valid`` (input)
-     - ``u_read.u_held`` held-copy state, ``u_read.ctx_ct``
-     - 497
+     - ``rx_beat`` (input)
+     - ``bm_inflight_count``
+     - 483
    * - ``wts_rx``
      - ``g_stream[*].u_stream.frm_active``
      - ``g_stream[*].u_stream.bq_count``
