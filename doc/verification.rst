@@ -100,12 +100,17 @@ the model never accepts more than ``ceil(n * R / 24.576 Gb/s) + 8`` words in
 any ``n`` cycles. On top of that you can set a random stall rate or block a
 port.
 
-In the burst mode a port's bucket charges one token per word and nothing
-per frame, so the MAC takes up to ``n * R / 24.576 Gb/s + 8`` words in any
-``n`` cycles, within one word of the bound of the transmit contract.
-The test sets the share of cycles in which the MAC starts a hold, which
-keeps ``tready`` low for a random time up to twice the time that fills the
-bucket, so a saved allowance of 8 words comes as a burst in mid-frame.
+In the burst mode the MAC takes words exactly as early as the transmit
+contract allows. Its allowance is kept in integer units: every cycle adds
+``R`` in Mb/s, up to 8 words, and every accepted word costs 24,576, with
+nothing charged per frame. ``tready`` is high while the allowance is not
+negative. After an idle time that saves the full allowance, the MAC
+therefore takes the first 9 words of a frame back to back and word ``w`` in
+the first cycle at least ``(w - 8) * 24.576 Gb/s / R`` cycles after the
+first word. The test sets the share of cycles in which the MAC starts a
+hold, which keeps ``tready`` low for a random time up to twice the time that
+fills the allowance, so a saved allowance of 8 words comes as a burst in
+mid-frame.
 
 While preemption is active, express words go first and the
 preemptable stream is held in mid-frame whenever the express stream is
@@ -115,8 +120,11 @@ port is set by the test and drives ``mac_verify_status``, and the model
 takes preemption as active under the same rule as the switch. It also
 counts the preemptions and the cycles with ``mac_hold_req`` high.
 
-The model checks every word against the transmit contract. A frame that
-ends with the error marker is reported in the log as it leaves.
+The model checks every word against the transmit contract. As a check of
+the model itself, it also fails any word ``w`` that it accepts earlier than
+``(w - 8) * 24.576 Gb/s / R`` cycles after the first word of its frame, with
+``R`` the highest rate of the port during the frame. A frame that ends with
+the error marker is reported in the log as it leaves.
 
 The model also times every express frame on its line, as the MAC transmit
 contract starts it: a frame starts at ``ptp_time`` (whole ns) of the cycle in

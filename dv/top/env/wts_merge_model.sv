@@ -33,6 +33,12 @@ module wts_merge_model #(
   // FCS, preamble and gap of every frame, 24 bytes
   localparam real FRAME_OVERHEAD_WORDS = 3.0;
   localparam int MIN_FRAME_BYTES = 64;
+  // Transmit contract: word w of a frame no earlier than (w - 8) word times after the first word.
+  // The allowance counts in Mb/s times cycles, so every cycle adds the port rate and every word
+  // costs the core rate, which keeps the earliest cycle exact.
+  localparam longint CORE_MBPS = 24576;
+  localparam int CONTRACT_WORDS = 8;
+  localparam longint ALLOWANCE_FULL = CONTRACT_WORDS * CORE_MBPS;
 
   // Handshake of each stream as sampled at the clock edge
   logic valid[2];
@@ -50,9 +56,10 @@ module wts_merge_model #(
   wts_frame sof_frame[2];
   bit sof_due[2];
   longint valid_since[2];
+  longint frame_mbps[2];
 
   real tokens;
-  real words;
+  longint allowance;
   real wire_free;
   wts_frame wire_due[$];
   longint now;
@@ -126,10 +133,23 @@ module wts_merge_model #(
         frame[s].first_cycle = now;
         frame[s].valid_cycle = valid_since[s];
         tx_open[stream] = 1;
+        frame_mbps[s] = longint'(port_mbps[PORT]);
         sof_due[s] = 1;
         sof_frame[s] = frame[s];
       end
       for (int i = 0; i < 8; i++) if (keep[s][i]) frame[s].data.push_back(data[s][8*i+:8]);
+
+      // Check the word against its earliest cycle in the transmit contract, at the highest rate
+      // the port had during the frame
+      if (longint'(port_mbps[PORT]) > frame_mbps[s]) frame_mbps[s] = longint'(port_mbps[PORT]);
+      if ((now - frame[s].first_cycle) * frame_mbps[s] <
+          longint'(frame[s].accept_cycles.size() - CONTRACT_WORDS) * CORE_MBPS)
+        check(0, $sformatf(
+              "%s: word %0d taken %0d cycles after the first word, earlier than the contract allows",
+              name,
+              frame[s].accept_cycles.size(),
+              now - frame[s].first_cycle
+              ));
       frame[s].accept_cycles.push_back(now);
       if (last[s]) begin
         if (user[s])
@@ -154,7 +174,7 @@ module wts_merge_model #(
     p_sof_offset = '0;
     verify_status = '0;
     tokens = 0.0;
-    words = 0.0;
+    allowance = ALLOWANCE_FULL;
     wire_free = 0.0;
     stall_left = 0;
     run = 0;
@@ -206,7 +226,7 @@ module wts_merge_model #(
         if (valid[s] && ready[s]) begin
           tokens -= real'($countones(keep[s])) / 8.0;
           if (last[s]) tokens -= FRAME_OVERHEAD_WORDS;
-          words -= 1.0;
+          allowance -= CORE_MBPS;
         end
 
         // Runs of words accepted back to back
@@ -227,9 +247,9 @@ module wts_merge_model #(
       tokens += (real'(port_mbps[PORT]) / 1000.0) / CORE_GBPS;
       if (tokens > BUCKET_DEPTH) tokens = BUCKET_DEPTH;
 
-      // Fill the word allowance of the transmit contract, at most 8 words ahead
-      words += (real'(port_mbps[PORT]) / 1000.0) / CORE_GBPS;
-      if (words > BUCKET_DEPTH) words = BUCKET_DEPTH;
+      // Fill the contract allowance, at most 8 words ahead
+      allowance += longint'(port_mbps[PORT]);
+      if (allowance > ALLOWANCE_FULL) allowance = ALLOWANCE_FULL;
 
       // Start-of-frame strobes in the cycle after the first word
       e_sof = sof_due[EXPRESS];
@@ -256,8 +276,10 @@ module wts_merge_model #(
         stall_left = $urandom_range(0, 12);
       end
 
+      // A burst MAC takes a word while its allowance is not negative, so a full allowance gives
+      // the first 9 words back to back and word w exactly at its earliest cycle after that
       if (!rst_n || tx_blocked[PORT] || stall_left > 0 ||
-          (tx_contract_bursts[PORT] ? words < 1.0 : tokens < 1.0)) begin
+          (tx_contract_bursts[PORT] ? allowance < 0 : tokens < 1.0)) begin
         e_tready = 1'b0;
         p_tready = 1'b0;
       end else if (tx_preempt_active[PORT]) begin
