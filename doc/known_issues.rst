@@ -40,13 +40,27 @@ Failing tests and missed targets
   600-byte frame is valid 246 cycles after the ingress word with byte 64 at
   1 Gb/s (``top_ct_latency_1g``, ``top_layout_ct_latency_1g``) and 113 to
   114 cycles at 2.5 Gb/s (``top_ct_latency_2g5``,
-  ``top_layout_ct_latency_2g5``). ``top_ct_start_speeds`` measures 345, 153
-  and 81 cycles at 1, 2.5 and 5 Gb/s for frames whose tag is popped. The
+  ``top_layout_ct_latency_2g5``). ``top_ct_start_speeds`` measures 153 and
+  81 cycles at 2.5 and 5 Gb/s for frames whose tag is popped. The
   third output beat of a copy reaches ``wts_tx`` only after the ingress has
   delivered byte 136, because the read context of the buffer manager trails
   the writer by one beat, and a start with fewer than three output beats
   banked would underrun under the transmit contract. These tests fail and
   stay in.
+- At 1 Gb/s every cut-through copy underruns when the MAC takes each word
+  at its earliest cycle in the transmit contract. The copy leaves 12 words
+  (3 output beats), and then the one-byte error word ends it in the cycle
+  in which the MAC may first take word 12, 99 cycles after the first word.
+  The wait of 16 cycles is therefore no margin for the fourth output beat at
+  this speed. It happens on idle ports (``top_ct_start_speeds``) and under
+  load (``top_ct_start_margin``, 36 of 36 copies on each of seeds 71, 72 and
+  73), for untagged frames and for frames whose tag is popped or rewritten.
+  Take frame 54 of ``top_ct_start_margin`` with seed 71, an untagged
+  1,223-byte frame from port 3 to port 1. Its word with byte 64 enters in
+  cycle 12895, and ``+trace_ct`` shows its receive beats in cycles 12898
+  (the first), 12923, 13021, 13120, 13218 and 13317. The first egress word
+  is valid and taken in cycle 13143, word 11 in cycle 13217, and the error
+  word is taken in cycle 13242. Both tests fail and stay in.
 - The flops of ``wts_tas`` at full size (budget 84,000) are not itemised.
   ``make synth`` counts 265,038 flops for the whole switch, and the count
   per unit has not been taken from its statistics.
@@ -342,16 +356,15 @@ Weaknesses
   deadlines at a time step and at the wrap of the seconds, but not at this
   wrap, and no whole-switch test runs across either wrap. The case was
   found by reasoning about the checker.
-- Below 10 Gb/s a cut-through copy can start with 3 output beats banked,
-  and its margin against an underrun is only the wait of the port speed (8
-  cycles at 5 Gb/s, 16 below), by reasoning, not by proof. A beat that
-  reaches the queue later than the ingress rate predicts, behind other reads
-  of the buffer manager or in the receive arbitration, uses up that margin.
-  Note that the testbench MAC starts a frame with an allowance of 8 words
-  and takes a word only while it holds a whole one, so every word from the
-  ninth on is taken ``24.576 / R`` cycles (a quarter of a beat time) later
-  than the transmit contract allows. ``top_ct_start_speeds`` therefore
-  leaves that part of the margin untested at every speed.
+- At 2.5 and 5 Gb/s the copies of ``top_ct_start_speeds`` and
+  ``top_ct_start_margin`` leave whole when the MAC takes each word at its
+  earliest cycle in the transmit contract. Their margin
+  against an underrun, the wait of the port speed (16 and 8 cycles), is
+  reasoned and not measured, because the testbench sees only whether a copy
+  underruns. The loads of ``top_ct_start_margin`` are random and are not
+  aimed at the cycle in which a copy needs its fourth output beat, so a read
+  of the buffer manager or a receive grant that delays exactly that beat can
+  still be missing from the runs.
 - ``system_counter_flood_frer`` moves recovery kinds 1 to 7 and the
   generated-frame counters only. ``LATENT_ERROR`` and ``LATENT_RESET`` are
   checked at 0, because no function has latent detection on, and its

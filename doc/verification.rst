@@ -1103,6 +1103,22 @@ Test plan
        and the frame must leave whole with no valid gap and no error
        marker. Each prints ``CT_LATENCY speed=S cycles=N``
      - Cut-through target at every speed
+   * - ``top_ct_start_margin``
+     - 36 cut-through express frames of 600 to 1,514 bytes at each of 1, 2.5
+       and 5 Gb/s, from port 3 to port 1, port 0 to port 2 and port 8 to
+       port 9, one at a time when the destination is idle. A third are
+       untagged, a third lose their tag and a third have it rewritten in
+       place. Every destination MAC is in the burst mode without holds.
+       Meanwhile ports 10 and 11 send stored 60- to 1,514-byte frames to
+       each other at 10 Gb/s line rate, port 7 sends a multicast to ports 4,
+       5 and 6 at 2.5 Gb/s line rate, and ports 4, 5 and 6 send stored
+       frames to ports 8 and 0 at 90 % load. Every read port of the beat
+       store serves one of these ports and one cut-through destination.
+       Every copy must leave whole, without the error word and in order,
+       and every word must be taken in its earliest cycle under the
+       contract. The test prints ``CT_MARGIN speed=S`` with the number of
+       whole copies and the worst and mean first-word latency after byte 64
+     - Cut-through start margin below 10 Gb/s
 
 Cut-through multicast results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1230,6 +1246,57 @@ given from the management bus.
    * - ``top_ct_latency_1g``, ``top_layout_ct_latency_1g``
      - Fail
      - 246 cycles in both builds
+
+Cut-through start margin results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_ct_start_margin`` was run with ``make test`` on the full build with
+seed 71 from ``dv/top/tests.mk``, and with ``scripts/run_test`` on the same
+build with seeds 72 and 73. The table gives the copies that left whole and
+the first-word latency after the ingress word with byte 64, in cycles, for
+seeds 71, 72 and 73.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Speed
+     - Whole copies
+     - Worst untagged
+     - Worst popped tag
+     - Worst rewritten tag
+     - Mean
+   * - 1 Gb/s
+     - 0, 0 and 0 of 36
+     - none whole
+     - none whole
+     - none whole
+     - none whole
+   * - 2.5 Gb/s
+     - 36, 36 and 36 of 36
+     - 116, 116 and 115
+     - 154, 155 and 154
+     - 116, 114 and 115
+     - 127.0, 127.0 and 126.9
+   * - 5 Gb/s
+     - 36, 36 and 36 of 36
+     - 63, 65 and 62
+     - 82, 83 and 82
+     - 63, 62 and 62
+     - 68.1, 68.2 and 68.1
+
+Every copy at 1 Gb/s ends with the error word in place of word 12, in the
+first cycle in which the MAC may take that word, as the known issues
+describe. Every word of the whole copies was taken in its earliest cycle
+under the contract, and no copy left out of order.
+
+The probe reaches the transmit contract exactly, with every copy delivered
+by its ingress port at the egress rate, while every read port of the beat
+store and the receive arbitration carry stored and multicast traffic of 9
+ingress streams at random phases. It cannot tell how many cycles of margin
+a whole copy had. Its load is not aimed at the cycle in which a copy needs
+its fourth output beat. It runs no 10 Gb/s copy, no copy from a faster
+ingress port, no cut-through multicast, no preemptable traffic and no MAC
+hold in mid-frame, and it runs only in the full build.
 
 Tests not written yet
 ---------------------

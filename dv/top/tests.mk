@@ -99,6 +99,16 @@ $(SIM_DIR)/$(TOP_BUILD)/sim: $(wildcard dv/top/tests/*.svh dv/top/system/*.svh)
 top_aging_TIME_LIMIT := 1800
 top_aging_LONG := 1
 
+# Cut-through frames at 1, 2.5 and 5 Gb/s to MACs at the edge of the transmit contract, under
+# stored and multicast load on every read port. Both tests judge every copy that underruns
+# themselves, so the checker's stop at the first one is turned off.
+$(eval $(call TOP_TEST_RULE,ct_start_margin,71,3000000))
+top_ct_start_margin_ARGS += +tx_allow_underrun
+top_ct_start_speeds_ARGS += +tx_allow_underrun
+top_ct_start_margin_TIME_LIMIT := 1500
+# Every underrun copy of top_ct_start_speeds waits out a drain of 60,000 cycles
+top_ct_start_speeds_TIME_LIMIT := 1200
+
 # Runs of two to four minutes of CPU time with coverage, several times that on a loaded machine
 top_buffer_full_TIME_LIMIT := 1200
 top_sched_pools_TIME_LIMIT := 1200

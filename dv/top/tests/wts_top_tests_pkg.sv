@@ -1095,6 +1095,7 @@ package wts_top_tests_pkg;
         "ct_multicast_streams": test_ct_multicast_streams();
         "stored_bcast_bursts": test_stored_bcast_bursts();
         "ct_start_speeds": test_ct_start_speeds();
+        "ct_start_margin": test_ct_start_margin();
         "psfp_frer_random": test_psfp_frer_random();
         "split_recovery": test_split_recovery();
         "port_reset_stall": test_port_reset_stall();
