@@ -79,6 +79,8 @@
 
     localparam int MARGIN_SPEEDS = 3;
     localparam int MARGIN_VID = 50;
+    // Core rate in Mb/s, the cost of one word in the contract allowance
+    localparam longint CORE_MBPS = 24576;
 
     bit margin_running;
     wts_verdict margin_verdicts[MARGIN_SPEEDS][$];
@@ -126,13 +128,13 @@
       end
     endtask
 
-    // Every word of a copy at its earliest cycle under the transmit contract
+    // Count the words of a copy taken later than their earliest cycle under the contract
     function int margin_late_words(input wts_frame seen, input int mbps);
       int late = 0;
       longint earliest = seen.first_cycle;
       foreach (seen.accept_cycles[w]) begin
         longint bound = seen.first_cycle;
-        if (w > 8) bound += (longint'(w - 8) * 24576 + longint'(mbps) - 1) / longint'(mbps);
+        if (w > 8) bound += (longint'(w - 8) * CORE_MBPS + longint'(mbps) - 1) / longint'(mbps);
         if (w > 0) earliest = seen.accept_cycles[w-1] + 1;
         if (bound > earliest) earliest = bound;
         if (seen.accept_cycles[w] != earliest) late++;
@@ -163,7 +165,7 @@
            (ended.accept_cycles.size() > 1) ? ended.accept_cycles[ended.accept_cycles.size()-2] :
            -1, ended.err, ended.accept_cycles.size() - 1,
            ended.accept_cycles[ended.accept_cycles.size()-1], ended.first_cycle +
-           ((ended.accept_cycles.size() > 9) ? (longint'(ended.accept_cycles.size() - 9) * 24576 +
+           ((ended.accept_cycles.size() > 9) ? (longint'(ended.accept_cycles.size() - 9) * CORE_MBPS +
            longint'(mbps) - 1) / longint'(mbps) : 0)));
     endfunction
 
@@ -274,7 +276,7 @@
         tx_contract_bursts[dests[i]] = 0;
       end
 
-      // Frames that matched no expected copy, such as a copy cut short with the error word
+      // Fail every frame that matched no copy, such as a copy cut short with the error word
       unmatched_total = board.unmatched.size();
       foreach (board.unmatched[u]) begin
         wts_frame frame = board.unmatched[u];
