@@ -37,30 +37,59 @@ Failing tests and missed targets
 - The cut-through latency target of 64 cycles is missed at 1 and 2.5 Gb/s,
   and at 5 Gb/s for a copy whose edits remove bytes. With the ingress and
   egress ports at the same speed, the first egress word of an untagged
-  600-byte frame is valid 246 cycles after the ingress word with byte 64 at
-  1 Gb/s (``top_ct_latency_1g``, ``top_layout_ct_latency_1g``) and 113 to
-  114 cycles at 2.5 Gb/s (``top_ct_latency_2g5``,
-  ``top_layout_ct_latency_2g5``). ``top_ct_start_speeds`` measures 153 and
-  81 cycles at 2.5 and 5 Gb/s for frames whose tag is popped. The
-  third output beat of a copy reaches ``wts_tx`` only after the ingress has
-  delivered byte 136, because the read context of the buffer manager trails
-  the writer by one beat, and a start with fewer than three output beats
-  banked would underrun under the transmit contract. These tests fail and
+  600-byte frame is valid 132 cycles after the ingress word with byte 64 at
+  1 Gb/s (``top_ct_latency_1g``, ``top_layout_ct_latency_1g``) and 71
+  cycles at 2.5 Gb/s (``top_ct_latency_2g5``, ``top_layout_ct_latency_2g5``).
+  ``top_ct_start_speeds`` measures 110 and 72 cycles at 2.5 and 5 Gb/s for
+  frames whose tag is popped. At 1 Gb/s the MAC's allowance of 8
+  words needs the third output beat banked, which the ingress completes 123
+  cycles after byte 64. At 2.5 and 5 Gb/s the start must bank 22 cycles of
+  line rate ahead of the last beat, which waits about 14 cycles for the end
+  record (see the design document, Lower port speeds). These tests fail and
   stay in.
-- At 1 Gb/s every cut-through copy underruns when the MAC takes each word
-  at its earliest cycle in the transmit contract. The copy leaves 12 words
-  (3 output beats), and then the one-byte error word ends it in the cycle
-  in which the MAC may first take word 12, 99 cycles after the first word.
-  The wait of 16 cycles is therefore no margin for the fourth output beat at
-  this speed. It happens on idle ports (``top_ct_start_speeds``) and under
-  load (``top_ct_start_margin``, 36 of 36 copies on each of seeds 71, 72 and
-  73), for untagged frames and for frames whose tag is popped or rewritten.
-  Take frame 54 of ``top_ct_start_margin`` with seed 71, an untagged
-  1,223-byte frame from port 3 to port 1. Its word with byte 64 enters in
-  cycle 12895, and ``+trace_ct`` shows its receive beats in cycles 12898
-  (the first), 12923, 13021, 13120, 13218 and 13317. The first egress word
-  is valid and taken in cycle 13143, word 11 in cycle 13217, and the error
-  word is taken in cycle 13242. Both tests fail and stay in.
+- The transmit contract does not say whether the first word of a frame is
+  word 0 or word 1 in its bound of ``(w - 8) * 24.576 Gb/s / R`` cycles. The
+  testbench counts it as word 0, so its MAC in the burst mode takes the
+  first 9 words of a frame back to back. At 1 Gb/s it takes word 12 99
+  cycles after the first word. The start rules of ``wts_tx`` are reasoned with
+  the first 8 words back to back (see the design document, Lower port
+  speeds), which gives the MAC one word time less, 24.6 cycles at 1 Gb/s,
+  9.8 at 2.5 Gb/s and 4.9 at 5 Gb/s. Under the testbench MAC, cut-through
+  copies underrun as follows, each ending with the one-byte error word in
+  the first cycle in which the MAC may take the missing word.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Speed
+       - ``top_ct_start_speeds`` (seed 70)
+       - ``top_ct_start_margin`` (seeds 71, 72 and 73)
+       - Missing output beat
+     * - 1 Gb/s
+       - 8 of 8
+       - 36, 36 and 36 of 36
+       - The fourth (word 12)
+     * - 2.5 Gb/s
+       - 3 of 8
+       - 5, 7 and 3 of 36
+       - One that needs the last stored beat
+     * - 5 Gb/s
+       - 0 of 8
+       - 0, 0 and 1 of 36
+       - One that needs the last stored beat
+
+  Two cases from ``top_ct_start_margin`` with seed 71 show the cycles, with
+  the receive beats as ``+trace_ct`` prints them. Frame 54 is an untagged
+  1,223-byte frame from port 3 to port 1 at 1 Gb/s. Its word with byte 64
+  enters in cycle 12895 and its receive beats come in cycles 12898 (the
+  first), 12923, 13021, 13120 and 13218. The first egress word is valid and
+  taken in cycle 13027, word 11 in cycle 13101, and the error word in cycle
+  13126. Frame 99 is a 1,468-byte frame with its tag rewritten, from port 0
+  to port 2 at 2.5 Gb/s. Its last ingress word enters in cycle 17896, and
+  its last receive beat and its end come in cycle 17901. The first egress
+  word is valid in cycle 16238, word 179 is taken in cycle 17919, and the
+  error word in cycle 17929 in place of word 180, the first of the last
+  output beat. Both tests fail and stay in.
 - The flops of ``wts_tas`` at full size (budget 84,000) are not itemised.
   ``make synth`` counts 265,038 flops for the whole switch, and the count
   per unit has not been taken from its statistics.
@@ -356,15 +385,16 @@ Weaknesses
   deadlines at a time step and at the wrap of the seconds, but not at this
   wrap, and no whole-switch test runs across either wrap. The case was
   found by reasoning about the checker.
-- At 2.5 and 5 Gb/s the copies of ``top_ct_start_speeds`` and
-  ``top_ct_start_margin`` leave whole when the MAC takes each word at its
-  earliest cycle in the transmit contract. Their margin
-  against an underrun, the wait of the port speed (16 and 8 cycles), is
-  reasoned and not measured, because the testbench sees only whether a copy
-  underruns. The loads of ``top_ct_start_margin`` are random and are not
-  aimed at the cycle in which a copy needs its fourth output beat, so a read
-  of the buffer manager or a receive grant that delays exactly that beat can
-  still be missing from the runs.
+- Below 10 Gb/s a cut-through copy starts with 22 cycles of line rate
+  banked ahead of its last beat, which waits about 14 cycles for the end
+  record, so its margin against an underrun is 8 cycles, by reasoning with
+  the first 8 words of a frame back to back, not by proof. A beat that
+  reaches the queue later than the ingress rate predicts, behind other reads
+  of the buffer manager, in the receive arbitration or behind the end
+  records of other frames, uses up that margin. The testbench sees only
+  whether a copy underruns, not the margin of a copy that leaves whole, and
+  the loads of ``top_ct_start_margin`` are random, not aimed at the cycle in
+  which a copy needs a beat.
 - ``system_counter_flood_frer`` moves recovery kinds 1 to 7 and the
   generated-frame counters only. ``LATENT_ERROR`` and ``LATENT_RESET`` are
   checked at 0, because no function has latent detection on, and its

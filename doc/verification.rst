@@ -104,10 +104,10 @@ In the burst mode the MAC takes words exactly as early as the transmit
 contract allows. Its allowance is kept in integer units: every cycle adds
 ``R`` in Mb/s, up to 8 words, and every accepted word costs 24,576, with
 nothing charged per frame. ``tready`` is high while the allowance is not
-negative. After an idle time that saves the full allowance, the MAC
-therefore takes the first 9 words of a frame back to back and word ``w`` in
-the first cycle at least ``(w - 8) * 24.576 Gb/s / R`` cycles after the
-first word. The test sets the share of cycles in which the MAC starts a
+negative. The first word of a frame counts as word 0. After an idle time
+that saves the full allowance, the MAC therefore takes the first 9 words of
+a frame back to back and word ``w`` in the first cycle at least
+``(w - 8) * 24.576 Gb/s / R`` cycles after the first word. The test sets the share of cycles in which the MAC starts a
 hold, which keeps ``tready`` low for a random time up to twice the time that
 fills the allowance, so a saved allowance of 8 words comes as a burst in
 mid-frame.
@@ -1239,13 +1239,13 @@ given from the management bus.
      - 39 cycles (``CT_LATENCY speed=10G``)
    * - ``top_ct_latency_5g``, ``top_layout_ct_latency_5g``
      - Pass
-     - 62 cycles (full build) and 61 cycles (4-port build)
+     - 52 cycles in both builds
    * - ``top_ct_latency_2g5``, ``top_layout_ct_latency_2g5``
      - Fail
-     - 113 cycles (full build) and 114 cycles (4-port build)
+     - 71 cycles in both builds
    * - ``top_ct_latency_1g``, ``top_layout_ct_latency_1g``
      - Fail
-     - 246 cycles in both builds
+     - 132 cycles in both builds
 
 Cut-through start margin results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1272,29 +1272,30 @@ seeds 71, 72 and 73.
      - none whole
      - none whole
    * - 2.5 Gb/s
-     - 36, 36 and 36 of 36
-     - 116, 116 and 115
-     - 154, 155 and 154
-     - 116, 114 and 115
-     - 127.0, 127.0 and 126.9
+     - 31, 29 and 33 of 36
+     - 73, 73 and 74
+     - 112, 111 and 112
+     - 73, 73 and 72
+     - 84.3, 86.4 and 84.5
    * - 5 Gb/s
-     - 36, 36 and 36 of 36
-     - 63, 65 and 62
-     - 82, 83 and 82
-     - 63, 62 and 62
-     - 68.1, 68.2 and 68.1
+     - 36, 36 and 35 of 36
+     - 54, 53 and 52
+     - 73, 74 and 72
+     - 53, 53 and 53
+     - 58.4, 58.6 and 58.0
 
-Every copy at 1 Gb/s ends with the error word in place of word 12, in the
-first cycle in which the MAC may take that word, as the known issues
-describe. Every word of the whole copies was taken in its earliest cycle
-under the contract, and no copy left out of order.
+The latency columns cover the whole copies only. Every other copy ends with
+the error word in the first cycle in which the MAC may take its missing
+word, as the known issues describe. Every word of the whole copies was
+taken in its earliest cycle under the contract, and no copy left out of
+order.
 
 The probe reaches the transmit contract exactly, with every copy delivered
 by its ingress port at the egress rate, while every read port of the beat
 store and the receive arbitration carry stored and multicast traffic of 9
 ingress streams at random phases. It cannot tell how many cycles of margin
 a whole copy had. Its load is not aimed at the cycle in which a copy needs
-its fourth output beat. It runs no 10 Gb/s copy, no copy from a faster
+a particular beat. It runs no 10 Gb/s copy, no copy from a faster
 ingress port, no cut-through multicast, no preemptable traffic and no MAC
 hold in mid-frame, and it runs only in the full build.
 
@@ -2745,6 +2746,11 @@ point. Many points are hit by the whole-switch tests as well.
      - ``c_shared_read``
      - One read of the cell RAM is taken by several read contexts
      - ``bm_ct_flush``, ``bm_ct_group``, ``bm_ct_multicast``
+   * - ``wts_bm_chk``
+     - ``c_ct_mark``
+     - A cut-through copy below 10 Gb/s ends on the marker beat of a frame
+       cut after its last stored beat
+     - ``bm_ct_cut``
    * - ``wts_tas_gcl_chk``
      - ``c_switchover``
      - A gate list switchover swaps the banks
@@ -2838,6 +2844,11 @@ point. Many points are hit by the whole-switch tests as well.
      - ``c_land_at_head``
      - A beat read from the store lands at the head of the queue
      - ``tx_edit``, ``tx_port_reset``, ``tx_held``
+   * - ``wts_tx_stream_chk``
+     - ``c_ct_start_waited``
+     - A cut-through frame below 10 Gb/s starts with 3 beats after the wait
+       of its speed
+     - ``top_ct_latency_2g5``, ``top_ct_start_speeds``
    * - ``wts_tx_edit_chk``
      - ``c_shared_beat``
      - Several streams keep one beat in the edit pipeline
