@@ -90,6 +90,15 @@ Failing tests and missed targets
   word is valid in cycle 16238, word 179 is taken in cycle 17919, and the
   error word in cycle 17929 in place of word 180, the first of the last
   output beat. Both tests fail and stay in.
+- With the first word of a frame counted as word 1
+  (``+tx_contract_from_one``), the reading of the start rules,
+  ``top_ct_start_speeds`` sends every copy whole and measures the latencies
+  of the design document (132 and 230 cycles at 1 Gb/s, 71 and 111 at
+  2.5 Gb/s, 52 and 71 at 5 Gb/s). Under the load of ``top_ct_start_margin``,
+  every copy at 2.5 and 5 Gb/s leaves whole on seeds 71, 72 and 73, but at
+  1 Gb/s 20, 21 and 21 of 36 copies underrun, each at an output beat
+  anywhere from word 12 to word 148. These runs were made with
+  ``scripts/run_test`` and are not part of ``make test``.
 - The flops of ``wts_tas`` at full size (budget 84,000) are not itemised.
   ``make synth`` counts 265,038 flops for the whole switch, and the count
   per unit has not been taken from its statistics.

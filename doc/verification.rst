@@ -107,10 +107,13 @@ nothing charged per frame. ``tready`` is high while the allowance is not
 negative. The first word of a frame counts as word 0. After an idle time
 that saves the full allowance, the MAC therefore takes the first 9 words of
 a frame back to back and word ``w`` in the first cycle at least
-``(w - 8) * 24.576 Gb/s / R`` cycles after the first word. The test sets the share of cycles in which the MAC starts a
-hold, which keeps ``tready`` low for a random time up to twice the time that
-fills the allowance, so a saved allowance of 8 words comes as a burst in
-mid-frame.
+``(w - 8) * 24.576 Gb/s / R`` cycles after the first word. With
+``+tx_contract_from_one`` the first word counts as word 1 instead, so the
+MAC keeps one word of allowance in hand, takes the first 8 words back to
+back and every later word one word time later. The test sets the share of
+cycles in which the MAC starts a hold, which keeps ``tready`` low for a
+random time up to twice the time that fills the allowance, so a saved
+allowance of 8 words comes as a burst in mid-frame.
 
 While preemption is active, express words go first and the
 preemptable stream is held in mid-frame whenever the express stream is

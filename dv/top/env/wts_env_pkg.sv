@@ -165,6 +165,9 @@ package wts_env_pkg;
   // Transmit MAC that takes words as fast as the transmit contract allows, with random
   // holds so that a full allowance of 8 words comes as a burst in mid-frame
   bit tx_contract_bursts[MAX_PORTS];
+  // Count the first word of a frame as word 1 in the contract bound, the other reading of the
+  // transmit contract, set with +tx_contract_from_one
+  bit tx_contract_from_one;
   int tx_burst_hold_percent[MAX_PORTS];
   // Longest run of words accepted in consecutive cycles, and holds started in mid-frame
   int tx_longest_run[MAX_PORTS];

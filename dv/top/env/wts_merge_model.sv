@@ -60,6 +60,7 @@ module wts_merge_model #(
 
   real tokens;
   longint allowance;
+  longint allowance_floor;
   real wire_free;
   wts_frame wire_due[$];
   longint now;
@@ -175,6 +176,8 @@ module wts_merge_model #(
     verify_status = '0;
     tokens = 0.0;
     allowance = ALLOWANCE_FULL;
+    if ($test$plusargs("tx_contract_from_one")) tx_contract_from_one = 1;
+    allowance_floor = tx_contract_from_one ? CORE_MBPS : 0;
     wire_free = 0.0;
     stall_left = 0;
     run = 0;
@@ -277,9 +280,10 @@ module wts_merge_model #(
       end
 
       // A burst MAC takes a word while its allowance is not negative, so a full allowance gives
-      // the first 9 words back to back and word w exactly at its earliest cycle after that
+      // the first 9 words back to back and word w exactly at its earliest cycle after that. With
+      // the first word as word 1 it keeps one word in hand, which gives 8 words back to back.
       if (!rst_n || tx_blocked[PORT] || stall_left > 0 ||
-          (tx_contract_bursts[PORT] ? allowance < 0 : tokens < 1.0)) begin
+          (tx_contract_bursts[PORT] ? allowance < allowance_floor : tokens < 1.0)) begin
         e_tready = 1'b0;
         p_tready = 1'b0;
       end else if (tx_preempt_active[PORT]) begin

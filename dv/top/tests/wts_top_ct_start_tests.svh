@@ -131,10 +131,12 @@
     // Count the words of a copy taken later than their earliest cycle under the contract
     function int margin_late_words(input wts_frame seen, input int mbps);
       int late = 0;
+      int free_words = tx_contract_from_one ? 7 : 8;
       longint earliest = seen.first_cycle;
       foreach (seen.accept_cycles[w]) begin
         longint bound = seen.first_cycle;
-        if (w > 8) bound += (longint'(w - 8) * CORE_MBPS + longint'(mbps) - 1) / longint'(mbps);
+        if (w > free_words)
+          bound += (longint'(w - free_words) * CORE_MBPS + longint'(mbps) - 1) / longint'(mbps);
         if (w > 0) earliest = seen.accept_cycles[w-1] + 1;
         if (bound > earliest) earliest = bound;
         if (seen.accept_cycles[w] != earliest) late++;
