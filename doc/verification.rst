@@ -100,12 +100,20 @@ the model never accepts more than ``ceil(n * R / 24.576 Gb/s) + 8`` words in
 any ``n`` cycles. On top of that you can set a random stall rate or block a
 port.
 
-In the burst mode a port's bucket charges one token per word and nothing
-per frame, so the MAC takes up to ``n * R / 24.576 Gb/s + 8`` words in any
-``n`` cycles, within one word of the bound of the transmit contract.
-The test sets the share of cycles in which the MAC starts a hold, which
-keeps ``tready`` low for a random time up to twice the time that fills the
-bucket, so a saved allowance of 8 words comes as a burst in mid-frame.
+In the burst mode the MAC takes words exactly as early as the transmit
+contract allows. Its allowance is kept in integer units: every cycle adds
+``R`` in Mb/s, up to 8 words, and every accepted word costs 24,576, with
+nothing charged per frame. ``tready`` is high while the allowance is not
+negative. The first word of a frame counts as word 0. After an idle time
+that saves the full allowance, the MAC therefore takes the first 9 words of
+a frame back to back and word ``w`` in the first cycle at least
+``(w - 8) * 24.576 Gb/s / R`` cycles after the first word. With
+``+tx_contract_from_one`` the first word counts as word 1 instead, so the
+MAC keeps one word of allowance in hand, takes the first 8 words back to
+back and every later word one word time later. The test sets the share of
+cycles in which the MAC starts a hold, which keeps ``tready`` low for a
+random time up to twice the time that fills the allowance, so a saved
+allowance of 8 words comes as a burst in mid-frame.
 
 While preemption is active, express words go first and the
 preemptable stream is held in mid-frame whenever the express stream is
@@ -115,8 +123,11 @@ port is set by the test and drives ``mac_verify_status``, and the model
 takes preemption as active under the same rule as the switch. It also
 counts the preemptions and the cycles with ``mac_hold_req`` high.
 
-The model checks every word against the transmit contract. A frame that
-ends with the error marker is reported in the log as it leaves.
+The model checks every word against the transmit contract. As a check of
+the model itself, it also fails any word ``w`` that it accepts earlier than
+``(w - 8) * 24.576 Gb/s / R`` cycles after the first word of its frame, with
+``R`` the highest rate of the port during the frame. A frame that ends with
+the error marker is reported in the log as it leaves.
 
 The model also times every express frame on its line, as the MAC transmit
 contract starts it: a frame starts at ``ptp_time`` (whole ns) of the cycle in
@@ -1140,6 +1151,22 @@ Test plan
        and the frame must leave whole with no valid gap and no error
        marker. Each prints ``CT_LATENCY speed=S cycles=N``
      - Cut-through target at every speed
+   * - ``top_ct_start_margin``
+     - 36 cut-through express frames of 600 to 1,514 bytes at each of 1, 2.5
+       and 5 Gb/s, from port 3 to port 1, port 0 to port 2 and port 8 to
+       port 9, one at a time when the destination is idle. A third are
+       untagged, a third lose their tag and a third have it rewritten in
+       place. Every destination MAC is in the burst mode without holds.
+       Meanwhile ports 10 and 11 send stored 60- to 1,514-byte frames to
+       each other at 10 Gb/s line rate, port 7 sends a multicast to ports 4,
+       5 and 6 at 2.5 Gb/s line rate, and ports 4, 5 and 6 send stored
+       frames to ports 8 and 0 at 90 % load. Every read port of the beat
+       store serves one of these ports and one cut-through destination.
+       Every copy must leave whole, without the error word and in order,
+       and every word must be taken in its earliest cycle under the
+       contract. The test prints ``CT_MARGIN speed=S`` with the number of
+       whole copies and the worst and mean first-word latency after byte 64
+     - Cut-through start margin below 10 Gb/s
 
 Cut-through multicast results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1288,6 +1315,58 @@ given from the management bus.
    * - ``top_ct_latency_1g``, ``top_layout_ct_latency_1g``
      - Fail
      - 132 cycles in both builds
+
+Cut-through start margin results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_ct_start_margin`` was run with ``make test`` on the full build with
+seed 71 from ``dv/top/tests.mk``, and with ``scripts/run_test`` on the same
+build with seeds 72 and 73. The table gives the copies that left whole and
+the first-word latency after the ingress word with byte 64, in cycles, for
+seeds 71, 72 and 73.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Speed
+     - Whole copies
+     - Worst untagged
+     - Worst popped tag
+     - Worst rewritten tag
+     - Mean
+   * - 1 Gb/s
+     - 0, 0 and 0 of 36
+     - none whole
+     - none whole
+     - none whole
+     - none whole
+   * - 2.5 Gb/s
+     - 31, 29 and 33 of 36
+     - 73, 73 and 74
+     - 112, 111 and 112
+     - 73, 73 and 72
+     - 84.3, 86.4 and 84.5
+   * - 5 Gb/s
+     - 36, 36 and 35 of 36
+     - 54, 53 and 52
+     - 73, 74 and 72
+     - 53, 53 and 53
+     - 58.4, 58.6 and 58.0
+
+The latency columns cover the whole copies only. Every other copy ends with
+the error word in the first cycle in which the MAC may take its missing
+word, as the known issues describe. Every word of the whole copies was
+taken in its earliest cycle under the contract, and no copy left out of
+order.
+
+The probe reaches the transmit contract exactly, with every copy delivered
+by its ingress port at the egress rate, while every read port of the beat
+store and the receive arbitration carry stored and multicast traffic of 9
+ingress streams at random phases. It cannot tell how many cycles of margin
+a whole copy had. Its load is not aimed at the cycle in which a copy needs
+a particular beat. It runs no 10 Gb/s copy, no copy from a faster
+ingress port, no cut-through multicast, no preemptable traffic and no MAC
+hold in mid-frame, and it runs only in the full build.
 
 Tests not written yet
 ---------------------
