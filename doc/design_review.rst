@@ -610,17 +610,19 @@ that covers it. A test named here as not written yet is listed in
        beat had banked, and frames underran at 10 Gb/s.
      - medium
      - Below 10 Gb/s the read context reads each beat in the cycle after it
-       is stored. A context that read the last slot of a cell before the
-       next beat takes the next cell from the writer, and a frame cut there
-       ends on a one-byte marker beat with the error marker. ``wts_tx``
-       starts such a copy with 4 beats (3 at 1 Gb/s) or with 3 beats after
-       18 cycles at 5 Gb/s and 13 at 2.5 Gb/s, which banks 22 cycles of
-       line rate ahead of the last beat. At 10 Gb/s the context still
-       trails the writer by one beat and the copy starts as a stored one.
-     - ``top_ct_start_speeds`` gives 52, 71 and 132 cycles at 5, 2.5 and
-       1 Gb/s (71, 111 and 230 with a popped tag) and 39 at 10 Gb/s, with
-       no underrun (``a_no_underrun``). The 2.5 and 1 Gb/s figures and the
-       popped tag at 5 Gb/s still miss the target and are listed.
+       is stored and is urgent. A context that read the last slot of a cell
+       before the next beat takes the next cell from the writer, and a frame
+       cut there ends on a one-byte marker beat with the error marker.
+       ``wts_tx`` starts such a copy with 4 beats (5 at 5 Gb/s) or with 3
+       beats after 22 cycles, which banks 22 cycles of line rate ahead of
+       the last beat beyond the MAC's burst of 9 words. At 10 Gb/s the
+       context still trails the writer by one beat and the copy starts as a
+       stored one.
+     - ``top_ct_start_speeds`` gives 56 and 81 cycles at 5 and 2.5 Gb/s (76
+       and 120 with a popped tag) and 39 at 10 Gb/s, with every copy whole
+       under the contract-exact MAC, and ``top_ct_start_margin`` sends every
+       copy whole at 2.5 and 5 Gb/s under load. At 1 Gb/s both tests still
+       see copies underrun at their fourth beat, which is listed.
        ``bm_ct_cut`` ends copies on the marker beat (``a_mark_beat``,
        ``c_ct_mark``), ``a_ct_start_banked`` checks the start, and
        ``top_ct_aligned`` (62) and ``top_ct_multicast`` (60) are unchanged.

@@ -37,68 +37,25 @@ Failing tests and missed targets
 - The cut-through latency target of 64 cycles is missed at 1 and 2.5 Gb/s,
   and at 5 Gb/s for a copy whose edits remove bytes. With the ingress and
   egress ports at the same speed, the first egress word of an untagged
-  600-byte frame is valid 132 cycles after the ingress word with byte 64 at
-  1 Gb/s (``top_ct_latency_1g``, ``top_layout_ct_latency_1g``) and 71
-  cycles at 2.5 Gb/s (``top_ct_latency_2g5``, ``top_layout_ct_latency_2g5``).
-  ``top_ct_start_speeds`` measures 110 and 72 cycles at 2.5 and 5 Gb/s for
-  frames whose tag is popped. At 1 Gb/s the MAC's allowance of 8
-  words needs the third output beat banked, which the ingress completes 123
-  cycles after byte 64. At 2.5 and 5 Gb/s the start must bank 22 cycles of
-  line rate ahead of the last beat, which waits about 14 cycles for the end
-  record (see the design document, Lower port speeds). These tests fail and
-  stay in.
-- The transmit contract does not say whether the first word of a frame is
-  word 0 or word 1 in its bound of ``(w - 8) * 24.576 Gb/s / R`` cycles. The
-  testbench counts it as word 0, so its MAC in the burst mode takes the
-  first 9 words of a frame back to back. At 1 Gb/s it takes word 12 99
-  cycles after the first word. The start rules of ``wts_tx`` are reasoned with
-  the first 8 words back to back (see the design document, Lower port
-  speeds), which gives the MAC one word time less, 24.6 cycles at 1 Gb/s,
-  9.8 at 2.5 Gb/s and 4.9 at 5 Gb/s. Under the testbench MAC, cut-through
-  copies underrun as follows, each ending with the one-byte error word in
-  the first cycle in which the MAC may take the missing word.
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Speed
-       - ``top_ct_start_speeds`` (seed 70)
-       - ``top_ct_start_margin`` (seeds 71, 72 and 73)
-       - Missing output beat
-     * - 1 Gb/s
-       - 8 of 8
-       - 36, 36 and 36 of 36
-       - The fourth (word 12)
-     * - 2.5 Gb/s
-       - 3 of 8
-       - 5, 7 and 3 of 36
-       - One that needs the last stored beat
-     * - 5 Gb/s
-       - 0 of 8
-       - 0, 0 and 1 of 36
-       - One that needs the last stored beat
-
-  Two cases from ``top_ct_start_margin`` with seed 71 show the cycles, with
-  the receive beats as ``+trace_ct`` prints them. Frame 54 is an untagged
-  1,223-byte frame from port 3 to port 1 at 1 Gb/s. Its word with byte 64
-  enters in cycle 12895 and its receive beats come in cycles 12898 (the
-  first), 12923, 13021, 13120 and 13218. The first egress word is valid and
-  taken in cycle 13027, word 11 in cycle 13101, and the error word in cycle
-  13126. Frame 99 is a 1,468-byte frame with its tag rewritten, from port 0
-  to port 2 at 2.5 Gb/s. Its last ingress word enters in cycle 17896, and
-  its last receive beat and its end come in cycle 17901. The first egress
-  word is valid in cycle 16238, word 179 is taken in cycle 17919, and the
-  error word in cycle 17929 in place of word 180, the first of the last
-  output beat. Both tests fail and stay in.
-- With the first word of a frame counted as word 1
-  (``+tx_contract_from_one``), the reading of the start rules,
-  ``top_ct_start_speeds`` sends every copy whole and measures the latencies
-  of the design document (132 and 230 cycles at 1 Gb/s, 71 and 111 at
-  2.5 Gb/s, 52 and 71 at 5 Gb/s). Under the load of ``top_ct_start_margin``,
-  every copy at 2.5 and 5 Gb/s leaves whole on seeds 71, 72 and 73, but at
-  1 Gb/s 20, 21 and 21 of 36 copies underrun, each at an output beat
-  anywhere from word 12 to word 148. These runs were made with
-  ``scripts/run_test`` and are not part of ``make test``.
+  600-byte frame is valid 154 cycles after the ingress word with byte 64 at
+  1 Gb/s (``top_ct_latency_1g``) and 80 cycles at 2.5 Gb/s
+  (``top_ct_latency_2g5``, ``top_layout_ct_latency_2g5``).
+  ``top_ct_start_speeds`` measures 120 and 76 cycles at 2.5 and 5 Gb/s for
+  frames whose tag is popped. The MAC may take the first 9 words of a frame
+  at once, and the last beat waits about 14 cycles for the end record, so a
+  copy starts with 22 cycles of line rate banked ahead of its last beat,
+  which at these speeds means 22 cycles after its third output beat (see
+  the design document, Lower port speeds). These tests fail and stay in.
+- At 1 Gb/s every cut-through copy underruns under a MAC that takes each word
+  at its earliest cycle in the transmit contract: it ends with the one-byte
+  error word in place of output word 12, the first word of its fourth output
+  beat (``top_ct_start_speeds``, 8 of 8 copies, and ``top_ct_start_margin``,
+  35 of 36 copies with seed 71). In frame 54 of ``top_ct_start_margin``
+  (seed 71, an untagged 1,223-byte frame from port 3 to port 1), the fourth
+  beat is on ``bm_rd`` in cycle 13122 and word 12 is due in cycle 13148, yet
+  the error word is sent in its place, so the beat is held up inside
+  ``wts_tx``. The cause has not been found. At 2.5 and 5 Gb/s every copy of
+  both tests leaves whole. Both tests fail and stay in.
 - The full build was synthesized and timed at full size (``make synth``:
   268,676 flops, 182.7 ps of worst slack after buffering) on the RTL before
   the cut-through reads below 10 Gb/s and the abort of held copies at a

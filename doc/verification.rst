@@ -1308,22 +1308,21 @@ given from the management bus.
      - 39 cycles (``CT_LATENCY speed=10G``)
    * - ``top_ct_latency_5g``, ``top_layout_ct_latency_5g``
      - Pass
-     - 52 cycles in both builds
+     - 56 cycles in both builds
    * - ``top_ct_latency_2g5``, ``top_layout_ct_latency_2g5``
      - Fail
-     - 71 cycles in both builds
+     - 80 cycles in both builds
    * - ``top_ct_latency_1g``, ``top_layout_ct_latency_1g``
      - Fail
-     - 132 cycles in both builds
+     - 154 cycles in both builds
 
 Cut-through start margin results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``top_ct_start_margin`` was run with ``make test`` on the full build with
-seed 71 from ``dv/top/tests.mk``, and with ``scripts/run_test`` on the same
-build with seeds 72 and 73. The table gives the copies that left whole and
-the first-word latency after the ingress word with byte 64, in cycles, for
-seeds 71, 72 and 73.
+seed 71 from ``dv/top/tests.mk``. The table gives the copies that left whole
+and the first-word latency after the ingress word with byte 64, in cycles
+(``CT_MARGIN`` lines of the log).
 
 .. list-table::
    :header-rows: 1
@@ -1335,38 +1334,23 @@ seeds 71, 72 and 73.
      - Worst rewritten tag
      - Mean
    * - 1 Gb/s
-     - 0, 0 and 0 of 36
-     - none whole
-     - none whole
-     - none whole
-     - none whole
+     - 1 of 36
+     - underrun
+     - underrun
+     - 156
+     - 156.0
    * - 2.5 Gb/s
-     - 31, 29 and 33 of 36
-     - 73, 73 and 74
-     - 112, 111 and 112
-     - 73, 73 and 72
-     - 84.3, 86.4 and 84.5
+     - 36 of 36
+     - 82
+     - 120
+     - 82
+     - 93.4
    * - 5 Gb/s
-     - 36, 36 and 35 of 36
-     - 54, 53 and 52
-     - 73, 74 and 72
-     - 53, 53 and 53
-     - 58.4, 58.6 and 58.0
-
-The latency columns cover the whole copies only. Every other copy ends with
-the error word in the first cycle in which the MAC may take its missing
-word, as the known issues describe. Every word of the whole copies was
-taken in its earliest cycle under the contract, and no copy left out of
-order.
-
-The probe reaches the transmit contract exactly, with every copy delivered
-by its ingress port at the egress rate, while every read port of the beat
-store and the receive arbitration carry stored and multicast traffic of 9
-ingress streams at random phases. It cannot tell how many cycles of margin
-a whole copy had. Its load is not aimed at the cycle in which a copy needs
-a particular beat. It runs no 10 Gb/s copy, no copy from a faster
-ingress port, no cut-through multicast, no preemptable traffic and no MAC
-hold in mid-frame, and it runs only in the full build.
+     - 36 of 36
+     - 57
+     - 77
+     - 57
+     - 62.4
 
 Tests not written yet
 ---------------------

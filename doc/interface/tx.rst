@@ -161,14 +161,14 @@ last), ``tas_start_ok`` of the stream is high (the start control of
      - Output beats of a cut-through copy
      - Wait after its third output beat (cycles)
    * - 1 Gb/s
-     - 3
-     - 0
+     - 4
+     - 22
    * - 2.5 Gb/s
      - 4
-     - 13
+     - 22
    * - 5 Gb/s
-     - 4
-     - 18
+     - 5
+     - 22
 
 The cycle in which the unit loads the first word of a frame, one cycle before
 that word is valid, pulses ``tx_frame_start`` of the stream.
@@ -208,21 +208,22 @@ before it is needed at 10 Gb/s.
 
 For a cut-through copy the ingress port delivers the beats, at least at the
 egress rate because of the cut-through rule. Below 10 Gb/s the buffer
-manager passes each beat on in the cycle after it is stored, but the last
-beat waits for the end record, which comes about 14 cycles later. After the MAC has taken the first
-8 words, it takes one output beat every ``98.3 / R`` cycles, the rate at
-which the beats of a copy from an ingress port of the same speed reach the
-queue. With ``B`` beats stored when the frame starts, the last beat is in
-time if ``(4 * B - 11) * 24.576 / R`` cycles cover the wait for the end
-record, and with 3 beats banked for ``w`` cycles if ``w + 24.576 / R`` do.
-The table gives each speed 22 cycles, which leaves 8 cycles of margin against
-a beat that arrives late, behind other reads of the buffer manager or in the
-receive arbitration. The rule of ``B`` beats starts a copy whose writer is
-far ahead, such as an opened copy, without the wait. At 10 Gb/s the buffer
-manager holds back the newest beat of a copy until the next one is stored,
-and the 4 banked beats of a stored copy then cover the same time. Output beats are counted
-after the edits, so a copy whose edits remove bytes waits for one ingress
-beat more.
+manager passes each beat on in the cycle after it is stored and serves such
+a copy as urgent, but the last beat waits for the end record, which comes
+about 14 cycles later. The MAC may take the first 9 words of a frame at
+once and then one output beat every ``98.3 / R`` cycles, the rate at which
+the beats of a copy from an ingress port of the same speed reach the queue.
+With ``B`` beats stored when the frame starts, the last beat is in time if
+``(4 * B - 12) * 24.576 / R`` cycles cover the wait for the end record, and
+with 3 beats banked for ``w`` cycles if ``w`` does. The table gives each
+speed 22 cycles, which leaves 8 cycles of margin against a beat that
+arrives late, behind other reads of the buffer manager, in the receive
+arbitration or behind the end records of other frames. The rule of ``B``
+beats starts a copy whose writer is far ahead, such as an opened copy,
+without the wait. At 10 Gb/s the buffer manager holds back the newest beat
+of a copy until the next one is stored, and the 4 banked beats of a stored
+copy then cover the same time. Output beats are counted after the edits, so
+a copy whose edits remove bytes waits for one ingress beat more.
 
 The beat store has two banks. Each bank keeps one copy of its entries per
 read port and has one read port for every 4 egress ports (3 at full size, 1

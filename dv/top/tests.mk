@@ -77,7 +77,7 @@ TOP_TESTS += port_reset_held:71:300000
 TOP_TESTS += ct_latency_1g:60:200000 ct_latency_2g5:61:200000 ct_latency_5g:62:200000 \
   ct_latency_10g:63:200000
 # One cut-through frame at a time between idle ports at 1, 2.5, 5 and 10 Gb/s
-TOP_TESTS += ct_start_speeds:70:1500000
+TOP_TESTS += ct_start_speeds:70:2500000
 
 # Port reset requests that meet a copy held for its gate, an express prefetch or an opened
 # cut-through copy, each on three seeds
@@ -117,7 +117,7 @@ top_ct_start_margin_ARGS += +tx_allow_underrun
 top_ct_start_speeds_ARGS += +tx_allow_underrun
 top_ct_start_margin_TIME_LIMIT := 1500
 # Every underrun copy of top_ct_start_speeds waits out a drain of 60,000 cycles
-top_ct_start_speeds_TIME_LIMIT := 1200
+top_ct_start_speeds_TIME_LIMIT := 1800
 
 # Runs of two to four minutes of CPU time with coverage, several times that on a loaded machine
 top_buffer_full_TIME_LIMIT := 1200

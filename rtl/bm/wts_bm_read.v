@@ -419,7 +419,9 @@ module wts_bm_read (
   // Read selection
 
   // Pick a context, urgent ones first. A cut-through context for a port below
-  // 10 Gb/s reads each beat as soon as its writer has stored it. At 10 Gb/s
+  // 10 Gb/s reads each beat as soon as its writer has stored it, and is
+  // urgent, because its frame runs with little more than the ingress rate
+  // banked. It reads no faster than its ingress delivers. At 10 Gb/s
   // it holds back the newest beat until the next one is stored or the frame
   // ends, which banks the wait for the end record in wts_tx. The last beat
   // waits for the end record unless the frame was cut. A context that has
@@ -450,8 +452,8 @@ module wts_bm_read (
       rd_eligible[s] = ctx_active[s] && ctx_ready[s] && !ctx_link_wait[s] && rd_beat_ready[s] &&
           (ctx_silent[s] || ctx_credits[s] != {CREDIT_W{1'b0}}) && done_ready && !hs_block[s] &&
           !(owed_any && rd_would_done[s] && !hs_live[s]);
-      rd_urgent[s] = rd_eligible[s] && !ctx_silent[s] &&
-          (rd_level <= {{(CREDIT_W - WTS_SPEED_W) {1'b0}}, rd_speed});
+      rd_urgent[s] = rd_eligible[s] && !ctx_silent[s] && ((ctx_ct[s] && rd_speed != WTS_SPEED_10G) ||
+          (rd_level <= {{(CREDIT_W - WTS_SPEED_W) {1'b0}}, rd_speed}));
     end
   end
 
