@@ -52,10 +52,13 @@ Failing tests and missed targets
   beat (``top_ct_start_speeds``, 8 of 8 copies, and ``top_ct_start_margin``,
   35 of 36 copies with seed 71). In frame 54 of ``top_ct_start_margin``
   (seed 71, an untagged 1,223-byte frame from port 3 to port 1), the fourth
-  beat is on ``bm_rd`` in cycle 13122 and word 12 is due in cycle 13148, yet
-  the error word is sent in its place, so the beat is held up inside
-  ``wts_tx``. The cause has not been found. At 2.5 and 5 Gb/s every copy of
-  both tests leaves whole. Both tests fail and stay in.
+  beat is on ``bm_rd`` in cycle 13122 and in the queue in cycle 13124, but
+  the gearbox must present word 12 as soon as the MAC accepts word 11, in
+  cycle 13123, because ``tvalid`` may not fall inside a frame. The start
+  rule gives the MAC's burst and the end-record wait their time but not this
+  word time, 24.6 cycles at 1 Gb/s. At 2.5 and 5 Gb/s every copy of both
+  tests leaves whole, with that word time (9.8 and 4.9 cycles) taken from
+  the margin of 8 cycles. Both tests fail and stay in.
 - The full build was synthesized and timed at full size (``make synth``:
   268,676 flops, 182.7 ps of worst slack after buffering) on the RTL before
   the cut-through reads below 10 Gb/s and the abort of held copies at a
