@@ -57,8 +57,10 @@ Failing tests and missed targets
   cycle 13123, because ``tvalid`` may not fall inside a frame. The start
   rule gives the MAC's burst and the end-record wait their time but not this
   word time, 24.6 cycles at 1 Gb/s. At 2.5 and 5 Gb/s every copy of both
-  tests leaves whole, with that word time (9.8 and 4.9 cycles) taken from
-  the margin of 8 cycles. Both tests fail and stay in.
+  tests leaves whole, although the same word time (9.8 and 4.9 cycles)
+  exceeds or nearly uses up the reckoned margin of 8 cycles there, so the
+  margin at those speeds is smaller than the design document states. Both
+  tests fail and stay in.
 - The full build was synthesized and timed at full size (``make synth``:
   268,676 flops, 182.7 ps of worst slack after buffering) on the RTL before
   the cut-through reads below 10 Gb/s and the abort of held copies at a
