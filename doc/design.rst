@@ -604,15 +604,17 @@ issues a beat one word after its last byte, so the third output beat of a
 copy without edits is read when the ingress has delivered byte 104. That is
 40 bytes after byte 64, or ``123 / R`` cycles with ``R`` in Gb/s. The queue
 write follows about 8 cycles later, and the first word is valid one cycle
-after the wait of 22 cycles, or as soon as the queue holds the beats of the
-port speed. A copy whose edits remove bytes (a popped tag in the test)
+after the wait of the port speed, or as soon as the queue holds the beats of
+the port speed. A copy whose edits remove bytes (a popped tag in the test)
 waits for one ingress beat more, ``98.3 / R`` cycles.
 
 The wait cannot be shorter. The MAC may take the first 9 words of a frame at
-once, and the last beat of a cut-through copy waits about 14 cycles for the
-end record, so the MAC must have 22 cycles of its line rate banked when the
-frame starts (8 of them margin). With 3 output beats banked the MAC has
-none left beyond its burst, so all 22 cycles are the wait. A read context
+once, the gearbox must present each word as soon as the one before is taken,
+and the last beat of a cut-through copy waits about 14 cycles for the end
+record, so the MAC must have 22 cycles of its line rate banked when the
+frame starts (8 of them margin). With 3 output beats banked the MAC has one
+word time less than nothing beyond its burst, so the wait is 22 cycles plus
+one word time (47, 32 and 27 cycles at 1, 2.5 and 5 Gb/s). A read context
 that trails the writer by one beat banks the same time, so at 10 Gb/s, where
 the writer is ahead of every opened copy by the time of the header pipeline,
 it still trails and the copy starts as a stored one.
@@ -634,23 +636,20 @@ contract. The table gives the worst first word of each set of four frames.
      - 39
      - 49
    * - 5 Gb/s
-     - 5 beats, or 3 and 22 cycles
-     - 56
-     - 76
+     - 5 beats, or 3 and 27 cycles
+     - 61
+     - 80
    * - 2.5 Gb/s
-     - 4 beats, or 3 and 22 cycles
-     - 81
-     - 120
+     - 4 beats, or 3 and 32 cycles
+     - 90
+     - 130
    * - 1 Gb/s
-     - 4 beats, or 3 and 22 cycles
-     - underrun
-     - underrun
+     - 4 beats, or 3 and 47 cycles
+     - 179
+     - 277
 
 10 Gb/s, and 5 Gb/s for a copy without edits that remove bytes, meet the
-target of 64 cycles. At 1 Gb/s every copy underruns at its fourth output
-beat although that beat reaches ``wts_tx`` in time, a fault that is listed
-in the known issues with the missed latencies (154 cycles for
-``top_ct_latency_1g``).
+target of 64 cycles. The others are listed in the known issues.
 
 All 24 streams at byte 64
 ~~~~~~~~~~~~~~~~~~~~~~~~~

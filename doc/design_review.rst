@@ -614,15 +614,17 @@ that covers it. A test named here as not written yet is listed in
        before the next beat takes the next cell from the writer, and a frame
        cut there ends on a one-byte marker beat with the error marker.
        ``wts_tx`` starts such a copy with 4 beats (5 at 5 Gb/s) or with 3
-       beats after 22 cycles, which banks 22 cycles of line rate ahead of
-       the last beat beyond the MAC's burst of 9 words. At 10 Gb/s the
+       beats after 47, 32 or 27 cycles at 1, 2.5 or 5 Gb/s, which banks 22
+       cycles of line rate ahead of the word before the last beat, beyond
+       the MAC's burst of 9 words. At 10 Gb/s the
        context still trails the writer by one beat and the copy starts as a
        stored one.
-     - ``top_ct_start_speeds`` gives 56 and 81 cycles at 5 and 2.5 Gb/s (76
-       and 120 with a popped tag) and 39 at 10 Gb/s, with every copy whole
-       under the contract-exact MAC, and ``top_ct_start_margin`` sends every
-       copy whole at 2.5 and 5 Gb/s under load. At 1 Gb/s both tests still
-       see copies underrun at their fourth beat, which is listed.
+     - ``top_ct_start_speeds`` gives 61, 90 and 179 cycles at 5, 2.5 and
+       1 Gb/s (80, 130 and 277 with a popped tag) and 39 at 10 Gb/s, with
+       every copy whole under the contract-exact MAC, and
+       ``top_ct_start_margin`` sends every copy whole at every speed under
+       load. The latency target is still missed below 5 Gb/s and for a
+       popped tag at 5 Gb/s, which is listed.
        ``bm_ct_cut`` ends copies on the marker beat (``a_mark_beat``,
        ``c_ct_mark``), ``a_ct_start_banked`` checks the start, and
        ``top_ct_aligned`` (62) and ``top_ct_multicast`` (60) are unchanged.

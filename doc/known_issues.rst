@@ -37,30 +37,17 @@ Failing tests and missed targets
 - The cut-through latency target of 64 cycles is missed at 1 and 2.5 Gb/s,
   and at 5 Gb/s for a copy whose edits remove bytes. With the ingress and
   egress ports at the same speed, the first egress word of an untagged
-  600-byte frame is valid 154 cycles after the ingress word with byte 64 at
-  1 Gb/s (``top_ct_latency_1g``) and 80 cycles at 2.5 Gb/s
-  (``top_ct_latency_2g5``, ``top_layout_ct_latency_2g5``).
-  ``top_ct_start_speeds`` measures 120 and 76 cycles at 2.5 and 5 Gb/s for
-  frames whose tag is popped. The MAC may take the first 9 words of a frame
-  at once, and the last beat waits about 14 cycles for the end record, so a
-  copy starts with 22 cycles of line rate banked ahead of its last beat,
-  which at these speeds means 22 cycles after its third output beat (see
-  the design document, Lower port speeds). These tests fail and stay in.
-- At 1 Gb/s every cut-through copy underruns under a MAC that takes each word
-  at its earliest cycle in the transmit contract: it ends with the one-byte
-  error word in place of output word 12, the first word of its fourth output
-  beat (``top_ct_start_speeds``, 8 of 8 copies, and ``top_ct_start_margin``,
-  35 of 36 copies with seed 71). In frame 54 of ``top_ct_start_margin``
-  (seed 71, an untagged 1,223-byte frame from port 3 to port 1), the fourth
-  beat is on ``bm_rd`` in cycle 13122 and in the queue in cycle 13124, but
-  the gearbox must present word 12 as soon as the MAC accepts word 11, in
-  cycle 13123, because ``tvalid`` may not fall inside a frame. The start
-  rule gives the MAC's burst and the end-record wait their time but not this
-  word time, 24.6 cycles at 1 Gb/s. At 2.5 and 5 Gb/s every copy of both
-  tests leaves whole, although the same word time (9.8 and 4.9 cycles)
-  exceeds or nearly uses up the reckoned margin of 8 cycles there, so the
-  margin at those speeds is smaller than the design document states. Both
-  tests fail and stay in.
+  600-byte frame is valid 179 cycles after the ingress word with byte 64 at
+  1 Gb/s (``top_ct_latency_1g``, ``top_layout_ct_latency_1g``) and 90
+  cycles at 2.5 Gb/s (``top_ct_latency_2g5``, ``top_layout_ct_latency_2g5``).
+  ``top_ct_start_speeds`` measures 277, 130 and 80 cycles at 1, 2.5 and
+  5 Gb/s for frames whose tag is popped. The MAC may take the first 9 words
+  of a frame at once, the gearbox must present each word as soon as the one
+  before is taken, and the last beat waits about 14 cycles for the end
+  record, so a copy starts with 22 cycles of line rate banked ahead of the
+  word before its last beat, which at these speeds means 22 cycles plus one
+  word time after its third output beat (see the design document, Lower
+  port speeds). These tests fail and stay in.
 - The full build was synthesized and timed at full size (``make synth``:
   268,676 flops, 182.7 ps of worst slack after buffering) on the RTL before
   the cut-through reads below 10 Gb/s and the abort of held copies at a

@@ -1308,13 +1308,13 @@ given from the management bus.
      - 39 cycles (``CT_LATENCY speed=10G``)
    * - ``top_ct_latency_5g``, ``top_layout_ct_latency_5g``
      - Pass
-     - 56 cycles in both builds
+     - 61 cycles in both builds
    * - ``top_ct_latency_2g5``, ``top_layout_ct_latency_2g5``
      - Fail
-     - 80 cycles in both builds
+     - 90 cycles in both builds
    * - ``top_ct_latency_1g``, ``top_layout_ct_latency_1g``
      - Fail
-     - 154 cycles in both builds
+     - 179 cycles in both builds
 
 Cut-through start margin results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1334,23 +1334,23 @@ and the first-word latency after the ingress word with byte 64, in cycles
      - Worst rewritten tag
      - Mean
    * - 1 Gb/s
-     - 1 of 36
-     - underrun
-     - underrun
-     - 156
-     - 156.0
+     - 36 of 36
+     - 179
+     - 278
+     - 181
+     - 211.8
    * - 2.5 Gb/s
      - 36 of 36
-     - 82
-     - 120
-     - 82
-     - 93.4
+     - 92
+     - 131
+     - 91
+     - 103.6
    * - 5 Gb/s
      - 36 of 36
-     - 57
-     - 77
-     - 57
-     - 62.4
+     - 62
+     - 82
+     - 62
+     - 67.5
 
 Tests not written yet
 ---------------------

@@ -162,13 +162,13 @@ last), ``tas_start_ok`` of the stream is high (the start control of
      - Wait after its third output beat (cycles)
    * - 1 Gb/s
      - 4
-     - 22
+     - 47
    * - 2.5 Gb/s
      - 4
-     - 22
+     - 32
    * - 5 Gb/s
      - 5
-     - 22
+     - 27
 
 The cycle in which the unit loads the first word of a frame, one cycle before
 that word is valid, pulses ``tx_frame_start`` of the stream.
@@ -212,11 +212,12 @@ manager passes each beat on in the cycle after it is stored and serves such
 a copy as urgent, but the last beat waits for the end record, which comes
 about 14 cycles later. The MAC may take the first 9 words of a frame at
 once and then one output beat every ``98.3 / R`` cycles, the rate at which
-the beats of a copy from an ingress port of the same speed reach the queue.
-With ``B`` beats stored when the frame starts, the last beat is in time if
-``(4 * B - 12) * 24.576 / R`` cycles cover the wait for the end record, and
-with 3 beats banked for ``w`` cycles if ``w`` does. The table gives each
-speed 22 cycles, which leaves 8 cycles of margin against a beat that
+the beats of a copy from an ingress port of the same speed reach the queue,
+and the gearbox must present each word as soon as the MAC takes the one
+before. With ``B`` beats stored when the frame starts, the last beat is in
+time if ``(4 * B - 13) * 24.576 / R`` cycles cover the wait for the end
+record, and with 3 beats banked for ``w`` cycles if ``w - 24.576 / R``
+does. The table gives each speed 22 cycles, which leaves 8 cycles of margin against a beat that
 arrives late, behind other reads of the buffer manager, in the receive
 arbitration or behind the end records of other frames. The rule of ``B``
 beats starts a copy whose writer is far ahead, such as an opened copy,

@@ -48,17 +48,19 @@ localparam integer WTS_TX_FIFO_PTR_W = 4;
 localparam integer WTS_TX_FIFO_COUNT_W = 4;
 localparam integer WTS_TX_START_BEATS = 4;
 // Below 10 Gb/s a cut-through copy starts with the output beats of its speed
-// in the queue, or with 3 that have stood for 22 cycles, the beats indexed by
-// the speed code. The MAC may take the first 9 words at once, and the last
-// beat comes about 14 cycles behind the ingress because it waits for the end
-// record, so either rule keeps 22 cycles of the MAC's line rate banked ahead
-// of the last beat, which leaves 8 for a late beat. The 10 Gb/s entry is not
-// used.
+// in the queue, or with 3 that have stood for the wait of its speed, both
+// indexed by the speed code. The MAC may take the first 9 words at once, the
+// gearbox must present each word as soon as the one before is taken, and the
+// last beat comes about 14 cycles behind the ingress because it waits for the
+// end record. Either rule keeps 22 cycles of the MAC's line rate banked ahead
+// of the word before the last beat, which leaves 8 for a late beat. The wait
+// is 22 cycles plus one word time. The 10 Gb/s entries are not used.
 localparam integer WTS_TX_CT_WAIT_BEATS = 3;
 localparam [4*WTS_TX_FIFO_COUNT_W-1:0] WTS_TX_CT_BEATS =
     (5 << (2 * WTS_TX_FIFO_COUNT_W)) | (4 << WTS_TX_FIFO_COUNT_W) | 4;
-localparam integer WTS_TX_CT_WAIT_W = 5;
-localparam integer WTS_TX_CT_WAIT = 22;
+localparam integer WTS_TX_CT_WAIT_W = 6;
+localparam [4*WTS_TX_CT_WAIT_W-1:0] WTS_TX_CT_WAITS =
+    (27 << (2 * WTS_TX_CT_WAIT_W)) | (32 << WTS_TX_CT_WAIT_W) | 47;
 localparam integer WTS_TX_CREDIT_COUNT_W = 4;
 
 // Padding of short frames, which always falls in the second beat

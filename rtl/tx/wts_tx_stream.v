@@ -70,7 +70,6 @@ module wts_tx_stream (
   localparam [WTS_TX_FIFO_PTR_W-1:0] LAST_SLOT = WTS_TX_FIFO_DEPTH[WTS_TX_FIFO_PTR_W-1:0] - 1'b1;
   localparam [WTS_TX_FIFO_COUNT_W-1:0] START_BEATS = WTS_TX_START_BEATS[WTS_TX_FIFO_COUNT_W-1:0];
   localparam [WTS_TX_FIFO_COUNT_W-1:0] CT_WAIT_BEATS = WTS_TX_CT_WAIT_BEATS[WTS_TX_FIFO_COUNT_W-1:0];
-  localparam [WTS_TX_CT_WAIT_W-1:0] START_WAIT_LIMIT = WTS_TX_CT_WAIT[WTS_TX_CT_WAIT_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -393,16 +392,18 @@ module wts_tx_stream (
 
   // Time the start of a cut-through frame from its third output beat
   reg [WTS_TX_CT_WAIT_W-1:0] start_wait;
+  wire [WTS_TX_CT_WAIT_W-1:0] start_wait_limit =
+      WTS_TX_CT_WAITS[WTS_TX_CT_WAIT_W*speed+:WTS_TX_CT_WAIT_W];
   wire start_banked = (gear_state == WTS_TXG_IDLE) && frame_ct && (speed != WTS_SPEED_10G) &&
       (fifo_count >= CT_WAIT_BEATS);
-  assign start_waited = start_banked && (start_wait == START_WAIT_LIMIT);
+  assign start_waited = start_banked && (start_wait == start_wait_limit);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_wait <= {WTS_TX_CT_WAIT_W{1'b0}};
     end else if (!start_banked) begin
       start_wait <= {WTS_TX_CT_WAIT_W{1'b0}};
-    end else if (start_wait != START_WAIT_LIMIT) begin
+    end else if (start_wait != start_wait_limit) begin
       start_wait <= start_wait + 1'b1;
     end
   end
