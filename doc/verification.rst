@@ -2878,6 +2878,12 @@ point. Many points are hit by the whole-switch tests as well.
      - A held frame is discarded (``bm_pf_discard``)
      - ``tx_held``, ``tx_held_reset``
    * - ``wts_tx_chk``
+     - ``c_held_reset``
+     - A reset request is high on a port whose express copy is held, while
+       the port is not in reset
+     - Hit in the complete ``make coverage`` run; the tests that reach it
+       were not singled out
+   * - ``wts_tx_chk``
      - ``c_shared_read``
      - A beat goes to several streams (``bm_rd_mask``)
      - ``tx_group``, ``tx_group_ptp``, ``tx_group_full``
