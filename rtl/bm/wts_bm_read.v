@@ -438,21 +438,24 @@ module wts_bm_read (
   reg [NUM_STREAMS-1:0] rd_would_done;
   reg [CREDIT_W-1:0] rd_level;
   reg [WTS_SPEED_W-1:0] rd_speed;
+  reg rd_forward;
 
   always @(*) begin
-    rd_level = {CREDIT_W{1'b0}};
-    rd_speed = {WTS_SPEED_W{1'b0}};
+    rd_level   = {CREDIT_W{1'b0}};
+    rd_speed   = {WTS_SPEED_W{1'b0}};
+    rd_forward = 1'b0;
     for (s = 0; s < NUM_STREAMS; s = s + 1) begin
       rd_would_done[s] = (ctx_slot[s] == LAST_SLOT) || ((ctx_lead[s] == ONE_BEAT) && ctx_written[s]);
       rd_level = CREDITS_RESET - ctx_credits[s];
       rd_speed = csr_port_speed[(s/2)*WTS_SPEED_W+:WTS_SPEED_W];
+      rd_forward = (rd_speed != WTS_SPEED_10G);
       rd_beat_ready[s] = ctx_link_defer[s] ? ctx_cut[s] : ((ctx_lead[s] > ONE_BEAT) ||
           ((ctx_lead[s] == ONE_BEAT) && (ctx_written[s] ? (ctx_ended[s] || ctx_cut[s]) :
-          (rd_speed != WTS_SPEED_10G))));
+          rd_forward)));
       rd_eligible[s] = ctx_active[s] && ctx_ready[s] && !ctx_link_wait[s] && rd_beat_ready[s] &&
           (ctx_silent[s] || ctx_credits[s] != {CREDIT_W{1'b0}}) && done_ready && !hs_block[s] &&
           !(owed_any && rd_would_done[s] && !hs_live[s]);
-      rd_urgent[s] = rd_eligible[s] && !ctx_silent[s] && ((ctx_ct[s] && rd_speed != WTS_SPEED_10G) ||
+      rd_urgent[s] = rd_eligible[s] && !ctx_silent[s] && ((ctx_ct[s] && rd_forward) ||
           (rd_level <= {{(CREDIT_W - WTS_SPEED_W) {1'b0}}, rd_speed}));
     end
   end

@@ -344,6 +344,8 @@ module wts_tx_stream (
     end
   end
 
+  wire start_as_ct = frame_ct && (speed != WTS_SPEED_10G);
+
   // Start a frame only when it is whole or deep enough to run without a gap.
   // Beats still in the edit pipeline count as well for a stored frame, with
   // one beat of margin, because a beat that owes its credit to the next entry
@@ -354,7 +356,7 @@ module wts_tx_stream (
   wire [WTS_TX_FIFO_COUNT_W-1:0] ct_beats = WTS_TX_CT_BEATS[WTS_TX_FIFO_COUNT_W*speed+:WTS_TX_FIFO_COUNT_W];
   wire start_stored = (fifo_count >= START_BEATS) || (start_level > {1'b0, START_BEATS});
   wire start_ct = (fifo_count >= ct_beats) || start_waited;
-  wire start_deep = (frame_ct && speed != WTS_SPEED_10G) ? start_ct : start_stored;
+  wire start_deep = start_as_ct ? start_ct : start_stored;
   // Start with the second entry staged or landing, so that the read port
   // has the time of two entries to fetch the third
   wire start_staged = head_last || (fetch_count == WTS_TX_STAGE_DEPTH[WTS_TX_STAGE_COUNT_W-1:0]);
@@ -394,8 +396,7 @@ module wts_tx_stream (
   reg [WTS_TX_CT_WAIT_W-1:0] start_wait;
   wire [WTS_TX_CT_WAIT_W-1:0] start_wait_limit =
       WTS_TX_CT_WAITS[WTS_TX_CT_WAIT_W*speed+:WTS_TX_CT_WAIT_W];
-  wire start_banked = (gear_state == WTS_TXG_IDLE) && frame_ct && (speed != WTS_SPEED_10G) &&
-      (fifo_count >= CT_WAIT_BEATS);
+  wire start_banked = (gear_state == WTS_TXG_IDLE) && start_as_ct && (fifo_count >= CT_WAIT_BEATS);
   assign start_waited = start_banked && (start_wait == start_wait_limit);
 
   always @(posedge clk or negedge rst_n) begin
