@@ -15,9 +15,11 @@ syn_unit_files = $(abspath $(wildcard rtl/common/*.v rtl/$(1)/*.v) $(SYN_EXTRA_$
 
 # Yosys runs with TMPDIR=/tmp because its ABC hangs on a long temporary
 # path. The flow runs serially because its synthesis rule has two targets,
-# which a parallel make would build twice at once.
+# which a parallel make would build twice at once. SYN_CORES sets the
+# threads of the flow's own steps.
+SYN_CORES ?= 2
 SYN_FLOW = TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=2
+  DESIGN_CONFIG=$(SYN_CONFIG) NUM_CORES=$(SYN_CORES)
 syn_query = $$($(SYN_FLOW) -s print-$(1) | sed 's/^$(1): //')
 
 # Time one synthesized design, $(1) its name and $(2) its work folder. sta
