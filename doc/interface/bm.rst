@@ -546,7 +546,8 @@ Its decision arrives while fewer than 128 bytes have been received. About
 ``PORT_MAX_LEN``. The frame is then received whole, but ``wts_bm`` cuts it
 at its third cell. No copy leaves, and the frame counts once as a
 ``BUFFER_FULL`` frame drop at its ingress port. A cut-through frame cut the
-same way leaves with the error marker on its 256th byte.
+same way leaves its 256 stored bytes and then one zero byte that carries the
+error marker.
 
 The free list can also run empty. The pool limits keep ``NUM_CELLS - H``
 cells for admitted frames, and the headroom ``H`` must hold every cell that
