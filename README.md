@@ -106,7 +106,7 @@ unless the row says otherwise.
 | Worst express latency in the express run, last ingress word to first egress word | 1,757 cycles (4.6 us) | none | `make linerate` |
 | The express run with eight classes, with gate lists and guard bands running on every port | 16,313 frames offered and delivered, none lost or reordered. MAC busy share 99.5 to 100.9 % of line rate, against 100.3 to 101.5 % without a list, at most 1.5 points lower on any port. Measured before the count of the bytes the express MAC holds and with the old MAC busy measure, and not taken again since; the shorter run of `make test` misses the bound on one port with one of three seeds (see `doc/known_issues.rst`) | none lost or reordered, busy share within 2 % of the run without a list | `make linerate` |
 | Twelve aligned cut-through express frames, first egress word after the 64th ingress byte | 62 cycles at most | 64 cycles | `make test TESTS=top_ct_aligned` |
-| One 600-byte cut-through frame between two idle ports of one speed, first egress word after the ingress word with byte 64 | 39 cycles at 10 Gb/s, 61 at 5 Gb/s, 90 at 2.5 Gb/s and 179 at 1 Gb/s. Missed at 2.5 and 1 Gb/s, and at 5 Gb/s for a copy whose tag is popped (80 cycles, `top_ct_start_speeds`) (see `doc/known_issues.rst`) (see `doc/known_issues.rst`) | 64 cycles | `make test TESTS=top_ct_latency_10g,top_ct_latency_5g,top_ct_latency_2g5,top_ct_latency_1g` |
+| One 600-byte cut-through frame between two idle ports of one speed, first egress word after the ingress word with byte 64 | 39 cycles at 10 Gb/s, 61 at 5 Gb/s, 90 at 2.5 Gb/s and 179 at 1 Gb/s. Missed at 2.5 and 1 Gb/s, and at 5 Gb/s for a copy whose tag is popped (80 cycles, `top_ct_start_speeds`) (see `doc/known_issues.rst`) | 64 cycles | `make test TESTS=top_ct_latency_10g,top_ct_latency_5g,top_ct_latency_2g5,top_ct_latency_1g` |
 | Cut-through broadcast to eleven idle ports as the last of twelve aligned headers | 60 cycles at most for every copy (59 from port 11, 60 from port 8) | 64 cycles | `make test TESTS=top_ct_multicast` |
 | The twelve aligned frames while a 64-byte preemptable frame on every port completes in the same cycle, so all 24 streams stage a beat at once | 62 cycles at most | 64 cycles | `make test TESTS=top_ct_aligned_streams` |
 | The broadcast served last with the same preemptable frames on every port | 60 cycles at most for every copy | 64 cycles | `make test TESTS=top_ct_multicast_streams` |
