@@ -262,6 +262,10 @@ module wts_bm_read (
   wire [NUM_STREAMS-1:0] hs_block;
   wire [NUM_STREAMS-1:0] hs_abort_now;
   wire [NUM_STREAMS-1:0] hs_rend_now;
+  wire [NUM_STREAMS-1:0] hs_parked;
+  wire [NUM_STREAMS-1:0] hs_restart;
+  wire [NUM_STREAMS * WTS_BM_HELD_COUNT_W-1:0] hs_reads;
+  wire [NUM_STREAMS * CELL_W-1:0] hs_heads;
   wire owed_any;
   wire owed_serve;
   wire [SIDX_W-1:0] owed_sidx;
@@ -301,12 +305,16 @@ module wts_bm_read (
   wire [PIDX_W-1:0] pf_in_pidx = qm_pf_desc[WTS_DESC_PORT_LSB+:PIDX_W];
   wire [SIDX_W-1:0] pf_in_sidx = {pf_in_pidx, 1'b0};
   wire [CELL_W-1:0] pf_in_head = qm_pf_desc[WTS_DESC_HEAD_LSB+:CELL_W];
-  wire pf_in_fits = tas_pf_valid[pf_in_pidx] && !port_rst_req[pf_in_pidx] && !port_rst[pf_in_pidx] &&
+  wire pf_in_fits = tas_pf_valid[pf_in_pidx] && !port_rst[pf_in_pidx] &&
       (tas_pf_tc[pf_in_pidx*WTS_TC_W+:WTS_TC_W] == qm_pf_desc[WTS_DESC_TC_LSB+:WTS_TC_W]) &&
       !qm_pf_desc[WTS_DESC_CT_LSB] && hs_idle[pf_in_sidx] && !hs_owed[pf_in_sidx] &&
       !hs_owed_next[pf_in_sidx] && !ctx_active[pf_in_sidx] && !ctx_dropping[pf_in_sidx] &&
       !ctx_rend[pf_in_sidx] && !tx_stream_busy[pf_in_sidx];
   wire pf_load = qm_pf_valid && pf_in_fits;
+
+  // Park a prefetch taken during a reset request. The queue manager sends a
+  // choice only once, so a descriptor refused now would not come again.
+  wire pf_park = port_rst_req[pf_in_pidx];
 
   wire [WTS_PORT_W-1:0] deq_port = qm_deq_desc[WTS_DESC_PORT_LSB+:WTS_PORT_W];
 
@@ -557,6 +565,10 @@ module wts_bm_read (
   assign done_pool = owed_serve ? ctx_pool[owed_sidx] :
       rd_share_bypass ? share_rd_data[KW] : ctx_pool[rd_stream];
 
+  // A parked copy restarts only on a stream with nothing else to read or
+  // to send
+  wire [NUM_STREAMS-1:0] restart_free = ~(ctx_active | ctx_dropping | ctx_rend | tx_stream_busy);
+
   // Track the held copies
   wts_bm_read_held #(
       .NUM_PORTS(NUM_PORTS),
@@ -571,6 +583,7 @@ module wts_bm_read (
       .deq_head(deq_head),
       .deq_port(deq_port),
       .pf_load(pf_load),
+      .pf_park(pf_park),
       .pf_in_sidx(pf_in_sidx),
       .pf_in_head(pf_in_head),
       .op_open(op_open),
@@ -584,6 +597,7 @@ module wts_bm_read (
       .rd_last(rd_last),
       .rd_cell(rd_cell),
       .done_ready(done_ready),
+      .restart_free(restart_free),
       .deq_merge(deq_merge),
       .hs_live(hs_live),
       .hs_wait(hs_wait),
@@ -596,6 +610,10 @@ module wts_bm_read (
       .hs_block(hs_block),
       .hs_abort_now(hs_abort_now),
       .hs_rend_now(hs_rend_now),
+      .hs_parked(hs_parked),
+      .hs_restart(hs_restart),
+      .hs_reads(hs_reads),
+      .hs_heads(hs_heads),
       .owed_any(owed_any),
       .owed_serve(owed_serve),
       .owed_sidx(owed_sidx),
@@ -686,7 +704,8 @@ module wts_bm_read (
 
   always @(*) begin
     for (s = 0; s < NUM_STREAMS; s = s + 1) begin
-      ctx_tracking[s] = ctx_active[s] && ctx_ct[s] && !(ctx_written[s] && (ctx_ended[s] || ctx_cut[s]));
+      ctx_tracking[s] = (ctx_active[s] || hs_parked[s]) && ctx_ct[s] &&
+          !(ctx_written[s] && (ctx_ended[s] || ctx_cut[s]));
       beat_hit[s] = ctx_tracking[s] && track_beat_valid && (ctx_entry[s] == track_beat_entry);
       end_hit[s] = ctx_tracking[s] && track_end_valid && (ctx_entry[s] == track_end_entry);
     end
@@ -696,6 +715,19 @@ module wts_bm_read (
   wire end_err = end_record[END_W-1];
   wire [BW-1:0] end_beats = end_record[WTS_BEAT_BYTES_W+:BW];
   wire [WTS_BEAT_BYTES_W-1:0] end_last_bytes = end_record[WTS_BEAT_BYTES_W-1:0];
+
+  // A restarted copy reads again the beats its held reads took
+  reg [BW-1:0] restart_lead[0:NUM_STREAMS-1];
+
+  always @(*) begin
+    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+      restart_lead[s] = {BW{1'b0}};
+      if (hs_restart[s]) begin
+        restart_lead[s][WTS_BM_HELD_COUNT_W-1:0] =
+            hs_reads[s*WTS_BM_HELD_COUNT_W+:WTS_BM_HELD_COUNT_W];
+      end
+    end
+  end
 
   // Update contexts
   always @(posedge clk or negedge rst_n) begin
@@ -724,7 +756,7 @@ module wts_bm_read (
             {{(CREDIT_W - 1) {1'b0}}, rd_take[s] && !ctx_silent[s]} +
             {{(CREDIT_W - 1) {1'b0}}, tx_credit[s]};
         ctx_lead[s] <= ctx_lead[s] + {{(BW - 1) {1'b0}}, beat_hit[s] && !track_beat_cut} -
-            {{(BW - 1) {1'b0}}, rd_take[s]};
+            {{(BW - 1) {1'b0}}, rd_take[s]} + restart_lead[s];
         if (beat_hit[s] && (track_beat_last || track_beat_cut)) begin
           ctx_written[s] <= 1'b1;
         end
@@ -768,6 +800,13 @@ module wts_bm_read (
         if (hs_rend_now[s]) begin
           ctx_rend[s] <= 1'b1;
         end
+        if (hs_restart[s]) begin
+          ctx_active[s] <= 1'b1;
+          ctx_ready[s] <= 1'b1;
+          ctx_first[s] <= 1'b1;
+          ctx_link_wait[s] <= 1'b0;
+          ctx_link_defer[s] <= 1'b0;
+        end
         if (op_open[s]) begin
           ctx_active[s] <= 1'b1;
           ctx_ready[s] <= 1'b1;
@@ -796,7 +835,7 @@ module wts_bm_read (
         end
       end
       if (deq_load) begin
-        ctx_active[load_sidx] <= 1'b1;
+        ctx_active[load_sidx] <= !(pf_load && pf_park);
         ctx_ready[load_sidx] <= !load_ct || probe_hit;
         ctx_first[load_sidx] <= 1'b1;
         ctx_link_wait[load_sidx] <= 1'b0;
@@ -851,6 +890,11 @@ module wts_bm_read (
       if (beat_hit[s] && !track_beat_cut && (ctx_link_defer[s] || (rd_take[s] && rd_defer))) begin
         ctx_cell[s] <= track_beat_cell;
       end
+      if (hs_restart[s]) begin
+        ctx_cell[s]  <= hs_heads[s*CELL_W+:CELL_W];
+        ctx_slot[s]  <= {WTS_BM_BEAT_IDX_W{1'b0}};
+        ctx_cells[s] <= {FW{1'b0}};
+      end
       if (op_open[s]) begin
         ctx_cell[s] <= op_head;
         ctx_slot[s] <= {WTS_BM_BEAT_IDX_W{1'b0}};
@@ -892,8 +936,8 @@ module wts_bm_read (
   // A held copy leaves its stream free, so the selection can release it
   assign bm_rd_ctx_free = ~((ctx_active & ~hs_live) | ctx_dropping | hs_owed | hs_owed_next |
       hs_merged | ctx_rend);
-  assign ctx_busy = ctx_active | ctx_dropping | hs_live | hs_wait | hs_owed | hs_owed_next |
-      ctx_rend;
+  assign ctx_busy = ctx_active | ctx_dropping | hs_live | hs_wait | hs_parked | hs_owed |
+      hs_owed_next | ctx_rend;
   assign bm_pf_hold = hs_hold;
 
 endmodule

@@ -10,6 +10,7 @@ module wts_bm_read_held (
     deq_head,
     deq_port,
     pf_load,
+    pf_park,
     pf_in_sidx,
     pf_in_head,
     op_open,
@@ -23,6 +24,7 @@ module wts_bm_read_held (
     rd_last,
     rd_cell,
     done_ready,
+    restart_free,
     deq_merge,
     hs_live,
     hs_wait,
@@ -35,6 +37,10 @@ module wts_bm_read_held (
     hs_block,
     hs_abort_now,
     hs_rend_now,
+    hs_parked,
+    hs_restart,
+    hs_reads,
+    hs_heads,
     owed_any,
     owed_serve,
     owed_sidx,
@@ -53,15 +59,17 @@ module wts_bm_read_held (
   localparam integer SIDX_W = $clog2(NUM_STREAMS);
 
   // States of a held copy: an express prefetch, or a cut-through copy opened
-  // at its decision ahead of its dequeue
-  localparam integer HS_STATE_W = 2;
-  localparam [1:0] HS_IDLE = 2'd0;
-  localparam [1:0] HS_HELD = 2'd1;
-  localparam [1:0] HS_RELEASED = 2'd2;
-  localparam [1:0] HS_ABORT = 2'd3;
+  // at its decision ahead of its dequeue. A parked copy waits with its
+  // context loaded but stopped for a reset request of its port to fall.
+  localparam integer HS_STATE_W = 3;
+  localparam [2:0] HS_IDLE = 3'd0;
+  localparam [2:0] HS_HELD = 3'd1;
+  localparam [2:0] HS_RELEASED = 3'd2;
+  localparam [2:0] HS_ABORT = 3'd3;
+  localparam [2:0] HS_PARKED = 3'd4;
   // Beats a prefetch reads, whatever the edits remove, and beats a held
   // cut-through copy reads, its credits, two cells at most
-  localparam integer HS_COUNT_W = 4;
+  localparam integer HS_COUNT_W = WTS_BM_HELD_COUNT_W;
   localparam [HS_COUNT_W-1:0] PF_BEATS = WTS_BM_PF_BEATS[HS_COUNT_W-1:0];
   localparam [HS_COUNT_W-1:0] CT_BEATS = WTS_TX_CREDITS[HS_COUNT_W-1:0];
   // Cycles since the last held read of a stream, saturating. A beat read in
@@ -79,6 +87,7 @@ module wts_bm_read_held (
   input wire [CELL_W-1:0] deq_head;
   input wire [WTS_PORT_W-1:0] deq_port;
   input wire pf_load;
+  input wire pf_park;
   input wire [SIDX_W-1:0] pf_in_sidx;
   input wire [CELL_W-1:0] pf_in_head;
   input wire [NUM_STREAMS-1:0] op_open;
@@ -92,6 +101,7 @@ module wts_bm_read_held (
   input wire rd_last;
   input wire [CELL_W-1:0] rd_cell;
   input wire done_ready;
+  input wire [NUM_STREAMS-1:0] restart_free;
   output wire deq_merge;
   output reg [NUM_STREAMS-1:0] hs_live;
   output reg [NUM_STREAMS-1:0] hs_wait;
@@ -104,6 +114,10 @@ module wts_bm_read_held (
   output reg [NUM_STREAMS-1:0] hs_block;
   output reg [NUM_STREAMS-1:0] hs_abort_now;
   output reg [NUM_STREAMS-1:0] hs_rend_now;
+  output reg [NUM_STREAMS-1:0] hs_parked;
+  output reg [NUM_STREAMS-1:0] hs_restart;
+  output wire [NUM_STREAMS * HS_COUNT_W-1:0] hs_reads;
+  output wire [NUM_STREAMS * CELL_W-1:0] hs_heads;
   output wire owed_any;
   output wire owed_serve;
   output reg [SIDX_W-1:0] owed_sidx;
@@ -126,11 +140,16 @@ module wts_bm_read_held (
   reg [NUM_STREAMS-1:0] hs_last;
   reg [HS_AGE_W-1:0] hs_age[0:NUM_STREAMS-1];
 
+  // The copy aborted by a reset request is to be held again once the
+  // request falls
+  reg [NUM_STREAMS-1:0] hs_again;
+
   always @(*) begin
     for (s = 0; s < NUM_STREAMS; s = s + 1) begin
       hs_live[s] = (hs_state[s] == HS_HELD) || (hs_state[s] == HS_RELEASED);
       hs_wait[s] = (hs_state[s] == HS_ABORT);
       hs_idle[s] = (hs_state[s] == HS_IDLE);
+      hs_parked[s] = (hs_wait[s] && hs_again[s]) || (hs_state[s] == HS_PARKED);
       hs_block[s] = hs_wait[s] || (hs_live[s] && (hs_count[s] == (hs_ct[s] ? CT_BEATS : PF_BEATS)));
     end
   end
@@ -181,6 +200,12 @@ module wts_bm_read_held (
     end
   end
 
+  // A copy is read from its dequeue, and never held again, after a port
+  // reset, a dequeue on its stream or of its head, or the end of its
+  // prefetch choice
+  reg [NUM_STREAMS-1:0] hs_dequeued;
+  reg [NUM_STREAMS-1:0] hs_cancel;
+
   always @(*) begin
     for (s = 0; s < NUM_STREAMS; s = s + 1) begin
       hs_merge_here[s] = deq_merge && (deq_sidx == s[SIDX_W-1:0]);
@@ -188,10 +213,15 @@ module wts_bm_read_held (
       hs_end_now[s] = hs_read_now[s] && rd_cell_end;
       hs_last_now[s] = hs_read_now[s] && rd_last;
       pf_load_here[s] = pf_load && (pf_in_sidx == s[SIDX_W-1:0]);
+      hs_dequeued[s] = qm_deq_valid && ((deq_sidx == s[SIDX_W-1:0]) ||
+          ((deq_port == s_port[s]) && (deq_head == hs_head[s])));
+      hs_cancel[s] = port_rst[s/2] || hs_dequeued[s] ||
+          (!hs_ct[s] && (tas_pf_release[s/2] || !tas_pf_valid[s/2]));
       hs_abort_now[s] = hs_live[s] && !hs_merge_here[s] && (port_rst[s/2] || hs_flushed[s] ||
-          (qm_deq_valid && ((deq_sidx == s[SIDX_W-1:0]) ||
-          ((deq_port == s_port[s]) && (deq_head == hs_head[s])))) ||
+          hs_dequeued[s] ||
           (!hs_ct[s] && (hs_state[s] == HS_HELD) && !tas_pf_release[s/2] && !tas_pf_valid[s/2]));
+      hs_restart[s] = (hs_state[s] == HS_PARKED) && !hs_cancel[s] && !port_rst_req[s/2] &&
+          !hs_hold[s] && restart_free[s];
       // A held cut-through copy that has read its last beat reports the
       // read end when its dequeue takes it over
       hs_rend_now[s] = hs_merge_here[s] && hs_ct[s] && (hs_last[s] || hs_last_now[s]);
@@ -210,6 +240,7 @@ module wts_bm_read_held (
       hs_merged <= {NUM_STREAMS{1'b0}};
       hs_hold <= {NUM_STREAMS{1'b0}};
       hs_discard <= {NUM_STREAMS{1'b0}};
+      hs_again <= {NUM_STREAMS{1'b0}};
       for (s = 0; s < NUM_STREAMS; s = s + 1) begin
         hs_state[s] <= HS_IDLE;
         hs_count[s] <= {HS_COUNT_W{1'b0}};
@@ -244,12 +275,14 @@ module wts_bm_read_held (
           hs_last[s] <= 1'b1;
         end
         case (hs_state[s])
+          // A prefetch taken during a reset request is parked until the
+          // request falls
           HS_IDLE: begin
             hs_hold[s] <= 1'b0;
             if (pf_load_here[s] || op_open[s]) begin
-              hs_state[s] <= HS_HELD;
+              hs_state[s] <= (pf_load_here[s] && pf_park) ? HS_PARKED : HS_HELD;
               hs_ct[s] <= op_open[s];
-              hs_hold[s] <= 1'b1;
+              hs_hold[s] <= !(pf_load_here[s] && pf_park);
               hs_count[s] <= {HS_COUNT_W{1'b0}};
               hs_head_end[s] <= 1'b0;
               hs_next_end[s] <= 1'b0;
@@ -266,17 +299,37 @@ module wts_bm_read_held (
               hs_owed_next[s] <= hs_next_end[s] || (hs_end_now[s] && hs_head_end[s]);
             end else if (hs_abort_now[s]) begin
               hs_state[s] <= HS_ABORT;
+              hs_again[s] <= hs_flushed[s] && !hs_cancel[s];
             end else if (!hs_ct[s] && (hs_state[s] == HS_HELD) && tas_pf_release[s/2]) begin
               hs_state[s] <= HS_RELEASED;
               hs_hold[s]  <= 1'b0;
             end
           end
 
+          // Restart the parked copy from its head
+          HS_PARKED: begin
+            hs_hold[s] <= 1'b0;
+            if (hs_cancel[s]) begin
+              hs_state[s] <= HS_IDLE;
+            end else if (hs_restart[s]) begin
+              hs_state[s] <= HS_HELD;
+              hs_hold[s] <= 1'b1;
+              hs_count[s] <= {HS_COUNT_W{1'b0}};
+              hs_head_end[s] <= 1'b0;
+              hs_next_end[s] <= 1'b0;
+              hs_last[s] <= 1'b0;
+            end
+          end
+
           // Drop the held frame once its first beats are in the egress FIFO.
           // The hold stays up for the cycle of the discard pulse.
           default: begin
+            if (hs_cancel[s]) begin
+              hs_again[s] <= 1'b0;
+            end
             if (hs_age[s] == HS_AGE_DONE) begin
-              hs_state[s]   <= HS_IDLE;
+              hs_state[s]   <= (hs_again[s] && !hs_cancel[s]) ? HS_PARKED : HS_IDLE;
+              hs_again[s]   <= 1'b0;
               hs_discard[s] <= hs_hold[s];
             end
           end
@@ -297,6 +350,15 @@ module wts_bm_read_held (
       end
     end
   end
+
+  // Give the read side the held reads and the head of each copy
+  genvar gs;
+  generate
+    for (gs = 0; gs < NUM_STREAMS; gs = gs + 1) begin : g_restart
+      assign hs_reads[gs*HS_COUNT_W+:HS_COUNT_W] = hs_count[gs];
+      assign hs_heads[gs*CELL_W+:CELL_W] = hs_head[gs];
+    end
+  endgenerate
 
   // A port prefetches only while its express stream holds nothing
   genvar gp;

@@ -40,3 +40,6 @@ localparam integer WTS_BM_PENDING_W = 5;
 // beats of the start rule of wts_tx (WTS_TX_START_BEATS), and one more for a
 // frame whose edits remove bytes, whose first read beat gives no output beat
 localparam integer WTS_BM_PF_BEATS = 5;
+
+// Width of the count of held reads, up to WTS_TX_CREDITS beats
+localparam integer WTS_BM_HELD_COUNT_W = 4;
