@@ -601,6 +601,7 @@ module tb_wts_bm;
   logic [NS-1:0] hold_q;
   int held_frames;
   int held_discards;
+  int held_merges;
   int shared_beats;
   int shared_copies;
 
@@ -827,6 +828,7 @@ module tb_wts_bm;
 
     // Note the held contexts of this cycle, whose reads are on bm_rd next
     live_q = dut.u_read.hs_live;
+    if (rst_n && dut.u_read.deq_merge) held_merges++;
   end
 
   // Drop events
@@ -1020,6 +1022,16 @@ module tb_wts_bm;
   // Request lengths of the held reset test, the last one long enough to
   // meet the dequeue
   localparam int HELD_RESET_WIDTHS[3] = '{1, 3, 10};
+
+  // Requests of the held-again test: length, cycles to a second request of
+  // the same length (0 for none), and whether the prefetch choice falls and
+  // rises again in the middle of the request
+  localparam int AGAIN_CASES = 7;
+  localparam int AGAIN_WIDTHS[AGAIN_CASES] = '{1, 2, 6, 40, 40, 3, 3};
+  localparam int AGAIN_GAPS[AGAIN_CASES] = '{0, 0, 0, 0, 0, 1, 5};
+  localparam bit AGAIN_RENEW[AGAIN_CASES] = '{0, 0, 0, 0, 1, 0, 0};
+  // Beats a prefetch holds, and beats an opened copy holds, its credits
+  localparam int PF_HELD_BEATS = 5;
 
   // Exact admission model
   int m_qcells[NQ];
@@ -1997,6 +2009,183 @@ module tb_wts_bm;
     check_ledger();
   endtask
 
+  // Raise a reset request of port 1 for a number of cycles, optionally
+  // twice with a gap, and let the prefetch choice fall for one cycle in the
+  // middle when asked
+  task automatic again_request(int width, int gap, bit renew);
+    for (int n = 0; n < ((gap > 0) ? 2 : 1); n++) begin
+      if (n > 0) repeat (gap) @(negedge clk);
+      csr_port_rst_req[1] = 1'b1;
+      for (int c = 0; c < width; c++) begin
+        if (renew && c == width / 2) pf_drive(1, 1'b0, 6, 1'b0);
+        if (renew && c == width / 2 + 1) pf_drive(1, 1'b1, 6, 1'b0);
+        @(negedge clk);
+      end
+      csr_port_rst_req[1] = 1'b0;
+    end
+  endtask
+
+  // A copy held ahead of its dequeue, an express prefetch of class 6 or an
+  // opened cut-through copy of class 5 that its writer may still be
+  // storing, sees a reset request of its port at every offset from 0 to 10
+  // cycles after its hold. The port enters no reset. Once the request has
+  // fallen the copy must be held again with as many beats as before, and
+  // its dequeue must take it over. On odd offsets a second frame waits
+  // behind it in its queue from before the request. Then the dequeue comes 0 to 8 cycles after the
+  // request falls, on the restart or near it, and the copy must leave whole.
+  // Last, the port enters reset after the request, and the copy must be
+  // released from its queue.
+  task automatic test_held_again();
+    Frame f;
+    Frame behind;
+    int cases = 0;
+    int worst = 0;
+    decide_min = 1;
+    decide_max = 1;
+    uniform_edits = 1'b1;
+    for (int kind = 0; kind < 2; kind++) begin
+      automatic int tc = (kind == 0) ? 6 : 5;
+      automatic int held_beats = (kind == 0) ? PF_HELD_BEATS : WTS_TX_CREDITS;
+      if (kind == 1) begin
+        ct_setup(3);
+        beat_percent = 30;
+      end else begin
+        beat_percent = 100;
+      end
+      for (int k = 0; k < AGAIN_CASES; k++) begin
+        if (kind == 1 && AGAIN_RENEW[k]) continue;
+        for (int offset = 0; offset <= 10; offset++) begin
+          automatic string twice = (AGAIN_GAPS[k] > 0) ? $sformatf(" twice %0d apart", AGAIN_GAPS[k]) : "";
+          automatic string renew = AGAIN_RENEW[k] ? " with a new choice" : "";
+          automatic string name = $sformatf("%s, request of %0d cycles%s%s %0d after the hold",
+                                            (kind == 0) ? "prefetch" : "opened copy",
+                                            AGAIN_WIDTHS[k], twice, renew, offset);
+          automatic int waited = 0;
+          automatic int merges;
+          automatic bit second = (offset % 2 == 1);
+          deq_held[1] = 1'b1;
+          send_one(0, (kind == 0) ? 400 : 600, 4'b0010, tc, kind == 1, kind == 1, name, f);
+          if (kind == 0) begin
+            while (queues[1*WTS_NUM_TC+6].size() == 0) @(posedge clk);
+            @(negedge clk);
+            pf_drive(1, 1'b1, 6, 1'b0);
+          end
+          if (second) send_one(4, 300, 4'b0010, tc, kind == 1, kind == 1, "frame behind it", behind);
+
+          // Wait for the hold, then raise the request
+          while (!bm_pf_hold[2] && waited < 200) begin
+            @(negedge clk);
+            waited++;
+          end
+          check(bm_pf_hold[2], $sformatf("%s: copy held", name));
+          repeat (offset) @(negedge clk);
+          again_request(AGAIN_WIDTHS[k], AGAIN_GAPS[k], AGAIN_RENEW[k]);
+
+          // Wait for the copy to be held again with its beats
+          waited = 0;
+          while (!(bm_pf_hold[2] && rx_held[2] && rx_frame[2] == f) && waited < 200) begin
+            @(negedge clk);
+            waited++;
+          end
+          check(bm_pf_hold[2] && rx_held[2] && rx_frame[2] == f, $sformatf(
+                "%s: copy held again after the request", name));
+          if (waited > worst) worst = waited;
+          while (!f.ended) @(posedge clk);
+          wait_cycles(40);
+          check(bm_pf_hold[2] && rx_frame[2] == f && rx_beat_index[2] == held_beats, $sformatf(
+                "%s: %0d beats held again, %0d expected", name, rx_beat_index[2], held_beats));
+
+          // The dequeue takes over the held copy
+          merges = held_merges;
+          held_release(kind);
+          while (queues[1*WTS_NUM_TC+tc].size() != 0) @(posedge clk);
+          drain(5000);
+          check(held_merges > merges, $sformatf("%s: dequeue took over the held copy", name));
+          check(f.delivered[1] && (!second || behind.delivered[1]), $sformatf(
+                "%s: copies left whole", name));
+          check(bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS, $sformatf(
+                "%s: buffer idle, holds %b, free %0d", name, bm_pf_hold, bm_free_count));
+          cases++;
+        end
+      end
+
+      // Dequeue the copy 0 to 8 cycles after a request falls
+      for (int width = 1; width <= 6; width += 5) begin
+        for (int delay = 0; delay <= 8; delay++) begin
+          automatic string name = $sformatf("%s, request of %0d cycles, dequeue %0d after it",
+                                            (kind == 0) ? "prefetch" : "opened copy", width, delay);
+          automatic int waited = 0;
+          deq_held[1] = 1'b1;
+          send_one(0, (kind == 0) ? 400 : 600, 4'b0010, tc, kind == 1, kind == 1, name, f);
+          if (kind == 0) begin
+            while (queues[1*WTS_NUM_TC+6].size() == 0) @(posedge clk);
+            @(negedge clk);
+            pf_drive(1, 1'b1, 6, 1'b0);
+          end
+          while (!bm_pf_hold[2] && waited < 200) begin
+            @(negedge clk);
+            waited++;
+          end
+          check(bm_pf_hold[2], $sformatf("%s: copy held", name));
+          wait_cycles(8);
+          @(negedge clk);
+          again_request(width, 0, 1'b0);
+          repeat (delay) @(negedge clk);
+          held_release(kind);
+          while (!f.ended) @(posedge clk);
+          drain(5000);
+          check(f.delivered[1], $sformatf("%s: copy left whole", name));
+          check(bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS, $sformatf(
+                "%s: buffer idle, holds %b, free %0d", name, bm_pf_hold, bm_free_count));
+          cases++;
+        end
+      end
+
+      // Let the port enter reset after the request
+      begin
+        automatic string name = $sformatf("%s, port reset after the request",
+                                          (kind == 0) ? "prefetch" : "opened copy");
+        automatic int waited = 0;
+        automatic int dropped = deq_dropped[1];
+        deq_held[1] = 1'b1;
+        send_one(0, (kind == 0) ? 400 : 600, 4'b0010, tc, kind == 1, kind == 1, name, f);
+        if (kind == 0) begin
+          while (queues[1*WTS_NUM_TC+6].size() == 0) @(posedge clk);
+          @(negedge clk);
+          pf_drive(1, 1'b1, 6, 1'b0);
+        end
+        while (!bm_pf_hold[2] && waited < 200) begin
+          @(negedge clk);
+          waited++;
+        end
+        check(bm_pf_hold[2], $sformatf("%s: copy held", name));
+        @(negedge clk);
+        csr_port_rst_req[1] = 1'b1;
+        repeat (10) @(negedge clk);
+        csr_port_rst[1] = 1'b1;
+        pf_drive(1, 1'b0, 6, 1'b0);
+        while (!f.ended) @(posedge clk);
+        while (!bm_port_flushed[1]) @(posedge clk);
+        @(negedge clk);
+        csr_port_rst[1] = 1'b0;
+        csr_port_rst_req[1] = 1'b0;
+        deq_held[1] = 1'b0;
+        drain(5000);
+        check(!f.delivered[1] && deq_dropped[1] == dropped + 1, $sformatf(
+              "%s: copy released from its queue", name));
+        check(bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS, $sformatf(
+              "%s: buffer idle, holds %b, free %0d", name, bm_pf_hold, bm_free_count));
+        cases++;
+      end
+    end
+    $display("[%0d] held again: %0d cases, held again at most %0d cycles after the request, %0d merges",
+             cycle, cases, worst, held_merges);
+    fixed_dest = -1;
+    fixed_stream = -1;
+    fixed_prio = -1;
+    check_ledger();
+  endtask
+
   // Release a held prefetch with its choice, and let the queue model
   // dequeue port 1
   task automatic held_release(int kind);
@@ -2245,6 +2434,10 @@ module tb_wts_bm;
       end
       "held_reset": begin
         test_held_reset();
+        report_ct();
+      end
+      "held_again": begin
+        test_held_again();
         report_ct();
       end
       "ct_map": begin

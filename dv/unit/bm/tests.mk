@@ -179,3 +179,12 @@ bm_held_reset_SRCS := $(BM_SRCS)
 bm_held_reset_FLAGS := $(BM_LAYOUT_FLAGS)
 bm_held_reset_BUILD := bm_layout
 bm_held_reset_ARGS := +seed=26 +test=held_reset
+
+# Reset requests withdrawn while an express prefetch or an opened cut-through
+# copy is held, the copy held again before its dequeue
+WTS_TESTS += bm_held_again
+bm_held_again_TOP := tb_wts_bm
+bm_held_again_SRCS := $(BM_SRCS)
+bm_held_again_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_held_again_BUILD := bm_layout
+bm_held_again_ARGS := +seed=27 +test=held_again
