@@ -21,6 +21,18 @@ module wts_bm_chk #(
     input logic [NUM_PORTS-1:0] held_port_reset,
     input logic [NUM_STREAMS-1:0] hs_live,
     input logic [NUM_STREAMS-1:0] bm_pf_hold,
+    input logic [NUM_PORTS-1:0] port_rst_req,
+    input logic [NUM_PORTS-1:0] port_rst,
+    input logic [NUM_STREAMS-1:0] hs_parked,
+    input logic [NUM_STREAMS-1:0] hs_restart,
+    input logic [NUM_STREAMS-1:0] ctx_active,
+    input logic [NUM_STREAMS-1:0] ctx_dropping,
+    input logic [NUM_STREAMS-1:0] ctx_rend,
+    input logic [NUM_STREAMS-1:0] ctx_ct,
+    input logic [NUM_PORTS-1:0] tas_pf_valid,
+    input logic [NUM_PORTS-1:0] tas_pf_release,
+    input logic [NUM_STREAMS-1:0] tx_stream_busy,
+    input logic pf_park_load,
     input logic deq_merge,
     input logic [NUM_STREAMS-1:0] bm_rd_ctx_free,
     input logic bm_rd_valid,
@@ -124,6 +136,41 @@ module wts_bm_chk #(
     assert property (held_port_reset[s/2] && !hs_live[s] |=> !hs_live[s])
     else $error("wts_bm: stream %0d holds a new copy during a reset request of its port", s);
   end
+
+  // A copy aborted by a reset request alone, or a prefetch taken during one,
+  // is parked on an idle context. It is held again from its head in the
+  // cycle after the first one in which its port has neither request nor
+  // reset, its hold is down, its stream is idle in wts_tx and nothing ends
+  // it: no dequeue on the port and, for a prefetch, a standing choice
+  // without a release.
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_parked
+    a_parked_after_request :
+    assert property ($rose(hs_parked[s]) |-> $past(port_rst_req[s/2]))
+    else $error("wts_bm: stream %0d parks a copy without a reset request", s);
+
+    a_parked_idle_context :
+    assert property (hs_parked[s] |-> !ctx_active[s] && !ctx_dropping[s] && !ctx_rend[s] &&
+                     !rd_take[s])
+    else $error("wts_bm: parked copy of stream %0d shares its context", s);
+
+    a_parked_ends_at_reset :
+    assert property (hs_parked[s] && port_rst[s/2] |=> !hs_parked[s])
+    else $error("wts_bm: stream %0d keeps a parked copy in port reset", s);
+
+    a_held_again :
+    assert property (hs_parked[s] && !bm_pf_hold[s] && !held_port_reset[s/2] &&
+                     !tx_stream_busy[s] && !(qm_deq_valid && (qm_deq_stream[4:1] == 4'(s / 2))) &&
+                     (ctx_ct[s] || (tas_pf_valid[s/2] && !tas_pf_release[s/2]))
+                     |=> bm_pf_hold[s] && hs_live[s] && !hs_parked[s])
+    else $error("wts_bm: parked copy of stream %0d not held again after the reset request", s);
+  end
+
+  c_held_again :
+  cover property (|(hs_restart & ~ctx_ct));
+  c_held_again_ct :
+  cover property (|(hs_restart & ctx_ct));
+  c_parked_prefetch :
+  cover property (pf_park_load);
 
   a_held_reset_merge :
   assert property (deq_merge |-> !(held_port_reset[qm_deq_stream/2] && bm_pf_hold[qm_deq_stream]))
@@ -442,6 +489,18 @@ bind wts_bm wts_bm_chk #(
     .held_port_reset(csr_port_rst_req | csr_port_rst),
     .hs_live(u_read.hs_live),
     .bm_pf_hold(bm_pf_hold),
+    .port_rst_req(csr_port_rst_req),
+    .port_rst(csr_port_rst),
+    .hs_parked(u_read.hs_parked),
+    .hs_restart(u_read.hs_restart),
+    .ctx_active(u_read.ctx_active),
+    .ctx_dropping(u_read.ctx_dropping),
+    .ctx_rend(u_read.ctx_rend),
+    .ctx_ct(u_read.ctx_ct),
+    .tas_pf_valid(tas_pf_valid),
+    .tas_pf_release(tas_pf_release),
+    .tx_stream_busy(tx_stream_busy),
+    .pf_park_load(u_read.pf_load && u_read.pf_park),
     .deq_merge(u_read.deq_merge),
     .bm_rd_ctx_free(bm_rd_ctx_free),
     .bm_rd_valid(bm_rd_valid),
