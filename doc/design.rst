@@ -322,7 +322,10 @@ start therefore waits only for its own dequeue, not for reads behind the
 other copies. Any other dequeue on the stream, the same copy dequeued on
 the port's other stream (a class map change) or a port reset aborts the held
 copy as an aborted prefetch is aborted, and it is read again from its
-dequeue, so an opened copy never changes the order of a queue. A copy that
+dequeue, so an opened copy never changes the order of a queue. A reset
+request that falls before the port enters reset parks the aborted copy
+instead, and the copy is held again from its head once the request has
+fallen, so a withdrawn request does not delay its start. A copy that
 cannot be opened (busy stream, queued copies ahead of it) is read from its
 dequeue on, on its own, as before.
 
@@ -747,6 +750,8 @@ the cycles ``g`` to ``g + 4``:
 - the head of queue ``(p, c)`` has been the same copy since cycle ``g - 160``,
   its gate state in the coming list entry has been known since then, and no
   other head of the port's express classes has changed since then;
+- ``csr_port_rst_req[p]`` and ``csr_port_rst[p]`` have been low since cycle
+  ``g - 160``;
 - the express stream of ``p`` is idle, that is, no express copy is being read,
   is in the output queue or is on the MAC interface, while the preemptable
   stream may be sending;
@@ -814,6 +819,13 @@ aborted copy reads the last beat of a cell in that cycle, the link it fetches
 is not followed, so the new copy keeps its own head cell. Because
 ``wts_pre`` does not see a held frame as busy, a class map change can take
 place while a frame is held, and the choice falls with it.
+
+A reset request of the port aborts a held prefetch too, because ``wts_tx``
+empties the output queue from its rise. When the request falls before the
+port enters reset and nothing else has ended the prefetch, ``wts_bm`` holds
+it again from its own context, without a new choice or descriptor, because
+``wts_qm`` sends a choice only once. A descriptor that comes during the
+request is kept for the same reason.
 
 Twelve ports need up to 60 beat reads for their prefetches. A prefetch
 context is urgent while its FIFO is nearly empty, so these reads go before

@@ -11,8 +11,9 @@ requirements through the design. The cases V1 to V4 were found by reading
 the RTL of the shared reads, the opened cut-through copies and the head
 cache line by line against the specification. The cases E1 to E4 were found
 by reasoning about the egress path for faults that would hang a port or
-keep a copy for good, and the case E7 by reasoning about a reset request
-withdrawn while a copy is held. The cases A1 to A5 come from a review of the move of
+keep a copy for good, the case E7 by reasoning about a reset request
+withdrawn while a copy is held, and the case E8 by measuring the express
+start after such a request. The cases A1 to A5 come from a review of the move of
 the receive staging, the output FIFOs and the held times into RAM and
 offsets. The case K1 was found by reasoning about the counter engines
 against the event rates of the receive unit, and the case K3 by reading the
@@ -432,6 +433,36 @@ that covers it. A test named here as not written yet is listed in
        ``a_held_reset_merge`` of the buffer manager checker fire on copies of
        the RTL without the abort or without the block of the take-over
        (checker faults C14 and C15).
+   * - E8
+     - ``PORT_RESET`` is set and cleared before the port enters reset while
+       an express prefetch or an opened cut-through copy waits for its
+       gate. The fix of E7 aborts the held copy, but nothing held it again.
+       ``wts_qm`` sends a prefetch choice once until ``tas_pf_valid`` falls,
+       which the request does not make it do, and a cut-through copy is
+       opened only at its commit. The copy was read from its dequeue, and
+       its first word came 9 to 15 cycles after its gate opened instead of
+       within 4.
+     - medium
+     - ``wts_bm`` parks a copy that the request alone aborts, and a
+       prefetch descriptor that comes during the request, with its read
+       context loaded and a cut-through copy still following its writer.
+       Once the port has neither request nor reset, the hold is down and
+       the stream is idle in ``wts_tx``, the copy is held again from its
+       head cell. A port reset, a dequeue on the stream or of the same head,
+       and the end of a prefetch choice end a parked copy, which is then
+       read from its dequeue as before.
+     - ``bm_held_again`` (143 requests of 1 to 40 cycles, some twice and some
+       with the choice renewed during the request, 0 to 10 cycles after the
+       hold of a prefetch or an opened copy still being written, each copy
+       held again with 5 or 8 beats and taken over by its dequeue, 36 with the
+       dequeue 0 to 8 cycles after the request and 2 with the port entering
+       reset) fails before the fix and passes after it. ``a_held_again`` of
+       the buffer manager checker fires on a copy of the RTL that never
+       restarts a parked copy (checker fault C16). The other bm tests,
+       ``top_port_reset_held``, the ``top_port_reset_held_pf`` and
+       ``top_port_reset_held_ct`` runs and the ``top_ct_`` and ``top_sched_``
+       tests pass with the parked-copy assertions, apart from the cut-through
+       latency failures below 10 Gb/s listed in the known issues.
    * - A1
      - The receive staging moves into a RAM. Waiting for the write grant of
        the byte-64 beat, the write, two header reads and the read register

@@ -330,11 +330,6 @@ Weaknesses
   bench does not model which two-step frames a port reset leaves without an
   entry, and the cause has not been analysed, so no such test is in
   ``make test``.
-- A per-port reset request that falls before the port enters reset still
-  empties the egress output queue, and a held express frame in it is dropped
-  without a discard event. The buffer manager aborts held frames only when
-  the port enters reset, so the copy is lost uncounted. This was found by
-  reasoning, and no test covers it.
 - The beat store keeps 3 copies of each bank at full size for its read
   ports, 90 ``fakeregfile_128x64`` macros against 30 with one read port per
   bank. The layout build has one read port per bank and no extra macro.

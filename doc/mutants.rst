@@ -335,7 +335,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M07
      - bm
-     - ``rtl/bm/wts_bm_read.v:493``
+     - ``rtl/bm/wts_bm_read.v:501``
      - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? urgent_index : any_index;``
      - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? any_index : urgent_index;``
      - data
@@ -447,7 +447,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - proved
    * - M21
      - bm
-     - ``rtl/bm/wts_bm_read.v:496``
+     - ``rtl/bm/wts_bm_read.v:504``
      - ``wire [CELL_W-1:0] rd_cell = ctx_cell[rd_stream];``
      - ``wire [CELL_W-1:0] rd_cell = ~ctx_cell[rd_stream];``
      - data
@@ -716,6 +716,13 @@ files that the fault changes.
      - ``bm_held_reset``
      - ``a_held_reset_merge``
      - fired
+   * - C16
+     - ``rtl/bm/wts_bm_read_held.v``
+     - ``hs_restart[s] = ... && !port_rst_req[s/2] &&``
+     - ``hs_restart[s] = ... && !port_rst_req[s/2] && 1'b0 &&``
+     - ``bm_held_again``
+     - ``a_held_again``
+     - fired
 
 C01 leaves a late number unmarked in the vector history, so its next copy
 passes as well. C02 makes match recovery pass every repeat. Both break the
@@ -746,6 +753,8 @@ copy survive a reset request of its port, so its dequeue takes over beats
 that ``wts_tx`` has already emptied, which ``a_held_reset_abort`` of
 ``wts_bm_chk`` reports. C15 lets a dequeue that comes in the first cycle of
 the request take the held copy over, which ``a_held_reset_merge`` reports.
-The results are those of one run of ``make checker-faults``, except C13,
-which was run by the same script with the csr and FRER rows alone, and C14
-and C15, which were run by it with their own rows alone.
+C16 never restarts a copy parked by a withdrawn reset request, so the copy
+is read from its dequeue without its held beats, which ``a_held_again``
+reports. The results are those of one run of ``make checker-faults``, except
+C13, which was run by the same script with the csr and FRER rows alone, and
+C14 to C16, which were run by it with their own rows alone.

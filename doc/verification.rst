@@ -2804,6 +2804,18 @@ point. Many points are hit by the whole-switch tests as well.
      - A cut-through copy below 10 Gb/s ends on the marker beat of a frame
        cut after its last stored beat
      - ``bm_ct_cut``
+   * - ``wts_bm_chk``
+     - ``c_held_again``
+     - A prefetch parked by a reset request is held again
+     - ``bm_held_again``
+   * - ``wts_bm_chk``
+     - ``c_held_again_ct``
+     - An opened cut-through copy parked by a reset request is held again
+     - ``bm_held_again``, ``bm_held_reset``
+   * - ``wts_bm_chk``
+     - ``c_parked_prefetch``
+     - A prefetch descriptor is taken during a reset request and parked
+     - ``bm_held_again``
    * - ``wts_tas_gcl_chk``
      - ``c_switchover``
      - A gate list switchover swaps the banks

@@ -171,7 +171,8 @@ the stream, a dequeue of the same head cell on the port's other stream, or
 a reset of the port (see Port reset) aborts the held copy exactly as an
 aborted prefetch: its reads stop, ``bm_pf_discard`` of the stream pulses
 once the held beats are in the output FIFO, and the copy is read again when
-it is dequeued. An opened copy thus never changes the order of a queue.
+it is dequeued, unless a withdrawn reset request parks it and holds it again
+(see Port reset). An opened copy thus never changes the order of a queue.
 
 Express prefetch
 ~~~~~~~~~~~~~~~~
@@ -214,11 +215,13 @@ express output FIFO of ``wts_tx`` for its gate to open.
      - The port's prefetch is not idle, so no descriptor is taken
 
 A descriptor on ``qm_pf_valid`` is taken in its cycle when the choice of its
-port is still valid with the same class, the copy is stored, the port has no
-reset request and is not in reset, its prefetch is idle, its express context
-is neither reading nor releasing a copy and ``tx_stream_busy`` of the express stream is low. Otherwise it is ignored. A taken descriptor loads the
-express context as a dequeue would, and ``bm_pf_hold`` rises in the next
-cycle. The context then reads the first five beats of the copy
+port is still valid with the same class, the copy is stored, the port is not
+in reset, its prefetch is idle, its express context is neither reading nor
+releasing a copy and ``tx_stream_busy`` of the express stream is low.
+Otherwise it is ignored. A taken descriptor loads the express context as a
+dequeue would, and ``bm_pf_hold`` rises in the next cycle. A descriptor taken
+while ``csr_port_rst_req`` of the port is high is parked instead (see Port
+reset). The context then reads the first five beats of the copy
 (``WTS_BM_PF_BEATS``), following the link of the head cell for the fifth,
 and stops there. Five beats meet the start rule of ``wts_tx`` whatever the
 edits remove, because a frame whose edits remove bytes gives its first output
@@ -256,8 +259,18 @@ The states of a port's prefetch are these:
    * - aborted
      - 3 cycles after the last prefetch read was on ``bm_rd``, at least 1
        cycle after the abort
-     - idle, ``bm_pf_discard`` pulses in the next cycle with
-       ``bm_pf_hold`` still high, ``bm_pf_hold`` low from the cycle after
+     - parked if the request alone aborted it, else idle.
+       ``bm_pf_discard`` pulses in the next cycle with ``bm_pf_hold`` still
+       high, ``bm_pf_hold`` low from the cycle after
+   * - parked
+     - ``csr_port_rst`` of the port, a dequeue on the express stream or of
+       the same head on the other stream, ``tas_pf_valid`` low or
+       ``tas_pf_release``
+     - idle
+   * - parked
+     - ``csr_port_rst_req`` and ``csr_port_rst`` of the port low,
+       ``bm_pf_hold`` low and ``tx_stream_busy`` of the express stream low
+     - held, ``bm_pf_hold`` high from the next cycle
 
 When the dequeue continues the copy, the queue charges settle as for any
 stored dequeue, and the context reads on from the next beat at once. Every
@@ -574,16 +587,35 @@ outside reset when the port holds nothing.
 Held copies follow ``wts_tx``, which empties the output queues of the port
 from the rise of ``csr_port_rst_req[p]`` even if the request falls before the
 port enters reset. While ``csr_port_rst_req[p]`` or ``csr_port_rst[p]`` is
-high, no express prefetch is taken and no cut-through copy is opened for port
-``p``, and every copy of the port that is held with ``bm_pf_hold`` high is
-aborted, also when its own dequeue comes in that cycle. Its held beats leave
-the output queue uncounted, and the copy is read again from its head when it
-is dequeued, so it leaves whole or is discarded and counted by ``wts_tx``
-like any other dequeued copy. A released prefetch (``bm_pf_hold`` low) is not
+high, no copy of port ``p`` is held and no cut-through copy is opened for it,
+and every copy of the port that is held with ``bm_pf_hold`` high is aborted,
+also when its own dequeue comes in that cycle. Its held beats leave the
+output queue uncounted. A released prefetch (``bm_pf_hold`` low) is not
 aborted by the request alone. ``wts_tx`` then treats its beats as a queued
 frame that it discards or cuts and counts, and the dequeue takes the copy
 over as usual. Admission and the drop reason of a drop dequeue follow
 ``csr_port_rst`` only.
+
+A copy that the request alone aborts is parked after its ``bm_pf_discard``
+pulse. The request alone means that in the cycle of the abort
+``csr_port_rst[p]`` is low, no dequeue comes on the stream or with the same
+head on the port's other stream, and a prefetch still has its choice without
+a release. A prefetch descriptor taken while ``csr_port_rst_req[p]`` is high
+is parked at once. A parked copy keeps its read context loaded and reads
+nothing, and a parked cut-through copy goes on following its writer, so it
+may still be written. The copy is held again in the first cycle in which
+``csr_port_rst_req[p]`` and ``csr_port_rst[p]`` are low, its ``bm_pf_hold``
+is low and ``tx_stream_busy`` of its stream is low. ``bm_pf_hold`` rises in
+the next cycle, and the copy reads its held beats again from its head cell,
+as many as it would hold without the request, so its dequeue takes it over
+and its frame starts as it would without the request. A request that rises
+again aborts and parks it again.
+
+``csr_port_rst[p]``, a dequeue on the stream or with the same head on the
+port's other stream, and for a prefetch ``tas_pf_valid`` low or
+``tas_pf_release``, end a parked copy. It is then read again from its head
+when it is dequeued, so it leaves whole or is discarded and counted by
+``wts_tx`` like any other dequeued copy.
 
 Latencies
 ~~~~~~~~~

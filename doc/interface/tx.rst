@@ -289,7 +289,7 @@ another frame, or lower it.
 A per-port reset request empties the held frame with the rest of the queue.
 While the hold is high, its entries and a first beat of it that the request
 drops in the edit pipeline give no ``tx_stat`` event, because the buffer
-manager aborts the held copy and reads it again at its dequeue. Once a
+manager aborts the held copy and reads it again from its head. Once a
 request has seen the hold high, the hold must stay high until a discard
 pulse. Do not raise the hold while ``csr_port_rst_req`` or ``csr_port_rst``
 is high. A first beat that leaves the edit pipeline in the cycle of the
