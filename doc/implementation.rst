@@ -274,11 +274,11 @@ must change.
      - 899
    * - ``wts_bm``
      - ``make synth-bm``
-     - 102,775
-     - 10,521
+     - 103,633
+     - 10,537
      - 216
-     - -4,195
-     - 483
+     - -6,651
+     - 546
    * - ``wts_top``
      - ``make synth``
      - 2,617,561
@@ -668,9 +668,9 @@ without wires, so placement will take part of the margin.
      - ``u_meter.word_p2``
      - 420
    * - ``wts_bm``
-     - ``rx_beat`` (input)
-     - ``bm_inflight_count``
-     - 483
+     - ``qm_deq_desc`` (input)
+     - ``u_read.ctx_ended``
+     - 546
    * - ``wts_rx``
      - ``g_stream[*].u_stream.frm_active``
      - ``g_stream[*].u_stream.bq_count``
@@ -689,8 +689,8 @@ each of its 24 streams in a flop bank with a registered read for this
 reason, because as an array of 6,144 bits it was inferred as a memory.
 
 The figures below were measured on the RTL before the cut-through reads
-below 10 Gb/s and the abort of held copies at a reset request, which change
-``wts_bm`` and ``wts_tx`` only (``make synth-bm`` and ``make synth-tx`` give
+below 10 Gb/s, the abort of held copies at a reset request and their re-hold
+after a withdrawn one, which change ``wts_bm`` and ``wts_tx`` only (``make synth-bm`` and ``make synth-tx`` give
 them at layout size). Yosys took 73 minutes with a peak of 7.1 GB, and the
 whole target 93 minutes. The netlist holds 2,617,561 cells, 268,676 flops
 (budget 320,000) and 2,635 macros. Before buffering the worst slack is
