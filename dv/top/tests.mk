@@ -87,6 +87,10 @@ TOP_TESTS += port_reset_held_ct:77:900000 port_reset_held_ct_2:177:900000 \
   port_reset_held_ct_3:277:900000
 $(foreach t,port_reset_held_ct port_reset_held_ct_2 port_reset_held_ct_3,$(eval top_$(t)_TIME_LIMIT := 1200))
 
+# Port reset requests withdrawn while an express copy is held for its gate behind a stalled
+# preemptable frame, the copy stored or cut through, against the express target at the opening
+TOP_TESTS += port_reset_held_again_pf:80:400000 port_reset_held_again_ct:81:500000
+
 define TOP_TEST_RULE
 WTS_TESTS += top_$(1)
 top_$(1)_TOP := tb_wts_system
