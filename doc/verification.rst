@@ -1142,6 +1142,38 @@ Test plan
        its ingress ends. The request is written 60 cycles or more after
        byte 64 and before the ingress ends, and judged as above
      - Withdrawn per-port reset with an opened cut-through copy
+   * - ``top_port_reset_held_again_pf``,
+       ``top_layout_port_reset_held_again_pf``
+     - Port 9 (port 3 in the 4-port build) with classes 0 to 6 preemptable,
+       ``PORT_PCP_MAP`` 0xFAC688 and a list that closes class 7 for 8 us of
+       every 14 us. Early in the closed window port 8 (port 2) sends a
+       1,500-byte class 0 frame and a class 7 frame of 64 to 464 bytes at
+       10 Gb/s, both stored. The MAC stalls after the first words of the
+       class 0 frame while the class 7 copy waits as the express prefetch.
+       ``PORT_RESET`` of the port is set and cleared 7 to 10 cycles apart,
+       800 to 1,400 cycles after the close, and the MAC takes words again
+       300 cycles after the request. A second class 0 frame is placed so
+       that it is half sent on the preemptable stream when class 7 opens.
+       The first word of the class 7 frame must be valid within 4 cycles of
+       the opening on ``gate_state``, which each try prints as
+       ``HELD_AGAIN ... cycles=N``. The port must never enter reset, the
+       first class 0 frame must end with the error word, every other copy
+       must leave whole or count exactly once, no frame may carry bytes of
+       two frames, and every counter must match the model at the end. Nine
+       tries with class 7 lengths 50 bytes apart, each repeated without the
+       request as a control, which must also meet the 4 cycles
+     - Express target after a withdrawn per-port reset of a held copy
+   * - ``top_port_reset_held_again_ct``,
+       ``top_layout_port_reset_held_again_ct``
+     - The tries of ``top_port_reset_held_again_pf`` with the egress port
+       in cut-through mode, ``PORT_MAX_LEN`` of the ingress port at 600,
+       ``CLASS_MAX_SDU`` of class 7 at 596 and class 0 frames of 600 bytes
+       with their FCS, so every frame is cut through and the class 7 copy
+       is opened at its commit. Five tries with class 7 lengths 100 bytes
+       apart and their controls, first with the egress port at 10 Gb/s and
+       then at 2.5 Gb/s, the ingress port at 10 Gb/s
+     - Express target after a withdrawn per-port reset of an opened
+       cut-through copy
    * - ``top_ct_latency_1g``, ``top_ct_latency_2g5``, ``top_ct_latency_5g``,
        ``top_ct_latency_10g`` and their ``top_layout_`` versions
      - One 600-byte express frame through a static entry between two idle
