@@ -253,11 +253,11 @@ must change.
      - 1,972
    * - ``wts_tx``
      - ``make synth-tx``
-     - 185,235
-     - 20,292
+     - 184,157
+     - 20,300
      - 16
-     - 787
-     - 765
+     - 729
+     - 760
    * - ``wts_csr``
      - ``make synth-csr``
      - 139,474
