@@ -399,7 +399,6 @@ module wts_bm_read (
       .deq_head(deq_head),
       .deq_port(deq_port),
       .pre_tc_pmac(pre_tc_pmac),
-      .port_rst_req(port_rst_req),
       .port_rst(port_rst),
       .tx_stream_busy(tx_stream_busy),
       .probe_hit(probe_hit),
@@ -583,7 +582,6 @@ module wts_bm_read (
       .deq_head(deq_head),
       .deq_port(deq_port),
       .pf_load(pf_load),
-      .pf_park(pf_park),
       .pf_in_sidx(pf_in_sidx),
       .pf_in_head(pf_in_head),
       .op_open(op_open),
@@ -808,7 +806,7 @@ module wts_bm_read (
           ctx_link_defer[s] <= 1'b0;
         end
         if (op_open[s]) begin
-          ctx_active[s] <= 1'b1;
+          ctx_active[s] <= !port_rst_req[s/2];
           ctx_ready[s] <= 1'b1;
           ctx_first[s] <= 1'b1;
           ctx_link_wait[s] <= 1'b0;

@@ -10,7 +10,6 @@ module wts_bm_read_held (
     deq_head,
     deq_port,
     pf_load,
-    pf_park,
     pf_in_sidx,
     pf_in_head,
     op_open,
@@ -87,7 +86,6 @@ module wts_bm_read_held (
   input wire [CELL_W-1:0] deq_head;
   input wire [WTS_PORT_W-1:0] deq_port;
   input wire pf_load;
-  input wire pf_park;
   input wire [SIDX_W-1:0] pf_in_sidx;
   input wire [CELL_W-1:0] pf_in_head;
   input wire [NUM_STREAMS-1:0] op_open;
@@ -275,14 +273,14 @@ module wts_bm_read_held (
           hs_last[s] <= 1'b1;
         end
         case (hs_state[s])
-          // A prefetch taken during a reset request is parked until the
+          // A copy taken during a reset request is parked until the
           // request falls
           HS_IDLE: begin
             hs_hold[s] <= 1'b0;
             if (pf_load_here[s] || op_open[s]) begin
-              hs_state[s] <= (pf_load_here[s] && pf_park) ? HS_PARKED : HS_HELD;
+              hs_state[s] <= port_rst_req[s/2] ? HS_PARKED : HS_HELD;
               hs_ct[s] <= op_open[s];
-              hs_hold[s] <= !(pf_load_here[s] && pf_park);
+              hs_hold[s] <= !port_rst_req[s/2];
               hs_count[s] <= {HS_COUNT_W{1'b0}};
               hs_head_end[s] <= 1'b0;
               hs_next_end[s] <= 1'b0;

@@ -21,7 +21,6 @@ module wts_bm_read_open (
     deq_head,
     deq_port,
     pre_tc_pmac,
-    port_rst_req,
     port_rst,
     tx_stream_busy,
     probe_hit,
@@ -81,7 +80,6 @@ module wts_bm_read_open (
   input wire [CELL_W-1:0] deq_head;
   input wire [WTS_PORT_W-1:0] deq_port;
   input wire [NUM_PORTS * WTS_NUM_TC-1:0] pre_tc_pmac;
-  input wire [NUM_PORTS-1:0] port_rst_req;
   input wire [NUM_PORTS-1:0] port_rst;
   input wire [NUM_STREAMS-1:0] tx_stream_busy;
   input wire probe_hit;
@@ -176,7 +174,9 @@ module wts_bm_read_open (
   assign probe_stream = op_try ? op_stream : deq_desc_stream;
   assign probe_head   = op_try ? op_head : deq_head;
 
-  // Streams the copies go to and those that are idle
+  // Streams the copies go to and those that are idle. A copy of a port with
+  // a reset request is opened all the same and parked, because nothing
+  // opens it after its commit.
   reg [NUM_STREAMS-1:0] op_stream_of;
   reg [WTS_TC_W-1:0] op_port_tc;
   reg op_pmac;
@@ -189,8 +189,8 @@ module wts_bm_read_open (
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       op_port_tc = op_tc[p*WTS_TC_W+:WTS_TC_W];
       op_pmac = pre_tc_pmac[p*WTS_NUM_TC+int'(op_port_tc)];
-      op_stream_of[2*p] = op_mask[p] && !port_rst_req[p] && !port_rst[p] && !op_pmac;
-      op_stream_of[2*p+1] = op_mask[p] && !port_rst_req[p] && !port_rst[p] && op_pmac;
+      op_stream_of[2*p] = op_mask[p] && !port_rst[p] && !op_pmac;
+      op_stream_of[2*p+1] = op_mask[p] && !port_rst[p] && op_pmac;
       op_edit[2*p*WTS_EDIT_W+:WTS_EDIT_W] = {op_rtag_insert[p], op_rtag_strip[p], op_untag[p]};
       op_edit[(2*p+1)*WTS_EDIT_W+:WTS_EDIT_W] = {op_rtag_insert[p], op_rtag_strip[p], op_untag[p]};
     end
