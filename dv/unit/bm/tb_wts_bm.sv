@@ -602,6 +602,7 @@ module tb_wts_bm;
   int held_frames;
   int held_discards;
   int held_merges;
+  int opens_in_request;
   int shared_beats;
   int shared_copies;
 
@@ -829,6 +830,8 @@ module tb_wts_bm;
     // Note the held contexts of this cycle, whose reads are on bm_rd next
     live_q = dut.u_read.hs_live;
     if (rst_n && dut.u_read.deq_merge) held_merges++;
+    if (rst_n && dut.u_read.u_open.op_try && dut.u_read.u_open.op_mask[1] && csr_port_rst_req[1])
+      opens_in_request++;
   end
 
   // Drop events
@@ -2186,6 +2189,127 @@ module tb_wts_bm;
     check_ledger();
   endtask
 
+  // Wait for an opened copy of port 1 to be held with its frame
+  task automatic wait_held(Frame f, string name);
+    automatic int waited = 0;
+    while (!(bm_pf_hold[2] && rx_held[2] && rx_frame[2] == f) && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(bm_pf_hold[2] && rx_held[2] && rx_frame[2] == f, $sformatf("%s: copy held", name));
+  endtask
+
+  // Let the dequeue of port 1 take over its held copy, and check that the
+  // copy left whole and the buffer is idle
+  task automatic take_over(Frame f, string name);
+    automatic int merges = held_merges;
+    while (!f.ended) @(posedge clk);
+    wait_cycles(40);
+    check(bm_pf_hold[2] && rx_frame[2] == f && rx_beat_index[2] == WTS_TX_CREDITS, $sformatf(
+          "%s: %0d beats held, %0d expected", name, rx_beat_index[2], WTS_TX_CREDITS));
+    held_release(1);
+    drain(5000);
+    check(held_merges > merges, $sformatf("%s: dequeue took over the held copy", name));
+    check(f.delivered[1], $sformatf("%s: copy left whole", name));
+    check(bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS, $sformatf(
+          "%s: buffer idle, holds %b, free %0d", name, bm_pf_hold, bm_free_count));
+  endtask
+
+  // A cut-through copy of class 5 whose commit comes during a reset request
+  // of its port, while its writer still stores it. The request rises before
+  // the frame and falls 0 to 20 cycles after its decision, or rises 0 to 20
+  // cycles after the decision and lasts 1 or 6 cycles, so that it rises and
+  // falls before, at and after the opening. The port enters no reset, and
+  // the copy must be held with its 8 beats before its dequeue takes it over.
+  // Then the request falls after the opening and the dequeue comes 0 to 8
+  // cycles later, and last the port enters reset with the copy parked.
+  task automatic test_open_in_request();
+    Frame f;
+    int cases = 0;
+    int met = 0;
+    decide_min = 1;
+    decide_max = 1;
+    uniform_edits = 1'b1;
+    ct_setup(3);
+    beat_percent = 30;
+    for (int mode = 0; mode < 3; mode++) begin
+      for (int offset = 0; offset <= 20; offset++) begin
+        automatic int width = (mode == 1) ? 1 : 6;
+        automatic int opens = opens_in_request;
+        automatic string name;
+        if (mode == 0) name = $sformatf("opening in a request falling %0d after the decision", offset);
+        else name = $sformatf("opening near a request of %0d, %0d after the decision", width, offset);
+        deq_held[1] = 1'b1;
+        if (mode == 0) csr_port_rst_req[1] = 1'b1;
+        send_one(0, 600, 4'b0010, 5, 1'b1, 1'b1, name, f);
+        @(negedge clk);
+        repeat (offset) @(negedge clk);
+        if (mode == 0) csr_port_rst_req[1] = 1'b0;
+        else again_request(width, 0, 1'b0);
+        if (opens_in_request > opens) met++;
+        wait_held(f, name);
+        take_over(f, name);
+        cases++;
+      end
+    end
+
+    // Dequeue the copy 0 to 8 cycles after the request falls
+    for (int delay = 0; delay <= 8; delay++) begin
+      automatic string name = $sformatf("opening in a request, dequeue %0d after it", delay);
+      automatic int opens = opens_in_request;
+      automatic int waited = 0;
+      deq_held[1] = 1'b1;
+      csr_port_rst_req[1] = 1'b1;
+      send_one(0, 600, 4'b0010, 5, 1'b1, 1'b1, name, f);
+      while (opens_in_request == opens && waited < 200) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(opens_in_request > opens, $sformatf("%s: opening during the request", name));
+      met++;
+      repeat (delay % 3) @(negedge clk);
+      csr_port_rst_req[1] = 1'b0;
+      repeat (delay) @(negedge clk);
+      held_release(1);
+      while (!f.ended) @(posedge clk);
+      drain(5000);
+      check(f.delivered[1], $sformatf("%s: copy left whole", name));
+      check(bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS, $sformatf(
+            "%s: buffer idle, holds %b, free %0d", name, bm_pf_hold, bm_free_count));
+      cases++;
+    end
+
+    // Let the port enter reset with the copy opened during the request
+    begin
+      automatic string name = "opening in a request, port reset after it";
+      automatic int dropped = deq_dropped[1];
+      deq_held[1] = 1'b1;
+      csr_port_rst_req[1] = 1'b1;
+      send_one(0, 600, 4'b0010, 5, 1'b1, 1'b1, name, f);
+      repeat (20) @(negedge clk);
+      csr_port_rst[1] = 1'b1;
+      while (!f.ended) @(posedge clk);
+      while (!bm_port_flushed[1]) @(posedge clk);
+      @(negedge clk);
+      csr_port_rst[1] = 1'b0;
+      csr_port_rst_req[1] = 1'b0;
+      deq_held[1] = 1'b0;
+      drain(5000);
+      check(!f.delivered[1] && deq_dropped[1] == dropped + 1, $sformatf(
+            "%s: copy released from its queue", name));
+      check(bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS, $sformatf(
+            "%s: buffer idle, holds %b, free %0d", name, bm_pf_hold, bm_free_count));
+      cases++;
+    end
+    check(met >= 20, $sformatf("%0d openings met a request, 20 or more expected", met));
+    $display("[%0d] opened in a request: %0d cases, %0d openings during the request", cycle, cases,
+             met);
+    fixed_dest = -1;
+    fixed_stream = -1;
+    fixed_prio = -1;
+    check_ledger();
+  endtask
+
   // Release a held prefetch with its choice, and let the queue model
   // dequeue port 1
   task automatic held_release(int kind);
@@ -2438,6 +2562,7 @@ module tb_wts_bm;
       end
       "held_again": begin
         test_held_again();
+        test_open_in_request();
         report_ct();
       end
       "ct_map": begin

@@ -181,7 +181,8 @@ bm_held_reset_BUILD := bm_layout
 bm_held_reset_ARGS := +seed=26 +test=held_reset
 
 # Reset requests withdrawn while an express prefetch or an opened cut-through
-# copy is held, the copy held again before its dequeue
+# copy is held, or while a cut-through copy is committed, the copy held again
+# before its dequeue
 WTS_TESTS += bm_held_again
 bm_held_again_TOP := tb_wts_bm
 bm_held_again_SRCS := $(BM_SRCS)
