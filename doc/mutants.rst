@@ -335,7 +335,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M07
      - bm
-     - ``rtl/bm/wts_bm_read.v:501``
+     - ``rtl/bm/wts_bm_read.v:500``
      - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? urgent_index : any_index;``
      - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? any_index : urgent_index;``
      - data
@@ -447,7 +447,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - proved
    * - M21
      - bm
-     - ``rtl/bm/wts_bm_read.v:504``
+     - ``rtl/bm/wts_bm_read.v:503``
      - ``wire [CELL_W-1:0] rd_cell = ctx_cell[rd_stream];``
      - ``wire [CELL_W-1:0] rd_cell = ~ctx_cell[rd_stream];``
      - data
@@ -723,6 +723,13 @@ files that the fault changes.
      - ``bm_held_again``
      - ``a_held_again``
      - fired
+   * - C17
+     - ``rtl/bm/wts_bm_read_held.v``
+     - ``hs_hold[s] <= !port_rst_req[s/2];``
+     - ``hs_hold[s] <= !port_rst_req[s/2] || op_open[s];``
+     - ``bm_held_again``
+     - ``a_parked_at_open``
+     - fired
 
 C01 leaves a late number unmarked in the vector history, so its next copy
 passes as well. C02 makes match recovery pass every repeat. Both break the
@@ -755,6 +762,8 @@ that ``wts_tx`` has already emptied, which ``a_held_reset_abort`` of
 the request take the held copy over, which ``a_held_reset_merge`` reports.
 C16 never restarts a copy parked by a withdrawn reset request, so the copy
 is read from its dequeue without its held beats, which ``a_held_again``
-reports. The results are those of one run of ``make checker-faults``, except
-C13, which was run by the same script with the csr and FRER rows alone, and
-C14 to C16, which were run by it with their own rows alone.
+reports. C17 raises the hold of a cut-through copy parked at its opening
+during a reset request, which ``a_parked_at_open`` reports. The results are those of
+one run of ``make checker-faults``, except C13, which was run by the same
+script with the csr and FRER rows alone, and C14 to C17, which were run by it
+with their own rows alone.

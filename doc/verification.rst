@@ -2816,6 +2816,10 @@ point. Many points are hit by the whole-switch tests as well.
      - ``c_parked_prefetch``
      - A prefetch descriptor is taken during a reset request and parked
      - ``bm_held_again``
+   * - ``wts_bm_chk``
+     - ``c_parked_open``
+     - A cut-through copy is opened during a reset request and parked
+     - ``bm_held_again``
    * - ``wts_tas_gcl_chk``
      - ``c_switchover``
      - A gate list switchover swaps the banks

@@ -137,13 +137,17 @@ module wts_bm_chk #(
     else $error("wts_bm: stream %0d holds a new copy during a reset request of its port", s);
   end
 
-  // A copy aborted by a reset request alone, or a prefetch taken during one,
-  // is parked on an idle context. It is held again from its head in the
-  // cycle after the first one in which its port has neither request nor
-  // reset, its hold is down, its stream is idle in wts_tx and nothing ends
-  // it: no dequeue on the port and, for a prefetch, a standing choice
-  // without a release.
+  // A copy aborted by a reset request alone, or a prefetch or an opening
+  // taken during one, is parked on an idle context. It is held again from
+  // its head in the cycle after the first one in which its port has neither
+  // request nor reset, its hold is down, its stream is idle in wts_tx and
+  // nothing ends it: no dequeue on the port and, for a prefetch, a standing
+  // choice without a release.
+  logic [NUM_STREAMS-1:0] open_in_request;
+
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_parked
+    assign open_in_request[s] = open_mask[s] && port_rst_req[s/2];
+
     a_parked_after_request :
     assert property ($rose(hs_parked[s]) |-> $past(port_rst_req[s/2]))
     else $error("wts_bm: stream %0d parks a copy without a reset request", s);
@@ -152,6 +156,10 @@ module wts_bm_chk #(
     assert property (hs_parked[s] |-> !ctx_active[s] && !ctx_dropping[s] && !ctx_rend[s] &&
                      !rd_take[s])
     else $error("wts_bm: parked copy of stream %0d shares its context", s);
+
+    a_parked_at_open :
+    assert property (open_in_request[s] |=> hs_parked[s] && !bm_pf_hold[s])
+    else $error("wts_bm: stream %0d opens a copy during a reset request without parking it", s);
 
     a_parked_ends_at_reset :
     assert property (hs_parked[s] && port_rst[s/2] |=> !hs_parked[s])
@@ -171,6 +179,8 @@ module wts_bm_chk #(
   cover property (|(hs_restart & ctx_ct));
   c_parked_prefetch :
   cover property (pf_park_load);
+  c_parked_open :
+  cover property (|open_in_request);
 
   a_held_reset_merge :
   assert property (deq_merge |-> !(held_port_reset[qm_deq_stream/2] && bm_pf_hold[qm_deq_stream]))
