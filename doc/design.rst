@@ -314,20 +314,20 @@ frame as the writer stores it up to ``WTS_TX_CREDITS`` beats (two cells), and
 frame.
 These reads finish no cell and take no queue charge.
 
-The copies still go through their queues. When the dequeue of an opened
-copy arrives on its stream, it takes the context over: the hold falls, the
-frame starts as soon as its held beats meet the start rule, the cells the
-held reads have ended are finished, and the context reads on. Each copy's
-start therefore waits only for its own dequeue, not for reads behind the
-other copies. Any other dequeue on the stream, the same copy dequeued on
-the port's other stream (a class map change) or a port reset aborts the held
-copy as an aborted prefetch is aborted, and it is read again from its
-dequeue, so an opened copy never changes the order of a queue. A reset
-request that falls before the port enters reset parks the aborted copy
-instead, and the copy is held again from its head once the request has
-fallen, so a withdrawn request does not delay its start. A copy that
-cannot be opened (busy stream, queued copies ahead of it) is read from its
-dequeue on, on its own, as before.
+The copies still go through their queues. When the dequeue of an opened copy
+arrives on its stream, it takes the context over: the hold falls, the frame
+starts as soon as its held beats meet the start rule, the cells the held
+reads have ended are finished, and the context reads on. Each copy's start
+therefore waits only for its own dequeue, not for reads behind the other
+copies. Any other dequeue on the stream, the same copy dequeued on the port's
+other stream (a class map change) or a port reset aborts the held copy as an
+aborted prefetch is aborted, and it is read again from its dequeue, so an
+opened copy never changes the order of a queue. A reset request that falls
+before the port enters reset parks the aborted copy instead, and a copy
+opened during the request is parked at once. A parked copy is held again from
+its head once the request has fallen, so a withdrawn request does not delay
+its start. A copy that cannot be opened (busy stream, queued copies ahead of
+it) is read from its dequeue on, on its own, as before.
 
 Edits of shared beats
 ~~~~~~~~~~~~~~~~~~~~~

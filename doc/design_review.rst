@@ -434,35 +434,38 @@ that covers it. A test named here as not written yet is listed in
        the RTL without the abort or without the block of the take-over
        (checker faults C14 and C15).
    * - E8
-     - ``PORT_RESET`` is set and cleared before the port enters reset while
-       an express prefetch or an opened cut-through copy waits for its
-       gate. The fix of E7 aborts the held copy, but nothing held it again.
-       ``wts_qm`` sends a prefetch choice once until ``tas_pf_valid`` falls,
-       which the request does not make it do, and a cut-through copy is
-       opened only at its commit. The copy was read from its dequeue, and
-       its first word came 9 to 15 cycles after its gate opened instead of
-       within 4.
+     - ``PORT_RESET`` is set and cleared before the port enters reset while an
+       express prefetch or an opened cut-through copy waits for its gate, or
+       while a cut-through copy is committed. The fix of E7 aborts the held
+       copy, but nothing held it again. ``wts_qm`` sends a prefetch choice once
+       until ``tas_pf_valid`` falls, which the request does not make it do, and
+       a cut-through copy is opened only at its commit, which opened nothing
+       during the request. The copy was read from its dequeue, and its first
+       word came 9 to 15 cycles after its gate opened instead of within 4.
      - medium
-     - ``wts_bm`` parks a copy that the request alone aborts, and a
-       prefetch descriptor that comes during the request, with its read
-       context loaded and a cut-through copy still following its writer.
-       Once the port has neither request nor reset, the hold is down and
-       the stream is idle in ``wts_tx``, the copy is held again from its
+     - ``wts_bm`` parks a copy that the request alone aborts, and a prefetch
+       descriptor taken or a cut-through copy opened during the request, with
+       its read context loaded and a cut-through copy still following its
+       writer. Once the port has neither request nor reset, the hold is down
+       and the stream is idle in ``wts_tx``, the copy is held again from its
        head cell. A port reset, a dequeue on the stream or of the same head,
-       and the end of a prefetch choice end a parked copy, which is then
-       read from its dequeue as before.
+       and the end of a prefetch choice end a parked copy, which is then read
+       from its dequeue as before.
      - ``bm_held_again`` (143 requests of 1 to 40 cycles, some twice and some
        with the choice renewed during the request, 0 to 10 cycles after the
-       hold of a prefetch or an opened copy still being written, each copy
-       held again with 5 or 8 beats and taken over by its dequeue, 36 with the
+       hold of a prefetch or an opened copy still being written, each copy held
+       again with 5 or 8 beats and taken over by its dequeue, 36 with the
        dequeue 0 to 8 cycles after the request and 2 with the port entering
-       reset) fails before the fix and passes after it. ``a_held_again`` of
-       the buffer manager checker fires on a copy of the RTL that never
-       restarts a parked copy (checker fault C16). The other bm tests,
-       ``top_port_reset_held``, the ``top_port_reset_held_pf`` and
-       ``top_port_reset_held_ct`` runs and the ``top_ct_`` and ``top_sched_``
-       tests pass with the parked-copy assertions, apart from the cut-through
-       latency failures below 10 Gb/s listed in the known issues.
+       reset, then 63 cut-through commits before, during and after requests, 9
+       with the dequeue 0 to 8 cycles after the request and 1 with the port
+       entering reset) fails before the fix and passes after it.
+       ``a_held_again`` and ``a_parked_at_open`` of the buffer manager checker
+       fire on copies of the RTL that never restart a parked copy or hold a
+       copy opened during the request (checker faults C16 and C17). The other
+       bm tests, ``top_port_reset_held``, the ``top_port_reset_held_pf`` and
+       ``top_port_reset_held_ct`` runs, ``top_layout_port_reset_held_pf`` and
+       the ``top_ct_`` tests pass with the parked-copy assertions, apart from the
+       cut-through latency failures below 10 Gb/s listed in the known issues.
    * - A1
      - The receive staging moves into a RAM. Waiting for the write grant of
        the byte-64 beat, the write, two header reads and the read register

@@ -145,21 +145,20 @@ Opened cut-through copies
 
 At the commit of a cut-through frame the read side looks at every admitted
 copy. A copy is opened when its queue held no copy at the commit
-(``qm_queue_busy``), its port has no reset request and is not in reset (see
-Port reset), and its egress stream, the express or preemptable stream of its
-class in ``pre_tc_pmac``, is idle: no
+(``qm_queue_busy``), its port is not in reset, and its egress stream, the
+express or preemptable stream of its class in ``pre_tc_pmac``, is idle: no
 context reading, releasing, holding or finishing a copy, and
 ``tx_stream_busy`` low. The opened copies of the frame are loaded in one
-cycle, the first cycle after the commit in which no cut-through dequeue
-uses the writer lookup (within 4 cycles of the commit, else nothing is
-opened). A copy that ``qm_deq_valid`` brings on either stream of its port
-while the opening waits is not opened, because after a class map change its
-dequeue can come on the other stream, where nothing would abort it. The
-opened copies all wait for the first beat, and copies with the same edit
-bits read every beat together. An opened context is held like an express
-prefetch: ``bm_pf_hold`` of its stream rises in the next cycle, and the
-context reads the frame as its writer stores it, up to ``WTS_TX_CREDITS``
-beats, two cells. These reads finish no cell.
+cycle, the first cycle after the commit in which no cut-through dequeue uses
+the writer lookup (within 4 cycles of the commit, else nothing is opened). A
+copy that ``qm_deq_valid`` brings on either stream of its port while the
+opening waits is not opened, because after a class map change its dequeue can
+come on the other stream, where nothing would abort it. The opened copies all
+wait for the first beat, and copies with the same edit bits read every beat
+together. An opened context is held like an express prefetch, unless its port
+has a reset request (see Port reset): ``bm_pf_hold`` of its stream rises in
+the next cycle, and the context reads the frame as its writer stores it, up
+to ``WTS_TX_CREDITS`` beats, two cells. These reads finish no cell.
 
 When ``qm_deq_valid`` brings the same copy (cut-through, same head cell) on
 the stream, the dequeue takes the context over: ``bm_pf_hold`` falls in the
@@ -587,23 +586,23 @@ outside reset when the port holds nothing.
 Held copies follow ``wts_tx``, which empties the output queues of the port
 from the rise of ``csr_port_rst_req[p]`` even if the request falls before the
 port enters reset. While ``csr_port_rst_req[p]`` or ``csr_port_rst[p]`` is
-high, no copy of port ``p`` is held and no cut-through copy is opened for it,
-and every copy of the port that is held with ``bm_pf_hold`` high is aborted,
-also when its own dequeue comes in that cycle. Its held beats leave the
-output queue uncounted. A released prefetch (``bm_pf_hold`` low) is not
-aborted by the request alone. ``wts_tx`` then treats its beats as a queued
-frame that it discards or cuts and counts, and the dequeue takes the copy
-over as usual. Admission and the drop reason of a drop dequeue follow
-``csr_port_rst`` only.
+high, no copy of port ``p`` is held, and every copy of the port that is held
+with ``bm_pf_hold`` high is aborted, also when its own dequeue comes in that
+cycle. Its held beats leave the output queue uncounted. A released prefetch
+(``bm_pf_hold`` low) is not aborted by the request alone. ``wts_tx`` then
+treats its beats as a queued frame that it discards or cuts and counts, and
+the dequeue takes the copy over as usual. Admission and the drop reason of a
+drop dequeue follow ``csr_port_rst`` only.
 
 A copy that the request alone aborts is parked after its ``bm_pf_discard``
 pulse. The request alone means that in the cycle of the abort
 ``csr_port_rst[p]`` is low, no dequeue comes on the stream or with the same
 head on the port's other stream, and a prefetch still has its choice without
-a release. A prefetch descriptor taken while ``csr_port_rst_req[p]`` is high
-is parked at once. A parked copy keeps its read context loaded and reads
-nothing, and a parked cut-through copy goes on following its writer, so it
-may still be written. The copy is held again in the first cycle in which
+a release. A prefetch descriptor taken, or a cut-through copy opened, while
+``csr_port_rst_req[p]`` is high is parked at once, because neither would come
+again after the request. A parked copy keeps its read context loaded and
+reads nothing, and a parked cut-through copy goes on following its writer, so
+it may still be written. The copy is held again in the first cycle in which
 ``csr_port_rst_req[p]`` and ``csr_port_rst[p]`` are low, its ``bm_pf_hold``
 is low and ``tx_stream_busy`` of its stream is low. ``bm_pf_hold`` rises in
 the next cycle, and the copy reads its held beats again from its head cell,
