@@ -274,11 +274,11 @@ must change.
      - 899
    * - ``wts_bm``
      - ``make synth-bm``
-     - 103,633
+     - 103,546
      - 10,537
      - 216
-     - -6,651
-     - 546
+     - -4,538
+     - 544
    * - ``wts_top``
      - ``make synth``
      - 2,617,561
@@ -668,9 +668,9 @@ without wires, so placement will take part of the margin.
      - ``u_meter.word_p2``
      - 420
    * - ``wts_bm``
-     - ``qm_deq_desc`` (input)
+     - ``qm_deq_valid`` (input)
      - ``u_read.ctx_ended``
-     - 546
+     - 544
    * - ``wts_rx``
      - ``g_stream[*].u_stream.frm_active``
      - ``g_stream[*].u_stream.bq_count``
