@@ -118,10 +118,13 @@ module wts_bm_read_open (
   reg [NUM_PORTS-1:0] op_rtag_strip;
   reg [NUM_PORTS-1:0] op_rtag_insert;
   reg [NUM_PORTS-1:0] open_queue_free;
+  reg [WTS_NUM_TC-1:0] open_port_busy;
 
   always @(*) begin
+    open_port_busy = {WTS_NUM_TC{1'b0}};
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
-      open_queue_free[p] = !qm_queue_busy[p*WTS_NUM_TC+int'(open_tc[p*WTS_TC_W+:WTS_TC_W])];
+      open_port_busy = qm_queue_busy[p*WTS_NUM_TC+:WTS_NUM_TC];
+      open_queue_free[p] = !open_port_busy[open_tc[p*WTS_TC_W+:WTS_TC_W]];
     end
   end
 
@@ -179,16 +182,19 @@ module wts_bm_read_open (
   // opens it after its commit.
   reg [NUM_STREAMS-1:0] op_stream_of;
   reg [WTS_TC_W-1:0] op_port_tc;
+  reg [WTS_NUM_TC-1:0] op_port_pmac;
   reg op_pmac;
 
   always @(*) begin
     op_stream_of = {NUM_STREAMS{1'b0}};
     op_edit = {(NUM_STREAMS * WTS_EDIT_W) {1'b0}};
     op_port_tc = {WTS_TC_W{1'b0}};
+    op_port_pmac = {WTS_NUM_TC{1'b0}};
     op_pmac = 1'b0;
     for (p = 0; p < NUM_PORTS; p = p + 1) begin
       op_port_tc = op_tc[p*WTS_TC_W+:WTS_TC_W];
-      op_pmac = pre_tc_pmac[p*WTS_NUM_TC+int'(op_port_tc)];
+      op_port_pmac = pre_tc_pmac[p*WTS_NUM_TC+:WTS_NUM_TC];
+      op_pmac = op_port_pmac[op_port_tc];
       op_stream_of[2*p] = op_mask[p] && !port_rst[p] && !op_pmac;
       op_stream_of[2*p+1] = op_mask[p] && !port_rst[p] && op_pmac;
       op_edit[2*p*WTS_EDIT_W+:WTS_EDIT_W] = {op_rtag_insert[p], op_rtag_strip[p], op_untag[p]};
