@@ -1332,9 +1332,19 @@ given from the management bus.
      - The control copy starts 4 cycles after the opening, before its
        ingress ends, at 10 and 5 Gb/s. The idle port enters reset and counts
        the opened copy once in ``QUEUE_DROP[5]``. In both stalled rounds at
-       each speed the opened copy is read again from its head and leaves
-       whole, 11 cycles (10 Gb/s) and 13 cycles (5 Gb/s) after the opening,
-       with ``TX_DISCARDS`` at 0
+       each speed the opened copy is held again once the request falls and
+       leaves whole 4 cycles after the opening, with ``TX_DISCARDS`` at 0
+   * - ``top_port_reset_held_again_pf``,
+       ``top_layout_port_reset_held_again_pf``
+     - Pass
+     - In all 9 tries of each build the class 7 frame starts 3 cycles after
+       the opening, with the request and without it
+   * - ``top_port_reset_held_again_ct``,
+       ``top_layout_port_reset_held_again_ct``
+     - Pass
+     - In all 5 tries at each speed of each build the class 7 frame starts
+       4 cycles after the opening at 10 and 2.5 Gb/s, with the request and
+       without it
    * - ``top_ct_latency_10g``, ``top_layout_ct_latency_10g``
      - Pass
      - 39 cycles (``CT_LATENCY speed=10G``)
