@@ -3,15 +3,22 @@
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_UNITS := ptp prs fdb frer qm pre bm rx psfp tas tx csr
 
-# Reduced sizes of units too large to route at layout size in about two
-# hours and 24 GB. Every other unit takes the layout parameters.
+# Reduced sizes of the units that are too large for the flow at layout
+# size. Every other unit takes the layout parameters. One port is the
+# smallest size of wts_tx.
 PNR_PARAMS_bm := NUM_PORTS 2 NUM_CELLS 512
+PNR_PARAMS_tx := NUM_PORTS 1
 
 # Core utilization in percent, lower for units whose macros crowd the core
 PNR_UTILIZATION ?= 40
 PNR_UTILIZATION_prs := 25
-PNR_UTILIZATION_bm := 25
+PNR_UTILIZATION_bm := 20
 PNR_UTILIZATION_csr := 25
+
+# Flow settings of single units. Repair buffers on the nets that cross the
+# macro array of wts_bm land on top of it, further from a free row than the
+# default displacement of detailed placement.
+PNR_FLOW_bm := DETAIL_PLACEMENT_ARGS='-max_displacement {3000 600}'
 
 pnr_params = $(or $(PNR_PARAMS_$(1)),$(call syn_params,rtl/wts_layout.f))
 pnr_utilization = $(or $(PNR_UTILIZATION_$(1)),$(PNR_UTILIZATION))
@@ -35,7 +42,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	  $(SYN_FLOW) WORK_HOME=$(abspath $(PNR_DIR)/$*) DESIGN_NAME=wts_$* \
 	  VERILOG_FILES='$(call syn_unit_files,$*)' \
 	  VERILOG_TOP_PARAMS='$(call pnr_params,$*)' \
-	  CORE_UTILIZATION=$(call pnr_utilization,$*) finish \
+	  CORE_UTILIZATION=$(call pnr_utilization,$*) $(PNR_FLOW_$*) finish \
 	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/$*/flow.log; echo "pnr: wts_$* failed"; exit 1; }; \
 	  echo "pnr: wts_$* flow done ($$(( ($$(date +%s) - start) / 60 )) min)"
 	@echo "pnr: reporting wts_$* at both corners"
