@@ -767,7 +767,10 @@ parameters.
      - Core utilization
    * - ``wts_bm``
      - 2 ports, 512 cells (reduced)
-     - 25 %
+     - 20 %
+   * - ``wts_tx``
+     - 1 port (reduced)
+     - 40 %
    * - ``wts_prs``, ``wts_csr``
      - layout parameters
      - 25 %
@@ -843,10 +846,47 @@ out of buffers.
 
 ``make pnr-ptp`` took 87 minutes on a machine shared with a full-size
 synthesis and the test runs, and ``make pnr-frer`` 52 minutes for the flow
-beside the test runs. The other units have not been laid out with the
-present constraints. Detailed routing needs far more memory than the cell
+beside the test runs. Detailed routing needs far more memory than the cell
 count suggests: ``wts_ptp`` held 5.5 GB and ``wts_frer`` 9.3 GB at its peak,
 so only one or two units can be routed at a time on a 24 GB machine.
+
+``wts_tx`` and ``wts_bm`` do not finish the flow even at their reduced
+sizes, and the table below gives how far each gets, with the figures of its
+last completed step at the slow corner. The flow buffers the long nets of
+``wts_bm`` that cross its array of 100 cell data macros, and the buffers
+land on top of the array, so ``syn/pnr.mk`` lets detailed placement move a
+cell up to 3,000 um (``DETAIL_PLACEMENT_ARGS``). Detailed placement inside
+the clock tree step takes the default distance and fails on 14 clock
+buffers. The detailed router of ``wts_tx`` grows steadily through its
+first pass, to 22.7 GB at half of it with four threads and 19.7 GB at 30 %
+with two, and both runs were stopped before the machine ran out of memory.
+
+.. list-table:: Units that do not finish ``make pnr``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Last step completed
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Stops in
+   * - ``wts_tx``
+     - 84,152
+     - 13
+     - Global routing, no overflow
+     - 640.6
+     - 16.9
+     - Detailed routing, memory
+   * - ``wts_bm``
+     - 95,587
+     - 100
+     - Detailed placement, before the clock tree
+     - 139.5
+     - not timed
+     - Clock tree, 14 buffers not placed
+
+The other units have not been laid out with the present constraints.
 
 Netlist simulation
 ------------------

@@ -12,11 +12,22 @@ Not built
 
 - ``make pnr`` runs every unit through the layout flow, but only
   ``wts_pre``, ``wts_ptp`` and ``wts_frer`` have been laid out (see the
-  implementation document). The other units have not been run, and the
-  large ones still need reduced sizes in ``syn/pnr.mk``. ``wts_tx``, whose
-  RTL changed with the per-port reset and the start rule, is 186,000 cells
-  at layout size, far beyond what the flow routes on one machine, so it was
-  synthesized again (``make synth-tx``) but not laid out.
+  implementation document). ``wts_qm``, ``wts_fdb``, ``wts_prs``,
+  ``wts_rx``, ``wts_psfp``, ``wts_tas`` and ``wts_csr`` have not been run.
+- ``wts_tx`` is placed and globally routed at its smallest size (one port,
+  84,152 cells) with no overflow and 640.6 ps of setup slack at the slow
+  corner, but not routed in detail. Its detailed routing grew to 22.7 GB
+  half way through the first pass with four threads and to 19.7 GB at 30 %
+  with two, and was stopped both times before it exhausted the 24 GB of
+  the build machine.
+- ``wts_bm`` is placed at its reduced size (2 ports, 512 cells, 95,587
+  cells and 100 macros) with 139.5 ps of setup slack before the clock tree,
+  but its clock tree does not complete. Detailed placement in the clock
+  tree step cannot place 14 of its buffers, which land on top of the macro
+  array of the cell data. At 15 % utilization the same step failed on one
+  hold buffer, and at 25 % the global router did not clear its overflow in
+  80 minutes. Its detailed routing, which has not been tried, would by its
+  cell count need more memory than that of ``wts_tx``.
 - The synthesized netlist of the layout build has neither passed the reset
   check from unknown state nor the test ``netlist_gates``. ``make netlist``
   builds both, but the Icarus compile of the netlist needed more than
