@@ -93,6 +93,13 @@ Failing tests and missed targets
 Weaknesses
 ----------
 
+- A copy parked by a reset request keeps its read context and blocks a new
+  prefetch of its port while the request stays high. A cut-through opening
+  is still refused while ``tx_stream_busy`` of its stream is high, request
+  or not, so such a copy is read from its dequeue. The top-level tests never
+  commit a cut-through copy during a request. That path is tested only in
+  ``bm_held_again``, on one port, one class and one speed. These were found
+  by reasoning and by reading the tests.
 - A released express prefetch can be counted twice when its port enters
   reset before its dequeue. Once ``tas_pf_release`` has lowered
   ``bm_pf_hold``, ``wts_tx`` owns the held beats, so a reset request
