@@ -59,13 +59,6 @@ Failing tests and missed targets
   word before its last beat, which at these speeds means 22 cycles plus one
   word time after its third output beat (see the design document, Lower
   port speeds). These tests fail and stay in.
-- The full build was synthesized and timed at full size (``make synth``:
-  268,676 flops, 182.7 ps of worst slack after buffering) on the RTL before
-  the cut-through reads below 10 Gb/s, the abort of held copies at a reset
-  request and their re-hold after a withdrawn one. ``wts_bm`` and
-  ``wts_tx``, the units they change, meet the clock alone at layout size
-  (``make synth-bm``, ``make synth-tx``), but the whole switch has not been
-  synthesized with them.
 - ``.ci/run`` does not meet its budget of 60 minutes on two cores with a
   cold compiler cache. A run on two cores of the shared machine, with the
   tests in the coverage builds, had passed 90 of its 199 tests after 101
