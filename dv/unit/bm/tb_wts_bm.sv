@@ -1931,6 +1931,27 @@ module tb_wts_bm;
     check_ledger();
   endtask
 
+  // Check that no copy is held and the buffer is empty
+  task automatic check_held_idle(string name);
+    check(bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS, $sformatf(
+          "%s: buffer idle, holds %b, free %0d", name, bm_pf_hold, bm_free_count));
+  endtask
+
+  // Take port 1 out of the reset it entered with a parked copy, and check
+  // that the copy was released from its queue
+  task automatic leave_port_reset(Frame f, int dropped, string name);
+    while (!f.ended) @(posedge clk);
+    while (!bm_port_flushed[1]) @(posedge clk);
+    @(negedge clk);
+    csr_port_rst[1] = 1'b0;
+    csr_port_rst_req[1] = 1'b0;
+    deq_held[1] = 1'b0;
+    drain(5000);
+    check(!f.delivered[1] && deq_dropped[1] == dropped + 1, $sformatf(
+          "%s: copy released from its queue", name));
+    check_held_idle(name);
+  endtask
+
   // A copy held ahead of its dequeue, an express prefetch of class 6 or an
   // opened cut-through copy of class 5, sees a reset request at every offset
   // from 0 to 12 cycles after its hold, while the port enters no reset. A
@@ -1996,8 +2017,7 @@ module tb_wts_bm;
                   "%s: copy left whole %0d times and was discarded %0d times", name,
                   f.delivered[1], f.tx_discarded[1]));
           else check(f.delivered[1], $sformatf("%s: copy left whole", name));
-          check(bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS, $sformatf(
-                "%s: buffer idle, holds %b, free %0d", name, bm_pf_hold, bm_free_count));
+          check_held_idle(name);
           if (f.delivered[1]) left++;
           if (f.tx_discarded[1]) discarded++;
           cases++;
@@ -2106,8 +2126,7 @@ module tb_wts_bm;
           check(held_merges > merges, $sformatf("%s: dequeue took over the held copy", name));
           check(f.delivered[1] && (!second || behind.delivered[1]), $sformatf(
                 "%s: copies left whole", name));
-          check(bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS, $sformatf(
-                "%s: buffer idle, holds %b, free %0d", name, bm_pf_hold, bm_free_count));
+          check_held_idle(name);
           cases++;
         end
       end
@@ -2138,8 +2157,7 @@ module tb_wts_bm;
           while (!f.ended) @(posedge clk);
           drain(5000);
           check(f.delivered[1], $sformatf("%s: copy left whole", name));
-          check(bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS, $sformatf(
-                "%s: buffer idle, holds %b, free %0d", name, bm_pf_hold, bm_free_count));
+          check_held_idle(name);
           cases++;
         end
       end
@@ -2167,17 +2185,7 @@ module tb_wts_bm;
         repeat (10) @(negedge clk);
         csr_port_rst[1] = 1'b1;
         pf_drive(1, 1'b0, 6, 1'b0);
-        while (!f.ended) @(posedge clk);
-        while (!bm_port_flushed[1]) @(posedge clk);
-        @(negedge clk);
-        csr_port_rst[1] = 1'b0;
-        csr_port_rst_req[1] = 1'b0;
-        deq_held[1] = 1'b0;
-        drain(5000);
-        check(!f.delivered[1] && deq_dropped[1] == dropped + 1, $sformatf(
-              "%s: copy released from its queue", name));
-        check(bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS, $sformatf(
-              "%s: buffer idle, holds %b, free %0d", name, bm_pf_hold, bm_free_count));
+        leave_port_reset(f, dropped, name);
         cases++;
       end
     end
@@ -2211,8 +2219,7 @@ module tb_wts_bm;
     drain(5000);
     check(held_merges > merges, $sformatf("%s: dequeue took over the held copy", name));
     check(f.delivered[1], $sformatf("%s: copy left whole", name));
-    check(bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS, $sformatf(
-          "%s: buffer idle, holds %b, free %0d", name, bm_pf_hold, bm_free_count));
+    check_held_idle(name);
   endtask
 
   // A cut-through copy of class 5 whose commit comes during a reset request
@@ -2274,8 +2281,7 @@ module tb_wts_bm;
       while (!f.ended) @(posedge clk);
       drain(5000);
       check(f.delivered[1], $sformatf("%s: copy left whole", name));
-      check(bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS, $sformatf(
-            "%s: buffer idle, holds %b, free %0d", name, bm_pf_hold, bm_free_count));
+      check_held_idle(name);
       cases++;
     end
 
@@ -2288,17 +2294,7 @@ module tb_wts_bm;
       send_one(0, 600, 4'b0010, 5, 1'b1, 1'b1, name, f);
       repeat (20) @(negedge clk);
       csr_port_rst[1] = 1'b1;
-      while (!f.ended) @(posedge clk);
-      while (!bm_port_flushed[1]) @(posedge clk);
-      @(negedge clk);
-      csr_port_rst[1] = 1'b0;
-      csr_port_rst_req[1] = 1'b0;
-      deq_held[1] = 1'b0;
-      drain(5000);
-      check(!f.delivered[1] && deq_dropped[1] == dropped + 1, $sformatf(
-            "%s: copy released from its queue", name));
-      check(bm_pf_hold == '0 && bm_rd_ctx_free == '1 && bm_free_count == NUM_CELLS, $sformatf(
-            "%s: buffer idle, holds %b, free %0d", name, bm_pf_hold, bm_free_count));
+      leave_port_reset(f, dropped, name);
       cases++;
     end
     check(met >= 20, $sformatf("%0d openings met a request, 20 or more expected", met));
