@@ -59,6 +59,30 @@ Failing tests and missed targets
   word before its last beat, which at these speeds means 22 cycles plus one
   word time after its third output beat (see the design document, Lower
   port speeds). These tests fail and stay in.
+- The express target of 4 cycles is missed by a cut-through express copy
+  that commits while another frame holds its express stream. Behind a
+  600-byte class 6 frame that ends about 2,000 cycles before class 7 opens,
+  the class 7 copy starts 14 cycles after the opening at 2.5 Gb/s and 15
+  cycles at 5 Gb/s (10 cycles for a 64-byte frame) in
+  ``top_express_ct_busy`` and ``top_layout_express_ct_busy``. Without the
+  class 6 frame it starts after 4 cycles. Such a copy is not opened at its
+  commit because its stream is busy, and the express prefetch takes only
+  stored heads, so it is read from its dequeue after the gate opens.
+- A released express prefetch is counted twice when its port enters reset
+  before its dequeue. In ``top_port_reset_opening``, with the port's class 7
+  dequeue behind those of the other 11 ports, a reset request that rises 2
+  cycles after class 7 opens counts the copy in ``TX_DISCARDS`` and in
+  ``QUEUE_DROP[7]``, and one that rises 3 to 6 cycles after it counts the
+  copy, cut with the error word, in ``TX_ERRORS`` and in ``QUEUE_DROP[7]``,
+  on ports 0, 5, 8 and 11. In the 4-port build
+  (``top_layout_port_reset_opening``) only the offset of 2 cycles counts
+  twice, on all four ports. Where the round-robin puts the dequeue first,
+  every offset counts once. The specification does not say which single
+  counter a copy takes that ``wts_tx`` discarded after its release and that
+  is then drained as a drop dequeue. The Resets section of the interface
+  specification releases a held frame with ``PORT_FLUSH``, and the port
+  reset section of ``wts_bm`` lets ``wts_tx`` count a released one, so the
+  test accepts either.
 - ``.ci/run`` does not meet its budget of 60 minutes on two cores with a
   cold compiler cache. A run on two cores of the shared machine, with the
   tests in the coverage builds, had passed 90 of its 199 tests after 101
@@ -93,15 +117,15 @@ Weaknesses
   commit a cut-through copy during a request. That path is tested only in
   ``bm_held_again``, on one port, one class and one speed. These were found
   by reasoning and by reading the tests.
-- A released express prefetch can be counted twice when its port enters
-  reset before its dequeue. Once ``tas_pf_release`` has lowered
-  ``bm_pf_hold``, ``wts_tx`` owns the held beats, so a reset request
-  discards the frame and counts it in ``TX_DISCARDS`` (or cuts it with the
-  error word if it has started). If ``csr_port_rst`` then rises before the
-  dequeue that the release announced, qm drains the copy as a drop dequeue
-  and ``wts_bm`` reports it as a ``PORT_FLUSH`` copy drop as well. The
-  window is the few cycles from the release to the dequeue. The case was
-  found by reasoning about the released state, and no test reaches it.
+- A per-port reset may end the frame of another port early. In a
+  diagnostic run of an earlier version of ``top_port_reset_opening`` (full
+  build, seed 85, other frame lengths than the committed test), the reset
+  request of port 5 rose 5 cycles after class 7 opened and cut port 5's
+  frame after 24 bytes. 17 cycles later the 188-byte class 7 frame of port
+  11 ended after 128 bytes with the error word, and ``a_no_underrun`` of
+  ``wts_tx_stream_chk`` fired. Ports 5 and 11 read through the same read
+  port of the beat store. The committed test does not reproduce it, and the
+  cause has not been traced.
 - A bank of the ``wts_tx`` beat store offers a freed entry for allocation
   one cycle late when it has no other free entry. The next choice
   (``alloc_onehot``, ``alloc_ok``) is taken from the free map of the cycle
@@ -128,7 +152,8 @@ Weaknesses
 - A cut-through copy is opened ahead of its dequeue only when its stream is
   idle and its queue empty at the commit. Otherwise it is read from its
   dequeue on, on its own, so a cut-through express copy that waits for its
-  gate behind another frame starts through its dequeue after the gate opens,
+  gate behind another frame starts through its dequeue after the gate opens
+  (see ``top_express_ct_busy`` above),
   and copies of a multicast whose streams are busy do not share reads.
 - Copies of one cut-through frame share their reads only while they have
   the same edit bits (untag, R-TAG strip and insert), so a multicast whose

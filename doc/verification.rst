@@ -28,7 +28,9 @@ Verilator with ``--timing`` and with the bound checkers of every unit.
    * - ``dv/top/env/wts_merge_model.sv``
      - Merge sublayer model of one port, with the transmit contract checks
    * - ``dv/top/env/wts_axil_master.sv``
-     - AXI4-Lite master, serving the accesses that the tests queue
+     - AXI4-Lite master, serving the accesses that the tests queue. It
+       offers the address and data of a write in a random order, or for a
+       write timed to the cycle both at once from a given cycle
    * - ``dv/top/env/wts_model_pkg.sv``
      - Reference model and scoreboard
    * - ``dv/top/env/wts_bench_pkg.sv``
@@ -1174,6 +1176,45 @@ Test plan
        then at 2.5 Gb/s, the ingress port at 10 Gb/s
      - Express target after a withdrawn per-port reset of an opened
        cut-through copy
+   * - ``top_express_ct_busy``, ``top_layout_express_ct_busy``
+     - Port 11 (port 3 in the 4-port build) in cut-through mode with
+       preemption, verify status 0, classes 6 and 7 express and the list of
+       ``top_port_reset_held_again_pf``, first at 2.5 and then at 5 Gb/s.
+       Ports 8 and 10 (port 2 alone) send at 10 Gb/s with ``PORT_MAX_LEN``
+       600, and ``CLASS_MAX_SDU`` of class 7 is 596, so every frame is cut
+       through. Early in the closed window a 600-byte class 6 frame takes
+       the express MAC, a class 7 frame of 64 to 464 bytes commits half way
+       through it, and the class 6 frame ends about 2,000 cycles before
+       class 7 opens. A 600-byte class 1 frame is half sent on the
+       preemptable stream at the opening. The first word of the class 7
+       frame must be valid within 4 cycles of the opening on
+       ``gate_state``, which each try prints as ``EXPRESS_BUSY ...
+       cycles=N``, and every frame must match the model. Five lengths 100
+       bytes apart at each speed, each repeated without the class 6 frame
+       as a control, which must also meet the 4 cycles
+     - Express target for a cut-through copy committed while its express
+       stream is busy
+   * - ``top_port_reset_opening``, ``top_layout_port_reset_opening``
+     - Every port with classes 0 to 6 preemptable and the same class 7 list
+       with one base time, so class 7 opens in one cycle on all ports. A
+       stored class 7 frame of 64 to 264 bytes to every port waits as its
+       express prefetch. ``PORT_RESET`` of one port is written with both
+       bus channels in one cycle, so that the port's reset request rises
+       from 4 cycles before to 6 cycles after the opening, and cleared once
+       ``PORT_RESET_STATUS`` shows the port in reset. The testbench takes
+       the rise from ``csr_port_rst_req`` of ``wts_top``. Every offset runs
+       with the port's class 7 dequeue where the round-robin of the queue
+       manager puts it, and again behind those of all other ports, because a
+       60-byte preemptable frame to the port is the last dequeue before the
+       opening. Ports 0, 5, 8 and 11 (all four ports in the 4-port build).
+       The copy to the port must count exactly once over ``TX_FRAMES``,
+       ``TX_ERRORS``, ``TX_DISCARDS`` and ``QUEUE_DROP[7]``, in the counter
+       that matches what left on the MAC, and never in ``DROP[PORT_FLUSH]``.
+       Every other port must deliver its frame whole. A control try on each
+       port must start every frame within 8 cycles of the opening, which
+       only a held copy meets. Each try prints ``PORT_RESET_OPENING ...``
+       with the counts
+     - Drop reasons and per-port reset of a prefetched copy at its release
    * - ``top_ct_latency_1g``, ``top_ct_latency_2g5``, ``top_ct_latency_5g``,
        ``top_ct_latency_10g`` and their ``top_layout_`` versions
      - One 600-byte express frame through a static entry between two idle
@@ -1393,6 +1434,46 @@ and the first-word latency after the ingress word with byte 64, in cycles
      - 82
      - 62
      - 67.5
+
+Busy express stream and opening reset results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests were run with ``make test`` on both builds with the seeds in
+``dv/top/tests.mk`` and ``dv/top/layout/tests.mk``. A ``PORT_RESET`` write
+raised in cycle ``c`` raises the request in cycle ``c + 4`` in both builds.
+The offsets count from the opening on ``gate_state`` to the rise of the
+request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result
+     - Measured
+   * - ``top_express_ct_busy``, ``top_layout_express_ct_busy``
+     - Fail
+     - Behind the class 6 frame the class 7 frame starts 14 cycles after
+       the opening at 2.5 Gb/s and 15 cycles at 5 Gb/s, 10 cycles for the
+       64-byte frame at both speeds. Every control try starts after 4
+       cycles. The class 6 frame ends 2,161 cycles (2.5 Gb/s) and 2,094
+       cycles (5 Gb/s) before the opening, and every frame matches the model
+   * - ``top_port_reset_opening``
+     - Fail
+     - Every control try starts all 12 frames within 3 cycles of the
+       opening. With the dequeue where the round-robin puts it, offsets -4
+       to 0 count the copy once in ``QUEUE_DROP[7]``, offsets 1 and 2 once
+       in ``TX_DISCARDS``, and offsets 3 to 6 cut it after 8 to 32 bytes and
+       count it once in ``TX_ERRORS``. With the dequeue behind the other 11
+       ports, offsets -4 to 1 count once in ``QUEUE_DROP[7]``, offset 2
+       counts in ``TX_DISCARDS`` and ``QUEUE_DROP[7]``, and offsets 3 to 6
+       count in ``TX_ERRORS`` and ``QUEUE_DROP[7]``, on ports 0, 5, 8 and 11
+       (20 failed checks). Every other port delivers its frame
+   * - ``top_layout_port_reset_opening``
+     - Fail
+     - As in the full build, except that with the dequeue behind the other
+       3 ports only offset 2 counts twice (``TX_DISCARDS`` and
+       ``QUEUE_DROP[7]``) and offsets 3 to 6 count once in ``TX_ERRORS``,
+       on all four ports (4 failed checks)
 
 Tests not written yet
 ---------------------

@@ -34,7 +34,7 @@ module wts_axil_master (
 
   // Write with the address and data channels in a random order
   task automatic do_write(input wts_axil_request request);
-    int order = $urandom_range(0, 2);
+    int order = request.together ? TOGETHER : $urandom_range(0, 2);
     int address_wait = (order == DATA_FIRST) ? $urandom_range(1, max_gap) : 0;
     int data_wait = (order == ADDRESS_FIRST) ? $urandom_range(1, max_gap) : 0;
     bit address_done = 0;
@@ -114,9 +114,11 @@ module wts_axil_master (
         automatic wts_axil_request request = axil_requests.pop_front();
 
         // A request can release the core reset in the cycle it is raised, or wait for a port
+        // or a cycle
         if (request.release_reset) core_reset = 0;
         while (request.after_port_ready >= 0 && !rx_ready_now[request.after_port_ready])
           @(negedge clk);
+        while (cycle < request.not_before) @(negedge clk);
         request.raised = cycle;
         if (request.write) do_write(request);
         else do_read(request);

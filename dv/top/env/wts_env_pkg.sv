@@ -28,6 +28,10 @@ package wts_env_pkg;
     bit release_reset;
     // Port whose receive ready must be high before the request is raised, -1 for none
     int after_port_ready = -1;
+    // First cycle in which the request may be raised, and a write with both channels at once,
+    // for accesses timed to the cycle
+    longint not_before = -1;
+    bit together;
     longint raised;
     bit done;
   endclass
@@ -38,6 +42,9 @@ package wts_env_pkg;
   // cycle in which it last rose
   bit [MAX_PORTS-1:0] rx_ready_now;
   longint rx_ready_rise[MAX_PORTS];
+
+  // Cycle in which the reset request of each port last rose (csr_port_rst_req of wts_top)
+  longint reset_request_rise[MAX_PORTS];
 
   // Line rate of every port in Mb/s, shared by the MAC models
   int port_mbps[MAX_PORTS];

@@ -6,7 +6,8 @@ LAYOUT_FLAGS := $(TOP_TB_FLAGS) $(filter -G%,$(shell cat rtl/wts_layout.f))
 
 LAYOUT_TESTS := port_reset_stall:64:300000 port_reset_withdraw:65:300000 \
   ct_latency_1g:66:200000 ct_latency_2g5:67:200000 ct_latency_5g:68:200000 ct_latency_10g:69:200000 \
-  port_reset_held_pf:78:500000 port_reset_held_again_pf:82:400000 port_reset_held_again_ct:83:500000
+  port_reset_held_pf:78:500000 port_reset_held_again_pf:82:400000 port_reset_held_again_ct:83:500000 \
+  express_ct_busy:86:400000 port_reset_opening:87:900000
 
 define LAYOUT_TEST_RULE
 WTS_TESTS += top_layout_$(1)

@@ -398,6 +398,15 @@ module tb_wts_system;
     ready_before = rx_ready_now;
   end
 
+  // Rise of each port's reset request, which the tests time against the gates
+  logic [P-1:0] request_before;
+
+  always @(negedge clk) begin
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (dut.csr_port_rst_req[p] && !request_before[p]) reset_request_rise[p] = cycle;
+    request_before = dut.csr_port_rst_req;
+  end
+
   // Trace of one port's reset handshake and dequeues, enabled with +trace_port
   int trace_port;
   logic [7:0] trace_state;
