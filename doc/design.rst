@@ -305,8 +305,8 @@ A copy whose queue held nothing at the commit, whose port is not in reset
 and whose egress stream (express or preemptable from ``pre_tc_pmac``) is
 idle, no read context busy and nothing in ``wts_tx``, is opened: its read
 context is loaded in the first cycle after the commit in which no
-cut-through dequeue uses the writer lookup, all opened copies of the
-decision in the same cycle, so they all wait for the frame's first beat and
+cut-through dequeue or prefetch uses the writer lookup, all opened copies of
+the decision in the same cycle, so they all wait for the frame's first beat and
 the copies with equal edit bits read it, and every later beat, together. An opened copy is held like
 an express prefetch: ``bm_pf_hold`` of its stream is high, it reads the
 frame as the writer stores it up to ``WTS_TX_CREDITS`` beats (two cells), and
@@ -327,7 +327,9 @@ before the port enters reset parks the aborted copy instead, and a copy
 opened during the request is parked at once. A parked copy is held again from
 its head once the request has fallen, so a withdrawn request does not delay
 its start. A copy that cannot be opened (busy stream, queued copies ahead of
-it) is read from its dequeue on, on its own, as before.
+it) is read from its dequeue on, on its own, unless it is an express copy
+that the prefetch of its port takes once it heads its queue and its stream
+is idle (see Express prefetch).
 
 Edits of shared beats
 ~~~~~~~~~~~~~~~~~~~~~
@@ -755,7 +757,9 @@ the cycles ``g`` to ``g + 4``:
 - the express stream of ``p`` is idle, that is, no express copy is being read,
   is in the output queue or is on the MAC interface, while the preemptable
   stream may be sending;
-- the copy is stored.
+- the copy is stored, or it is cut through, has been the head since cycle
+  ``g - 250`` and by then had its frame ended or ``WTS_TX_CREDITS`` beats of
+  it stored.
 
 The bound holds for every port at once, so twelve ports whose class 7 gates
 open in the same cycle all meet it. The MAC's ``tready`` does not enter the
@@ -779,12 +783,18 @@ link of the head cell for the fifth. The start rule of ``wts_tx`` asks for
 four output beats, and a frame whose edits remove bytes (a popped tag, a
 stripped R-TAG or both, at most 10 bytes) gives its first output beat only
 with its second read beat, so five read beats meet the rule whatever the
-edits are, and a shorter frame is held whole. Cut-through copies are not
-prefetched, but a cut-through express copy whose stream was idle at its
-decision is held the same way by its opening (see Shared reads). These reads
-finish no cell and
-take no queue charge, and ``wts_tx`` keeps the beats in the express output
-FIFO without starting the frame.
+edits are, and a shorter frame is held whole. A cut-through express copy
+whose stream was idle at its decision is held the same way by its opening
+(see Shared reads). One that was not opened, because its stream was busy or
+its queue held another copy, is prefetched once it heads its queue. Its
+context follows the writer as that of a dequeued cut-through copy does, or
+takes the stored size from the end record when the frame has retired, and it
+holds up to ``WTS_TX_CREDITS`` beats like an opened copy, because a
+cut-through copy below 10 Gb/s needs up to 5 output beats to start. The
+prefetch uses the writer lookup in the cycle of its descriptor, and an
+opening waits for the next cycle. These reads finish no cell and take no
+queue charge, and ``wts_tx`` keeps the beats in the express output FIFO
+without starting the frame.
 
 In cycle ``g`` the express selector sees the gate open and chooses the
 class. In cycle ``g + 1`` its request rises together with
@@ -827,11 +837,12 @@ it again from its own context, without a new choice or descriptor, because
 ``wts_qm`` sends a choice only once. A descriptor that comes during the
 request is kept for the same reason.
 
-Twelve ports need up to 60 beat reads for their prefetches. A prefetch
+Twelve ports need up to 60 beat reads for stored prefetches. A prefetch
 context is urgent while its FIFO is nearly empty, so these reads go before
 the others. With the read port loaded by other streams at 60 Gb/s (0.61 beats
 per cycle) the 60 reads fit in 160 cycles, so the bound asks for the head to
-stand that long.
+stand that long. Cut-through prefetches of 8 beats need up to 96 reads,
+which take 250 cycles at the same load.
 
 Gate sequencer
 --------------

@@ -12,8 +12,9 @@ the RTL of the shared reads, the opened cut-through copies and the head
 cache line by line against the specification. The cases E1 to E4 were found
 by reasoning about the egress path for faults that would hang a port or
 keep a copy for good, the case E7 by reasoning about a reset request
-withdrawn while a copy is held, and the case E8 by measuring the express
-start after such a request. The cases A1 to A5 come from a review of the move of
+withdrawn while a copy is held, the case E8 by measuring the express
+start after such a request, and the case E9 by measuring the express start
+of a cut-through copy committed behind another express frame. The cases A1 to A5 come from a review of the move of
 the receive staging, the output FIFOs and the held times into RAM and
 offsets. The case K1 was found by reasoning about the counter engines
 against the event rates of the receive unit, and the case K3 by reading the
@@ -466,6 +467,33 @@ that covers it. A test named here as not written yet is listed in
        ``top_port_reset_held_ct`` runs, ``top_layout_port_reset_held_pf`` and
        the ``top_ct_`` tests pass with the parked-copy assertions, apart from the
        cut-through latency failures below 10 Gb/s listed in the known issues.
+   * - E9
+     - A cut-through class 7 copy is committed while a class 6 frame holds the
+       express stream of its port and class 7 is closed. Its opening is
+       refused at the commit, and nothing held it later: ``wts_tas`` chose
+       only stored heads for the prefetch and ``wts_bm`` ignored a
+       cut-through prefetch descriptor. The copy was read from its dequeue
+       at the opening, and its first word came 14 cycles (2.5 Gb/s) and 15
+       cycles (5 Gb/s) after class 7 opened instead of within 4.
+     - medium
+     - ``wts_tas`` also chooses a cut-through head for the prefetch, and
+       ``wts_bm`` loads a cut-through prefetch as its dequeue would: the
+       context follows the writer, or takes the end record of a retired
+       frame, and holds up to ``WTS_TX_CREDITS`` beats like an opened copy.
+       The prefetch uses the writer lookup in the cycle of its descriptor,
+       and an opening waits for the next cycle.
+     - ``top_express_ct_busy`` (class 7 frames of 64 to 464 bytes behind a
+       600-byte class 6 frame, a class 1 frame on the preemptable stream at
+       the opening, port 9 at 5 and 2.5 Gb/s) measured 10 to 15 cycles before
+       the fix and 3 cycles in all 10 tries after it. ``bm_pf_ct`` (36 copies
+       committed on a busy stream at 10, 5 and 2.5 Gb/s, prefetched after
+       their frame retired or while their writer stores it, with an opening
+       to another port decided 0 to 5 cycles before the choice) fails before
+       the fix and passes after it, with 3 openings that waited a cycle for
+       the lookup. ``a_pf_taken`` and ``a_lookup_once`` of the buffer
+       manager checker fire on copies of the RTL that ignore a cut-through
+       descriptor or let an opening take its lookup (checker faults C18 and
+       C19).
    * - A1
      - The receive staging moves into a RAM. Waiting for the write grant of
        the byte-64 beat, the write, two header reads and the read register

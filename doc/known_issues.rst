@@ -89,10 +89,10 @@ Weaknesses
 - A copy parked by a reset request keeps its read context and blocks a new
   prefetch of its port while the request stays high. A cut-through opening
   is still refused while ``tx_stream_busy`` of its stream is high, request
-  or not, so such a copy is read from its dequeue. The top-level tests never
-  commit a cut-through copy during a request. That path is tested only in
-  ``bm_held_again``, on one port, one class and one speed. These were found
-  by reasoning and by reading the tests.
+  or not, so a preemptable copy refused then is read from its dequeue. The
+  top-level tests never commit a cut-through copy during a request. That
+  path is tested only in ``bm_held_again``, on one port, one class and one
+  speed. These were found by reasoning and by reading the tests.
 - A released express prefetch can be counted twice when its port enters
   reset before its dequeue. Once ``tas_pf_release`` has lowered
   ``bm_pf_hold``, ``wts_tx`` owns the held beats, so a reset request
@@ -126,10 +126,15 @@ Weaknesses
   stations in consecutive header slots, or sustained traffic in which most
   headers need a learn, loses learn requests, which ``LEARN_FAIL`` counts.
 - A cut-through copy is opened ahead of its dequeue only when its stream is
-  idle and its queue empty at the commit. Otherwise it is read from its
-  dequeue on, on its own, so a cut-through express copy that waits for its
-  gate behind another frame starts through its dequeue after the gate opens,
-  and copies of a multicast whose streams are busy do not share reads.
+  idle and its queue empty at the commit. An express copy that is not opened
+  is prefetched once it heads its queue, but a preemptable one is read from
+  its dequeue on, and copies of a multicast whose streams are busy at the
+  commit do not share reads.
+- A cut-through prefetch holds up to 8 beats, so twelve ports whose class 7
+  gates open together need up to 96 prefetch reads, and the express bound of
+  the design document then asks for the head to stand 250 cycles before the
+  opening instead of 160. This is reasoned from the read rate and not
+  measured, because ``top_express_all_ports`` prefetches stored copies.
 - Copies of one cut-through frame share their reads only while they have
   the same edit bits (untag, R-TAG strip and insert), so a multicast whose
   ports differ in these reads its head beats once per distinct set of edits.

@@ -335,7 +335,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M07
      - bm
-     - ``rtl/bm/wts_bm_read.v:500``
+     - ``rtl/bm/wts_bm_read.v:506``
      - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? urgent_index : any_index;``
      - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? any_index : urgent_index;``
      - data
@@ -447,7 +447,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - proved
    * - M21
      - bm
-     - ``rtl/bm/wts_bm_read.v:503``
+     - ``rtl/bm/wts_bm_read.v:509``
      - ``wire [CELL_W-1:0] rd_cell = ctx_cell[rd_stream];``
      - ``wire [CELL_W-1:0] rd_cell = ~ctx_cell[rd_stream];``
      - data
@@ -730,6 +730,20 @@ files that the fault changes.
      - ``bm_held_again``
      - ``a_parked_at_open``
      - fired
+   * - C18
+     - ``rtl/bm/wts_bm_read.v``
+     - ``hs_idle[pf_in_sidx] && !hs_owed[pf_in_sidx] && ...``
+     - ``hs_idle[pf_in_sidx] && !pf_in_ct && !hs_owed[pf_in_sidx] && ...``
+     - ``bm_pf_ct``
+     - ``a_pf_taken``
+     - fired
+   * - C19
+     - ``rtl/bm/wts_bm_read.v``
+     - ``wire look_valid = (qm_deq_valid && deq_ct) || (qm_pf_valid && pf_in_ct);``
+     - ``wire look_valid = qm_deq_valid && deq_ct;``
+     - ``bm_pf_ct``
+     - ``a_lookup_once``
+     - fired
 
 C01 leaves a late number unmarked in the vector history, so its next copy
 passes as well. C02 makes match recovery pass every repeat. Both break the
@@ -763,7 +777,11 @@ the request take the held copy over, which ``a_held_reset_merge`` reports.
 C16 never restarts a copy parked by a withdrawn reset request, so the copy
 is read from its dequeue without its held beats, which ``a_held_again``
 reports. C17 raises the hold of a cut-through copy parked at its opening
-during a reset request, which ``a_parked_at_open`` reports. The results are those of
-one run of ``make checker-faults``, except C13, which was run by the same
-script with the csr and FRER rows alone, and C14 to C17, which were run by it
-with their own rows alone.
+during a reset request, which ``a_parked_at_open`` reports. C18 ignores a
+cut-through prefetch descriptor, so a cut-through express copy that was not
+opened waits for its dequeue, which ``a_pf_taken`` reports. C19 lets an
+opening take the writer lookup in the cycle of a cut-through prefetch
+descriptor, which ``a_lookup_once`` reports. The results are those of one
+run of ``make checker-faults``, except C13, which was run by the same script
+with the csr and FRER rows alone, and C14 to C19, which were run by it with
+their own rows alone.

@@ -1174,6 +1174,24 @@ Test plan
        then at 2.5 Gb/s, the ingress port at 10 Gb/s
      - Express target after a withdrawn per-port reset of an opened
        cut-through copy
+   * - ``top_express_ct_busy``
+     - Port 9 in cut-through mode with classes 0 to 5 preemptable,
+       ``PORT_PCP_MAP`` 0xFAC688, verify status 0 and a list that closes class
+       7 for 8 us of every 14 us. ``PORT_MAX_LEN`` of ports 8 and 10 is 600
+       and ``CLASS_MAX_SDU`` of class 7 is 596, so every frame is cut
+       through. Early in the closed window port 10 sends a 596-byte class 6
+       frame, and while it is on the express MAC port 8 sends a class 7 frame
+       of 64 to 464 bytes, whose copy therefore cannot be opened at its
+       commit. The class 6 frame must end at least 1,500 cycles before class
+       7 opens, and a class 1 frame from port 10 is placed so that it is half
+       sent on the preemptable stream at the opening. The first word of the
+       class 7 frame must be valid within 4 cycles of the opening on
+       ``gate_state``, which each try prints as ``EXPRESS_CT_BUSY ...
+       cycles=N``, and every copy must leave whole. Five tries with class 7
+       lengths 100 bytes apart, first with port 9 at 5 Gb/s and then at
+       2.5 Gb/s
+     - Express target of a cut-through copy committed behind another
+       express frame
    * - ``top_ct_latency_1g``, ``top_ct_latency_2g5``, ``top_ct_latency_5g``,
        ``top_ct_latency_10g`` and their ``top_layout_`` versions
      - One 600-byte express frame through a static entry between two idle
@@ -1345,6 +1363,11 @@ given from the management bus.
      - In all 5 tries at each speed of each build the class 7 frame starts
        4 cycles after the opening at 10 and 2.5 Gb/s, with the request and
        without it
+   * - ``top_express_ct_busy``
+     - Pass
+     - In all 5 tries at each speed the class 7 frame starts 3 cycles after
+       the opening at 5 and 2.5 Gb/s. Without the cut-through prefetch it
+       started 10 to 15 cycles after it
    * - ``top_ct_latency_10g``, ``top_layout_ct_latency_10g``
      - Pass
      - 39 cycles (``CT_LATENCY speed=10G``)
@@ -2862,6 +2885,18 @@ point. Many points are hit by the whole-switch tests as well.
      - ``c_parked_open``
      - A cut-through copy is opened during a reset request and parked
      - ``bm_held_again``
+   * - ``wts_bm_chk``
+     - ``c_pf_ct``
+     - A cut-through copy is prefetched while its writer stores the frame
+     - ``bm_pf_ct``
+   * - ``wts_bm_chk``
+     - ``c_pf_ct_retired``
+     - A cut-through copy is prefetched after its frame has retired
+     - ``bm_pf_ct``
+   * - ``wts_bm_chk``
+     - ``c_open_waits_prefetch``
+     - An opening waits while a cut-through prefetch uses the writer lookup
+     - ``bm_pf_ct``
    * - ``wts_tas_gcl_chk``
      - ``c_switchover``
      - A gate list switchover swaps the banks

@@ -149,11 +149,11 @@ copy. A copy is opened when its queue held no copy at the commit
 express or preemptable stream of its class in ``pre_tc_pmac``, is idle: no
 context reading, releasing, holding or finishing a copy, and
 ``tx_stream_busy`` low. The opened copies of the frame are loaded in one
-cycle, the first cycle after the commit in which no cut-through dequeue uses
-the writer lookup (within 4 cycles of the commit, else nothing is opened). A
-copy that ``qm_deq_valid`` brings on either stream of its port while the
-opening waits is not opened, because after a class map change its dequeue can
-come on the other stream, where nothing would abort it. The opened copies all
+cycle, the first cycle after the commit in which no cut-through dequeue or
+prefetch uses the writer lookup (within 4 cycles of the commit, else nothing
+is opened). A copy that ``qm_deq_valid`` brings on either stream of its port
+while the opening waits is not opened, because after a class map change its
+dequeue can come on the other stream, where nothing would abort it. The opened copies all
 wait for the first beat, and copies with the same edit bits read every beat
 together. An opened context is held like an express prefetch, unless its port
 has a reset request (see Port reset): ``bm_pf_hold`` of its stream rises in
@@ -214,17 +214,21 @@ express output FIFO of ``wts_tx`` for its gate to open.
      - The port's prefetch is not idle, so no descriptor is taken
 
 A descriptor on ``qm_pf_valid`` is taken in its cycle when the choice of its
-port is still valid with the same class, the copy is stored, the port is not
-in reset, its prefetch is idle, its express context is neither reading nor
-releasing a copy and ``tx_stream_busy`` of the express stream is low.
-Otherwise it is ignored. A taken descriptor loads the express context as a
-dequeue would, and ``bm_pf_hold`` rises in the next cycle. A descriptor taken
-while ``csr_port_rst_req`` of the port is high is parked instead (see Port
-reset). The context then reads the first five beats of the copy
+port is still valid with the same class, the port is not in reset, its
+prefetch is idle, its express context is neither reading nor releasing a
+copy and ``tx_stream_busy`` of the express stream is low. Otherwise it is
+ignored. A taken descriptor loads the express context as a dequeue would, and
+``bm_pf_hold`` rises in the next cycle. A descriptor taken while
+``csr_port_rst_req`` of the port is high is parked instead (see Port reset).
+For a stored copy the context then reads the first five beats
 (``WTS_BM_PF_BEATS``), following the link of the head cell for the fifth,
 and stops there. Five beats meet the start rule of ``wts_tx`` whatever the
 edits remove, because a frame whose edits remove bytes gives its first output
-beat only with its second read beat. These reads use credits like any other,
+beat only with its second read beat. A cut-through copy follows its writer,
+or takes the stored size from the end record at its head cell when its frame
+has retired, and reads up to ``WTS_TX_CREDITS`` beats as an opened copy does.
+Its descriptor uses the writer lookup in its cycle, so an opening that waits
+for the lookup waits one cycle more. These reads use credits like any other,
 but they finish no cell. While the prefetch is held, ``bm_rd_ctx_free`` of
 the express stream stays high, because the selection must be able to request
 the copy.
@@ -272,11 +276,12 @@ The states of a port's prefetch are these:
      - held, ``bm_pf_hold`` high from the next cycle
 
 When the dequeue continues the copy, the queue charges settle as for any
-stored dequeue, and the context reads on from the next beat at once. Every
-cell whose last beat the prefetch has read, the head cell and, for a frame
-of five beats, its second cell, is finished then, one per cycle ahead of any
-other cell finish. The stream reads busy until these are done, and in the
-cycle after the dequeue at least. An aborted prefetch stops its reads in the
+dequeue of its kind (a cut-through copy settles at its read end), and the
+context reads on from the next beat at once. Every cell whose last beat the
+prefetch has read, the head cell and, for a frame of five beats or a
+cut-through copy that held 8, its second cell, is finished then, one per
+cycle ahead of any other cell finish. The stream reads busy until these are
+done, and in the cycle after the dequeue at least. An aborted prefetch stops its reads in the
 cycle of the abort. Once its last read beat has had 3 cycles to pass the edit
 pipeline of ``wts_tx``, so that the first entry of the held frame is in the
 output FIFO, it pulses ``bm_pf_discard`` while ``bm_pf_hold`` is still high
@@ -643,7 +648,8 @@ Latencies
        copy once its second beat is written or its frame has ended. 3 for
        a cut-through copy whose frame has retired
    * - ``frer_dec`` of a cut-through frame to its opened copies loaded
-     - 3 when no dequeue uses the writer lookup in that cycle, at most 6
+     - 3 when no cut-through dequeue or prefetch uses the writer lookup in
+       that cycle, at most 6
    * - Opened copies loaded to their first shared read
      - 1 when the writer has stored the second beat
    * - ``qm_deq_valid`` of a held copy to ``bm_pf_hold`` low

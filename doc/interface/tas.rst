@@ -405,12 +405,12 @@ per port.
      - One-cycle pulse, the express selector has chosen the class of the
        choice
 
-A class is a prefetch candidate when its head is valid and stored
-(``qm_head_ct`` = 0), it is not dropped for its maximum SDU, it belongs to
-the express stream and is not moving, and its gate is open in the coming gate state. The coming
-gate state is that of the first event in the lookahead window, together with
-the gates of an event that has left the window in the last 8 cycles, which
-has not reached ``tas_gate_state`` yet. The highest candidate is the choice.
+A class is a prefetch candidate when its head is valid, stored or cut
+through, it is not dropped for its maximum SDU, it belongs to the express
+stream and is not moving, and its gate is open in the coming gate state. The
+coming gate state is that of the first event in the lookahead window,
+together with the gates of an event that has left the window in the last 8
+cycles, which has not reached ``tas_gate_state`` yet. The highest candidate is the choice.
 ``tas_pf_valid`` is set in cycle ``c + 1`` when in cycle ``c`` the choice
 exists, its gate is closed on ``tas_gate_state``, the guard band applies and
 the window holds an event, the express stream has no candidate (whatever

@@ -275,8 +275,8 @@ stays low, because the selection must be able to choose it. When the hold
 falls, the frame starts as soon as its start rule is met. A whole held frame
 meets it, and so do 5 held beats whatever the edits remove (4 held beats
 give only 3 output beats when the edits remove bytes from the frame). The
-buffer manager holds 5 beats of a prefetch and up to 8 of an opened
-cut-through copy. Send at most one held frame at a time.
+buffer manager holds 5 beats of a stored prefetch and up to 8 of a
+cut-through copy, prefetched or opened. Send at most one held frame at a time.
 
 A discard pulse, given while the hold is high and at least 3 cycles after the
 last held beat was on ``bm_rd``, drops every entry of the held frame and its

@@ -29,8 +29,19 @@ module wts_bm_chk #(
     input logic [NUM_STREAMS-1:0] ctx_dropping,
     input logic [NUM_STREAMS-1:0] ctx_rend,
     input logic [NUM_STREAMS-1:0] ctx_ct,
+    input logic [NUM_STREAMS-1:0] hs_pf,
     input logic [NUM_PORTS-1:0] tas_pf_valid,
+    input logic [3*NUM_PORTS-1:0] tas_pf_tc,
     input logic [NUM_PORTS-1:0] tas_pf_release,
+    input logic [NUM_PORTS-1:0] bm_pf_busy,
+    input logic qm_pf_valid,
+    input logic [3:0] qm_pf_port,
+    input logic [2:0] qm_pf_tc,
+    input logic qm_pf_ct,
+    input logic qm_deq_ct,
+    input logic pf_ct_load,
+    input logic probe_hit,
+    input logic open_waiting,
     input logic [NUM_STREAMS-1:0] tx_stream_busy,
     input logic pf_park_load,
     input logic deq_merge,
@@ -168,7 +179,7 @@ module wts_bm_chk #(
     a_held_again :
     assert property (hs_parked[s] && !bm_pf_hold[s] && !held_port_reset[s/2] &&
                      !tx_stream_busy[s] && !(qm_deq_valid && (qm_deq_stream[4:1] == 4'(s / 2))) &&
-                     (ctx_ct[s] || (tas_pf_valid[s/2] && !tas_pf_release[s/2]))
+                     (!hs_pf[s] || (tas_pf_valid[s/2] && !tas_pf_release[s/2]))
                      |=> bm_pf_hold[s] && hs_live[s] && !hs_parked[s])
     else $error("wts_bm: parked copy of stream %0d not held again after the reset request", s);
   end
@@ -480,6 +491,42 @@ module wts_bm_chk #(
   c_error_marker :
   cover property (bm_rd_valid && bm_rd_err);
 
+  // A prefetch descriptor is taken, cut-through or stored, whenever its
+  // port's choice names its class, the port is not in reset, its prefetch
+  // is idle and its express stream reads, releases and sends nothing
+  logic pf_express_idle;
+
+  always_comb begin
+    pf_express_idle = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (int'(qm_pf_port) == p) begin
+        pf_express_idle = tas_pf_valid[p] && tas_pf_tc[3*p+:3] == qm_pf_tc && !port_rst[p] &&
+            !bm_pf_busy[p] && !ctx_active[2*p] && !ctx_dropping[2*p] && !ctx_rend[2*p] &&
+            !tx_stream_busy[2*p];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_prefetch
+    a_pf_taken :
+    assert property (qm_pf_valid && int'(qm_pf_port) == p && pf_express_idle
+                     |=> hs_pf[2*p] && (bm_pf_hold[2*p] || hs_parked[2*p]))
+    else $error("wts_bm: prefetch descriptor of port %0d not taken on an idle express stream", p);
+  end
+
+  // An opening never takes the writer lookup that a cut-through dequeue or
+  // prefetch needs in its cycle
+  a_lookup_once :
+  assert property (open_mask != '0 |-> !(qm_deq_valid && qm_deq_ct) && !(qm_pf_valid && qm_pf_ct))
+  else $error("wts_bm: an opening shares the writer lookup with a cut-through load");
+
+  c_pf_ct :
+  cover property (pf_ct_load && probe_hit);
+  c_pf_ct_retired :
+  cover property (pf_ct_load && !probe_hit);
+  c_open_waits_prefetch :
+  cover property (open_waiting && qm_pf_valid && qm_pf_ct);
+
 endmodule
 
 bind wts_bm wts_bm_chk #(
@@ -507,8 +554,19 @@ bind wts_bm wts_bm_chk #(
     .ctx_dropping(u_read.ctx_dropping),
     .ctx_rend(u_read.ctx_rend),
     .ctx_ct(u_read.ctx_ct),
+    .hs_pf(u_read.u_held.hs_pf),
     .tas_pf_valid(tas_pf_valid),
+    .tas_pf_tc(tas_pf_tc),
     .tas_pf_release(tas_pf_release),
+    .bm_pf_busy(bm_pf_busy),
+    .qm_pf_valid(qm_pf_valid),
+    .qm_pf_port(qm_pf_desc[WTS_DESC_PORT_LSB+:WTS_PORT_W]),
+    .qm_pf_tc(qm_pf_desc[WTS_DESC_TC_LSB+:WTS_TC_W]),
+    .qm_pf_ct(qm_pf_desc[WTS_DESC_CT_LSB]),
+    .qm_deq_ct(qm_deq_desc[WTS_DESC_CT_LSB]),
+    .pf_ct_load(u_read.pf_load && u_read.pf_in_ct),
+    .probe_hit(probe_hit),
+    .open_waiting(u_read.u_open.op_valid),
     .tx_stream_busy(tx_stream_busy),
     .pf_park_load(u_read.pf_load && u_read.pf_park),
     .deq_merge(u_read.deq_merge),

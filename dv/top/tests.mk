@@ -91,6 +91,10 @@ $(foreach t,port_reset_held_ct port_reset_held_ct_2 port_reset_held_ct_3,$(eval 
 # preemptable frame, the copy stored or cut through, against the express target at the opening
 TOP_TESTS += port_reset_held_again_pf:80:400000 port_reset_held_again_ct:81:500000
 
+# Cut-through express copies committed while a frame of another express class holds their
+# stream, against the express target at the opening
+TOP_TESTS += express_ct_busy:84:400000
+
 define TOP_TEST_RULE
 WTS_TESTS += top_$(1)
 top_$(1)_TOP := tb_wts_system

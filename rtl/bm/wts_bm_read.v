@@ -301,15 +301,16 @@ module wts_bm_read (
 
   // Decode the prefetched copy, taken only for an idle express context of a
   // port whose choice still stands and whose express stream is idle in
-  // wts_tx
+  // wts_tx. A cut-through copy follows its writer as its dequeue would.
   wire [PIDX_W-1:0] pf_in_pidx = qm_pf_desc[WTS_DESC_PORT_LSB+:PIDX_W];
   wire [SIDX_W-1:0] pf_in_sidx = {pf_in_pidx, 1'b0};
   wire [CELL_W-1:0] pf_in_head = qm_pf_desc[WTS_DESC_HEAD_LSB+:CELL_W];
+  wire pf_in_ct = qm_pf_desc[WTS_DESC_CT_LSB];
   wire pf_in_fits = tas_pf_valid[pf_in_pidx] && !port_rst[pf_in_pidx] &&
       (tas_pf_tc[pf_in_pidx*WTS_TC_W+:WTS_TC_W] == qm_pf_desc[WTS_DESC_TC_LSB+:WTS_TC_W]) &&
-      !qm_pf_desc[WTS_DESC_CT_LSB] && hs_idle[pf_in_sidx] && !hs_owed[pf_in_sidx] &&
-      !hs_owed_next[pf_in_sidx] && !ctx_active[pf_in_sidx] && !ctx_dropping[pf_in_sidx] &&
-      !ctx_rend[pf_in_sidx] && !tx_stream_busy[pf_in_sidx];
+      hs_idle[pf_in_sidx] && !hs_owed[pf_in_sidx] && !hs_owed_next[pf_in_sidx] &&
+      !ctx_active[pf_in_sidx] && !ctx_dropping[pf_in_sidx] && !ctx_rend[pf_in_sidx] &&
+      !tx_stream_busy[pf_in_sidx];
   wire pf_load = qm_pf_valid && pf_in_fits;
 
   // Park a prefetch taken during a reset request. The queue manager sends a
@@ -333,8 +334,11 @@ module wts_bm_read (
   // A dropped cut-through copy may still be written, so it is read without
   // output instead of walked
   wire deq_silent = qm_deq_valid && qm_deq_drop && deq_ct;
-  wire load_ct = !qm_pf_valid && deq_ct;
+  wire load_ct = qm_pf_valid ? pf_in_ct : deq_ct;
   wire deq_load = ((deq_read && !deq_merge) || deq_silent || pf_load);
+
+  // A cut-through dequeue or prefetch takes the writer lookup from an opening
+  wire look_valid = (qm_deq_valid && deq_ct) || (qm_pf_valid && pf_in_ct);
   wire [SIDX_W-1:0] load_sidx = qm_pf_valid ? pf_in_sidx : deq_sidx;
   wire deq_walk = qm_deq_valid && qm_deq_drop && !deq_ct;
   wire [WTS_BEAT_BYTES_W-1:0] deq_last_bytes =
@@ -344,8 +348,8 @@ module wts_bm_read (
   assign share_rd_en = deq_load;
   assign share_rd_addr = load_head;
 
-  assign end_rd_en = deq_load && deq_ct;
-  assign end_rd_addr = deq_head;
+  assign end_rd_en = deq_load && load_ct;
+  assign end_rd_addr = load_head;
 
   assign drop_job_valid = deq_walk;
   assign drop_job_head = deq_head;
@@ -395,9 +399,11 @@ module wts_bm_read (
       .qm_queue_busy(qm_queue_busy),
       .qm_deq_valid(qm_deq_valid),
       .deq_ct(deq_ct),
-      .deq_desc_stream(qm_deq_desc[WTS_DESC_STREAM_LSB+:WTS_STREAM_W]),
       .deq_head(deq_head),
       .deq_port(deq_port),
+      .look_valid(look_valid),
+      .look_stream(load_desc[WTS_DESC_STREAM_LSB+:WTS_STREAM_W]),
+      .look_head(load_head),
       .pre_tc_pmac(pre_tc_pmac),
       .port_rst(port_rst),
       .tx_stream_busy(tx_stream_busy),
@@ -584,6 +590,7 @@ module wts_bm_read (
       .pf_load(pf_load),
       .pf_in_sidx(pf_in_sidx),
       .pf_in_head(pf_in_head),
+      .pf_in_ct(pf_in_ct),
       .op_open(op_open),
       .op_head(op_head),
       .port_rst_req(port_rst_req),

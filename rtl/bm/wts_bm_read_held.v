@@ -12,6 +12,7 @@ module wts_bm_read_held (
     pf_load,
     pf_in_sidx,
     pf_in_head,
+    pf_in_ct,
     op_open,
     op_head,
     port_rst_req,
@@ -88,6 +89,7 @@ module wts_bm_read_held (
   input wire pf_load;
   input wire [SIDX_W-1:0] pf_in_sidx;
   input wire [CELL_W-1:0] pf_in_head;
+  input wire pf_in_ct;
   input wire [NUM_STREAMS-1:0] op_open;
   input wire [CELL_W-1:0] op_head;
   input wire [NUM_PORTS-1:0] port_rst_req;
@@ -124,8 +126,10 @@ module wts_bm_read_held (
 
   integer s;
 
-  // Held copies per stream
+  // Held copies per stream. A copy is held by a prefetch choice (hs_pf) or
+  // opened at its decision, and it is stored or cut through (hs_ct).
   reg [HS_STATE_W-1:0] hs_state[0:NUM_STREAMS-1];
+  reg [NUM_STREAMS-1:0] hs_pf;
   reg [NUM_STREAMS-1:0] hs_ct;
   reg [CELL_W-1:0] hs_head[0:NUM_STREAMS-1];
   reg [HS_COUNT_W-1:0] hs_count[0:NUM_STREAMS-1];
@@ -214,10 +218,10 @@ module wts_bm_read_held (
       hs_dequeued[s] = qm_deq_valid && ((deq_sidx == s[SIDX_W-1:0]) ||
           ((deq_port == s_port[s]) && (deq_head == hs_head[s])));
       hs_cancel[s] = port_rst[s/2] || hs_dequeued[s] ||
-          (!hs_ct[s] && (tas_pf_release[s/2] || !tas_pf_valid[s/2]));
+          (hs_pf[s] && (tas_pf_release[s/2] || !tas_pf_valid[s/2]));
       hs_abort_now[s] = hs_live[s] && !hs_merge_here[s] && (port_rst[s/2] || hs_flushed[s] ||
           hs_dequeued[s] ||
-          (!hs_ct[s] && (hs_state[s] == HS_HELD) && !tas_pf_release[s/2] && !tas_pf_valid[s/2]));
+          (hs_pf[s] && (hs_state[s] == HS_HELD) && !tas_pf_release[s/2] && !tas_pf_valid[s/2]));
       hs_restart[s] = (hs_state[s] == HS_PARKED) && !hs_cancel[s] && !port_rst_req[s/2] &&
           !hs_hold[s] && restart_free[s];
       // A held cut-through copy that has read its last beat reports the
@@ -230,6 +234,7 @@ module wts_bm_read_held (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hs_ct <= {NUM_STREAMS{1'b0}};
+      hs_pf <= {NUM_STREAMS{1'b0}};
       hs_head_end <= {NUM_STREAMS{1'b0}};
       hs_next_end <= {NUM_STREAMS{1'b0}};
       hs_last <= {NUM_STREAMS{1'b0}};
@@ -279,7 +284,8 @@ module wts_bm_read_held (
             hs_hold[s] <= 1'b0;
             if (pf_load_here[s] || op_open[s]) begin
               hs_state[s] <= port_rst_req[s/2] ? HS_PARKED : HS_HELD;
-              hs_ct[s] <= op_open[s];
+              hs_ct[s] <= op_open[s] || pf_in_ct;
+              hs_pf[s] <= pf_load_here[s];
               hs_hold[s] <= !port_rst_req[s/2];
               hs_count[s] <= {HS_COUNT_W{1'b0}};
               hs_head_end[s] <= 1'b0;
@@ -298,7 +304,7 @@ module wts_bm_read_held (
             end else if (hs_abort_now[s]) begin
               hs_state[s] <= HS_ABORT;
               hs_again[s] <= hs_flushed[s] && !hs_cancel[s];
-            end else if (!hs_ct[s] && (hs_state[s] == HS_HELD) && tas_pf_release[s/2]) begin
+            end else if (hs_pf[s] && (hs_state[s] == HS_HELD) && tas_pf_release[s/2]) begin
               hs_state[s] <= HS_RELEASED;
               hs_hold[s]  <= 1'b0;
             end

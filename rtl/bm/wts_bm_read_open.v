@@ -17,9 +17,11 @@ module wts_bm_read_open (
     qm_queue_busy,
     qm_deq_valid,
     deq_ct,
-    deq_desc_stream,
     deq_head,
     deq_port,
+    look_valid,
+    look_stream,
+    look_head,
     pre_tc_pmac,
     port_rst,
     tx_stream_busy,
@@ -76,9 +78,11 @@ module wts_bm_read_open (
   input wire [NUM_QUEUES-1:0] qm_queue_busy;
   input wire qm_deq_valid;
   input wire deq_ct;
-  input wire [WTS_STREAM_W-1:0] deq_desc_stream;
   input wire [CELL_W-1:0] deq_head;
   input wire [WTS_PORT_W-1:0] deq_port;
+  input wire look_valid;
+  input wire [WTS_STREAM_W-1:0] look_stream;
+  input wire [CELL_W-1:0] look_head;
   input wire [NUM_PORTS * WTS_NUM_TC-1:0] pre_tc_pmac;
   input wire [NUM_PORTS-1:0] port_rst;
   input wire [NUM_STREAMS-1:0] tx_stream_busy;
@@ -105,11 +109,11 @@ module wts_bm_read_open (
   integer s;
   integer p;
 
-  // The decision waits here for a cycle in which no cut-through dequeue uses
-  // the writer lookup. Each copy whose queue held nothing at the decision
-  // and whose egress stream is idle is opened as a held copy. The opened
-  // copies all wait for the first beat, so those with the same edits read
-  // the frame together.
+  // The decision waits here for a cycle in which no cut-through dequeue or
+  // prefetch uses the writer lookup. Each copy whose queue held nothing at
+  // the decision and whose egress stream is idle is opened as a held copy.
+  // The opened copies all wait for the first beat, so those with the same
+  // edits read the frame together.
   reg op_valid;
   reg [OPEN_TRY_W-1:0] op_tries;
   reg [WTS_STREAM_W-1:0] op_stream;
@@ -128,7 +132,7 @@ module wts_bm_read_open (
     end
   end
 
-  wire op_try = op_valid && !(qm_deq_valid && deq_ct);
+  wire op_try = op_valid && !look_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,8 +178,8 @@ module wts_bm_read_open (
   end
 
   // Look up the writer of a cut-through copy, or its end record if done
-  assign probe_stream = op_try ? op_stream : deq_desc_stream;
-  assign probe_head   = op_try ? op_head : deq_head;
+  assign probe_stream = op_try ? op_stream : look_stream;
+  assign probe_head   = op_try ? op_head : look_head;
 
   // Streams the copies go to and those that are idle. A copy of a port with
   // a reset request is opened all the same and parked, because nothing

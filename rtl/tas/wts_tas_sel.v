@@ -351,8 +351,8 @@ module wts_tas_sel (
   always @(*) begin
     pf_winner_tc = {WTS_TC_W{1'b0}};
     for (tc = 0; tc < WTS_NUM_TC; tc = tc + 1) begin
-      pf_candidate[tc] = head_valid[tc] && !head_ct[tc] && !sel_oversize[tc] && next_gates[tc] &&
-          !sel_map_q[tc] && !sel_moved[tc];
+      pf_candidate[tc] = head_valid[tc] && !sel_oversize[tc] && next_gates[tc] && !sel_map_q[tc] &&
+          !sel_moved[tc];
       if (pf_candidate[tc]) begin
         pf_winner_tc = tc[WTS_TC_W-1:0];
       end

@@ -1037,6 +1037,7 @@ package wts_top_tests_pkg;
     `include "wts_top_ct_start_tests.svh"
     `include "wts_top_port_reset_held_tests.svh"
     `include "wts_top_port_reset_held_again_tests.svh"
+    `include "wts_top_express_ct_busy_tests.svh"
 
     task run_test(input string name);
       case (name)
@@ -1111,6 +1112,7 @@ package wts_top_tests_pkg;
           test_port_reset_held_ct();
         "port_reset_held_again_pf": test_port_reset_held_again_pf();
         "port_reset_held_again_ct": test_port_reset_held_again_ct();
+        "express_ct_busy": test_express_ct_busy();
         "ct_latency_1g": test_ct_latency(WTS_SPEED_1G);
         "ct_latency_2g5": test_ct_latency(WTS_SPEED_2G5);
         "ct_latency_5g": test_ct_latency(WTS_SPEED_5G);

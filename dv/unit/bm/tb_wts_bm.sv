@@ -603,11 +603,20 @@ module tb_wts_bm;
   int held_discards;
   int held_merges;
   int opens_in_request;
+  int pf_ct_loads;
+  int opens_after_lookup;
+  int opened[NS];
+  // Streams that the egress reports busy whatever the model holds, as for a
+  // frame on the MAC
+  /* verilator lint_off PROCASSINIT */
+  logic [NS-1:0] busy_force = '0;
+  /* verilator lint_on PROCASSINIT */
   int shared_beats;
   int shared_copies;
 
   always_comb begin
-    for (int s = 0; s < NS; s++) tx_stream_busy[s] = !bm_pf_hold[s] && (outstanding[s] > 0 || rx_mid[s]);
+    for (int s = 0; s < NS; s++)
+      tx_stream_busy[s] = busy_force[s] || (!bm_pf_hold[s] && (outstanding[s] > 0 || rx_mid[s]));
   end
 
   always @(negedge clk) begin
@@ -832,6 +841,10 @@ module tb_wts_bm;
     if (rst_n && dut.u_read.deq_merge) held_merges++;
     if (rst_n && dut.u_read.u_open.op_try && dut.u_read.u_open.op_mask[1] && csr_port_rst_req[1])
       opens_in_request++;
+    if (rst_n && dut.u_read.pf_load && qm_pf_desc[WTS_DESC_CT_LSB]) pf_ct_loads++;
+    if (rst_n && dut.u_read.u_open.op_valid && qm_pf_valid && qm_pf_desc[WTS_DESC_CT_LSB])
+      opens_after_lookup++;
+    for (int s = 0; s < NS; s++) if (rst_n && dut.u_read.op_open[s]) opened[s]++;
   end
 
   // Drop events
@@ -2306,6 +2319,100 @@ module tb_wts_bm;
     check_ledger();
   endtask
 
+  // Commit a cut-through copy of class 6 to port 1 while the egress reports
+  // the express stream of port 1 busy, so that no opening holds it
+  task automatic commit_on_busy(int len, string name, output Frame f);
+    opened[2] = 0;
+    busy_force[2] = 1'b1;
+    deq_held[1] = 1'b1;
+    send_one(0, len, 4'b0010, 6, 1'b1, 1'b1, name, f);
+    wait_cycles(8);
+    check(!bm_pf_hold[2] && opened[2] == 0, $sformatf("%s: not opened on a busy stream", name));
+    busy_force[2] = 1'b0;
+  endtask
+
+  // Name class 6 as the prefetch choice of port 1 and wait for the hold
+  task automatic choose_class6(string name);
+    automatic int waited = 0;
+    @(negedge clk);
+    pf_drive(1, 1'b1, 6, 1'b0);
+    while (!bm_pf_hold[2] && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(bm_pf_hold[2], $sformatf("%s: copy held ahead of its dequeue", name));
+  endtask
+
+  // A cut-through copy of class 6 to port 1 is committed while the express
+  // stream of port 1 is busy in the egress, with the gate of class 6 closed.
+  // The stream then goes idle and the prefetch choice names class 6, after
+  // the frame has retired or while its writer still stores it, at 10, 5 and
+  // 2.5 Gb/s. The copy must be held with its first 8 beats, or all of a
+  // shorter frame, before its release, and its dequeue must take it over. A
+  // second cut-through frame to port 2 is decided 0 to 5 cycles before the
+  // prefetch choice, so that its opening meets the writer lookup of the
+  // prefetch.
+  task automatic test_pf_ct();
+    Frame f;
+    Frame g;
+    int cases = 0;
+    decide_min = 1;
+    decide_max = 1;
+    uniform_edits = 1'b1;
+    for (int speed = WTS_SPEED_10G; speed >= WTS_SPEED_2G5; speed--) begin
+      ct_setup(speed);
+      for (int mode = 0; mode < 2; mode++) begin
+        for (int k = 0; k <= 5; k++) begin
+          automatic bit writing = (mode == 1);
+          automatic int len = writing ? 600 + 100 * k : 64 + 80 * k;
+          automatic int held_beats;
+          automatic int merges;
+          automatic string state = writing ? "while stored" : "after its end";
+          automatic string name = $sformatf("speed %0d, %0d bytes %s, offset %0d", speed, len,
+                                            state, k);
+          foreach (opened[s]) opened[s] = 0;
+          beat_percent = writing ? 30 : 100;
+          commit_on_busy(len, name, f);
+          if (!writing) begin
+            while (!f.ended) @(posedge clk);
+            wait_cycles(20);
+            send_one(6, 300, 4'b0100, 5, 1'b1, 1'b1, $sformatf("%s, frame to port 2", name), g);
+            repeat (k) @(negedge clk);
+          end
+          choose_class6(name);
+          check(writing == !f.ended, $sformatf("%s: frame ended %0d at the prefetch", name,
+                                                f.ended));
+          while (!f.ended) @(posedge clk);
+          wait_cycles(40);
+          if (!writing) check(opened[4] == 1, $sformatf("%s: copy to port 2 opened", name));
+          held_beats = (f.len + 31) / 32;
+          if (held_beats > WTS_TX_CREDITS) held_beats = WTS_TX_CREDITS;
+          check(bm_pf_hold[2] && rx_held[2] && rx_frame[2] == f && rx_beat_index[2] == held_beats,
+                $sformatf("%s: %0d beats held, %0d expected", name, rx_beat_index[2], held_beats));
+
+          // Release the copy as its gate opens
+          merges = held_merges;
+          held_release(0);
+          drain(5000);
+          check(held_merges > merges, $sformatf("%s: dequeue took over the held copy", name));
+          check(f.delivered[1] && (writing || g.delivered[2]), $sformatf("%s: copies left whole",
+                                                                         name));
+          check_held_idle(name);
+          cases++;
+        end
+      end
+    end
+    $display("[%0d] pf ct: %0d cases, %0d cut-through prefetches, %0d cycles of an opening behind a prefetch lookup",
+             cycle, cases, pf_ct_loads, opens_after_lookup);
+    check(pf_ct_loads == cases, $sformatf("%0d cut-through prefetches, %0d expected", pf_ct_loads,
+                                          cases));
+    check(opens_after_lookup > 0, "an opening waited for the writer lookup of a prefetch");
+    fixed_dest = -1;
+    fixed_stream = -1;
+    fixed_prio = -1;
+    check_ledger();
+  endtask
+
   // Release a held prefetch with its choice, and let the queue model
   // dequeue port 1
   task automatic held_release(int kind);
@@ -2563,6 +2670,10 @@ module tb_wts_bm;
       end
       "ct_map": begin
         test_ct_map();
+        report_ct();
+      end
+      "pf_ct": begin
+        test_pf_ct();
         report_ct();
       end
       "ct_cut": begin

@@ -189,3 +189,14 @@ bm_held_again_SRCS := $(BM_SRCS)
 bm_held_again_FLAGS := $(BM_LAYOUT_FLAGS)
 bm_held_again_BUILD := bm_layout
 bm_held_again_ARGS := +seed=27 +test=held_again
+
+# A cut-through express copy committed while its stream is busy, then
+# prefetched once the stream is idle, retired or still being written, at
+# 10, 5 and 2.5 Gb/s
+WTS_TESTS += bm_pf_ct
+bm_pf_ct_TOP := tb_wts_bm
+bm_pf_ct_SRCS := $(BM_SRCS)
+bm_pf_ct_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_pf_ct_BUILD := bm_layout
+bm_pf_ct_ARGS := +seed=28 +test=pf_ct
+

@@ -87,7 +87,7 @@ the cut-through latency at 1 and 2.5 Gb/s and the layout of most units.
 | `wts_fdb` | VLAN table with ingress and egress filtering, 8,192-entry 4-way MAC table with learning, station moves, aging, static entries, and management through a shadow way |
 | `wts_psfp` | 1,024 stream filters with maximum SDU and latched blocking, 64 stream gates with their own lists, internal priority values, closing on invalid receive and on octets exceeded, re-anchored after a time step, 512 two-rate three-color meters |
 | `wts_frer` | Sequence generation, splitting, vector and match recovery with reset timers, latent error detection with separate test and reset periods |
-| `wts_bm` | Cell buffer with free list, links and reference counts, admission with reserved pools and headroom, replication FIFOs, store-and-forward and cut-through, per-port flush, a five-beat prefetch of each port's next express frame, cut-through copies opened together at the commit and one read for every copy that waits for the same beat |
+| `wts_bm` | Cell buffer with free list, links and reference counts, admission with reserved pools and headroom, replication FIFOs, store-and-forward and cut-through, per-port flush, a prefetch of the first beats of each port's next express frame, stored or cut through, cut-through copies opened together at the commit and one read for every copy that waits for the same beat |
 | `wts_qm` | 96 queues with one enqueue and one dequeue per cycle and a head cache that hands out a descriptor one cycle after its grant |
 | `wts_tas` | Gate control lists with double-buffered banks and copy-back, configuration change at a set time, re-anchoring on every time step, queueMaxSDU guard bands with a latest start time for every guarded frame, classes open in every entry never closing, the next close of every class tracked ahead of time, express frames planned behind the bytes still on the MAC, hold and release at any advance, strict priority, credit-based shapers, a preemptable start decided on the gate of the cycle of its first word, a head above queueMaxSDU discarded at the head of its queue and counted as a transmission overrun, an operational maximum SDU per class from its longest window in the running list, with heads and late express frames above it discarded and counted, a class map change that drains only the stream that loses a class |
 | `wts_pre` | Preemptable classes on the preemptable stream while preemption is active, changed at frame boundaries, a preemptable frame started only under an open gate |
