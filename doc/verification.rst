@@ -1386,6 +1386,11 @@ given from the management bus.
      - In all 5 tries at each speed of each build the class 7 frame starts
        4 cycles after the opening at 10 and 2.5 Gb/s, with the request and
        without it
+   * - ``top_express_ct_busy``
+     - Pass
+     - In all 5 tries at each speed the class 7 frame starts 3 cycles after
+       the opening at 5 and 2.5 Gb/s. Without the cut-through prefetch it
+       started 10 to 15 cycles after it
    * - ``top_ct_latency_10g``, ``top_layout_ct_latency_10g``
      - Pass
      - 39 cycles (``CT_LATENCY speed=10G``)
@@ -2943,6 +2948,18 @@ point. Many points are hit by the whole-switch tests as well.
      - ``c_parked_open``
      - A cut-through copy is opened during a reset request and parked
      - ``bm_held_again``
+   * - ``wts_bm_chk``
+     - ``c_pf_ct``
+     - A cut-through copy is prefetched while its writer stores the frame
+     - ``bm_pf_ct``
+   * - ``wts_bm_chk``
+     - ``c_pf_ct_retired``
+     - A cut-through copy is prefetched after its frame has retired
+     - ``bm_pf_ct``
+   * - ``wts_bm_chk``
+     - ``c_open_waits_prefetch``
+     - An opening waits while a cut-through prefetch uses the writer lookup
+     - ``bm_pf_ct``
    * - ``wts_tas_gcl_chk``
      - ``c_switchover``
      - A gate list switchover swaps the banks
