@@ -835,7 +835,13 @@ empties the output queue from its rise. When the request falls before the
 port enters reset and nothing else has ended the prefetch, ``wts_bm`` holds
 it again from its own context, without a new choice or descriptor, because
 ``wts_qm`` sends a choice only once. A descriptor that comes during the
-request is kept for the same reason.
+request is kept for the same reason. A prefetch that the selection has
+released is no longer held, so ``wts_tx`` discards or cuts its frame at the
+request and counts it. ``wts_bm`` keeps such a prefetch, reset or not, until
+its dequeue, which the request of the selection brings. If the port has
+entered reset by then, the dequeue is a drop, and ``wts_bm`` releases the
+cells without a copy drop when the prefetch has read a beat, so the copy is
+counted once.
 
 Twelve ports need up to 60 beat reads for stored prefetches. A prefetch
 context is urgent while its FIFO is nearly empty, so these reads go before

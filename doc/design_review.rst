@@ -13,8 +13,9 @@ cache line by line against the specification. The cases E1 to E4 were found
 by reasoning about the egress path for faults that would hang a port or
 keep a copy for good, the case E7 by reasoning about a reset request
 withdrawn while a copy is held, the case E8 by measuring the express
-start after such a request, and the case E9 by measuring the express start
-of a cut-through copy committed behind another express frame. The cases A1 to A5 come from a review of the move of
+start after such a request, the case E9 by measuring the express start of a
+cut-through copy committed behind another express frame, and the case E10
+by reasoning about a released prefetch in a port reset. The cases A1 to A5 come from a review of the move of
 the receive staging, the output FIFOs and the held times into RAM and
 offsets. The case K1 was found by reasoning about the counter engines
 against the event rates of the receive unit, and the case K3 by reading the
@@ -494,6 +495,31 @@ that covers it. A test named here as not written yet is listed in
        manager checker fire on copies of the RTL that ignore a cut-through
        descriptor or let an opening take its lookup (checker faults C18 and
        C19).
+   * - E10
+     - An express prefetch is released, and ``PORT_RESET`` of its port rises
+       in the next cycle. ``wts_tx`` discards the released frame and counts
+       it in ``TX_DISCARDS`` (or ends it with the error word and counts it in
+       ``TX_ERRORS`` if it had started). The port entered reset before the
+       dequeue that the release announced, ``wts_bm`` aborted the released
+       prefetch at ``csr_port_rst``, and ``wts_qm`` drained the copy as a
+       drop dequeue, which ``wts_bm`` reported as a ``PORT_FLUSH`` copy drop
+       as well, so the copy counted twice.
+     - medium
+     - A released prefetch belongs to ``wts_tx`` once its first beat has been
+       read. ``wts_bm`` ends it only by a dequeue, and the drop dequeue of
+       such a copy gives no copy drop. A released prefetch that has read no
+       beat is released from its queue with ``PORT_FLUSH``. The rule is
+       given in the Resets section of the interface document.
+     - ``bm_released_reset`` (a stored or cut-through prefetch released with
+       the request 2 cycles before to 4 cycles after the release and the
+       port in reset 1 or 2 cycles after the request, or with the dequeue
+       before the request, 28 cases) counted 4 stored copies twice before
+       the fix. After it, 22 copies count once in the egress and 6 once as
+       ``PORT_FLUSH`` drops. ``a_released_kept`` and
+       ``a_released_counted_once`` of the buffer manager checker fire on
+       copies of the RTL that abort a released prefetch in the port reset or
+       report its drop dequeue (checker faults C20 and C21). No top-level
+       test places a request right after a release.
    * - A1
      - The receive staging moves into a RAM. Waiting for the write grant of
        the byte-64 beat, the write, two header reads and the read register

@@ -492,11 +492,17 @@ their queue but had not started on the MAC are discarded and counted in
 ``TX_DISCARDS``, each once, wherever the reset finds them. A frame held ahead
 of its dequeue (an express prefetch or an opened cut-through copy) has not
 left its queue, so it is not counted there, and its copy is released from
-the queue with ``PORT_FLUSH``. The rest of the switch keeps running. Copies to the port are dropped
-with ``PORT_FLUSH`` while it is in reset. The port leaves reset when software
-clears its bit and every queued copy has been released.
-``PORT_RESET_STATUS`` shows the ports in reset. The port's registers keep
-their values.
+the queue with ``PORT_FLUSH``. An express prefetch that the selection has
+released (``tas_pf_release``) has left its queue once its first beat has been
+read. ``wts_tx`` then counts it as any other copy, in ``TX_DISCARDS`` or, if it
+had started on the MAC, as a sent frame (in ``TX_ERRORS`` when the reset ended
+it with the error word), and its drop dequeue in the reset gives no
+``PORT_FLUSH`` drop. A released prefetch that has read no beat yet is
+released from its queue with ``PORT_FLUSH``. The rest of the switch keeps
+running. Copies to the port are dropped with ``PORT_FLUSH`` while it is in
+reset. The port leaves reset when software clears its bit and every queued
+copy has been released. ``PORT_RESET_STATUS`` shows the ports in reset. The
+port's registers keep their values.
 
 Register map
 ------------

@@ -93,15 +93,11 @@ Weaknesses
   top-level tests never commit a cut-through copy during a request. That
   path is tested only in ``bm_held_again``, on one port, one class and one
   speed. These were found by reasoning and by reading the tests.
-- A released express prefetch can be counted twice when its port enters
-  reset before its dequeue. Once ``tas_pf_release`` has lowered
-  ``bm_pf_hold``, ``wts_tx`` owns the held beats, so a reset request
-  discards the frame and counts it in ``TX_DISCARDS`` (or cuts it with the
-  error word if it has started). If ``csr_port_rst`` then rises before the
-  dequeue that the release announced, qm drains the copy as a drop dequeue
-  and ``wts_bm`` reports it as a ``PORT_FLUSH`` copy drop as well. The
-  window is the few cycles from the release to the dequeue. The case was
-  found by reasoning about the released state, and no test reaches it.
+- The drop dequeue of a released express prefetch that has read no beat yet
+  gives a ``PORT_FLUSH`` copy drop, because ``wts_tx`` never saw the copy.
+  No test reaches this case, since a prefetch reads its first beat within a
+  few cycles of its descriptor. ``a_released_unread_dropped`` of the buffer
+  manager checker asserts it.
 - A bank of the ``wts_tx`` beat store offers a freed entry for allocation
   one cycle late when it has no other free entry. The next choice
   (``alloc_onehot``, ``alloc_ok``) is taken from the free map of the cycle

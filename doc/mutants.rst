@@ -335,7 +335,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - killed
    * - M07
      - bm
-     - ``rtl/bm/wts_bm_read.v:506``
+     - ``rtl/bm/wts_bm_read.v:508``
      - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? urgent_index : any_index;``
      - ``wire [SIDX_W-1:0] rd_stream = rd_use_urgent ? any_index : urgent_index;``
      - data
@@ -447,7 +447,7 @@ repeats (M01, M14, M18, M20 and M26) changed the line that was drawn.
      - proved
    * - M21
      - bm
-     - ``rtl/bm/wts_bm_read.v:509``
+     - ``rtl/bm/wts_bm_read.v:511``
      - ``wire [CELL_W-1:0] rd_cell = ctx_cell[rd_stream];``
      - ``wire [CELL_W-1:0] rd_cell = ~ctx_cell[rd_stream];``
      - data
@@ -744,6 +744,20 @@ files that the fault changes.
      - ``bm_pf_ct``
      - ``a_lookup_once``
      - fired
+   * - C20
+     - ``rtl/bm/wts_bm_read_held.v``
+     - ``hs_abort_now[s] = ... && (hs_flushed[s] || hs_dequeued[s] ||``
+     - ``hs_abort_now[s] = ... && (port_rst[s/2] || hs_flushed[s] || hs_dequeued[s] ||``
+     - ``bm_released_reset``
+     - ``a_released_kept``
+     - fired
+   * - C21
+     - ``rtl/bm/wts_bm.v``
+     - ``.queue_valid(qm_deq_valid && qm_deq_drop && !deq_tx_counted),``
+     - ``.queue_valid(qm_deq_valid && qm_deq_drop && !(deq_tx_counted && 1'b0)),``
+     - ``bm_released_reset``
+     - ``a_released_counted_once``
+     - fired
 
 C01 leaves a late number unmarked in the vector history, so its next copy
 passes as well. C02 makes match recovery pass every repeat. Both break the
@@ -781,7 +795,11 @@ during a reset request, which ``a_parked_at_open`` reports. C18 ignores a
 cut-through prefetch descriptor, so a cut-through express copy that was not
 opened waits for its dequeue, which ``a_pf_taken`` reports. C19 lets an
 opening take the writer lookup in the cycle of a cut-through prefetch
-descriptor, which ``a_lookup_once`` reports. The results are those of one
-run of ``make checker-faults``, except C13, which was run by the same script
-with the csr and FRER rows alone, and C14 to C19, which were run by it with
-their own rows alone.
+descriptor, which ``a_lookup_once`` reports. C20 aborts a released prefetch
+when its port enters reset, before its dequeue, which ``a_released_kept``
+reports. C21 reports the drop dequeue of a released prefetch that ``wts_tx``
+has counted as a ``PORT_FLUSH`` drop as well, which
+``a_released_counted_once`` reports. The results are those of one run of
+``make checker-faults``, except C13, which was run by the same script with
+the csr and FRER rows alone, and C14 to C21, which were run by it with their
+own rows alone.

@@ -2888,7 +2888,7 @@ point. Many points are hit by the whole-switch tests as well.
    * - ``wts_bm_chk``
      - ``c_pf_ct``
      - A cut-through copy is prefetched while its writer stores the frame
-     - ``bm_pf_ct``
+     - ``bm_pf_ct``, ``bm_released_reset``
    * - ``wts_bm_chk``
      - ``c_pf_ct_retired``
      - A cut-through copy is prefetched after its frame has retired
@@ -2897,6 +2897,10 @@ point. Many points are hit by the whole-switch tests as well.
      - ``c_open_waits_prefetch``
      - An opening waits while a cut-through prefetch uses the writer lookup
      - ``bm_pf_ct``
+   * - ``wts_bm_chk``
+     - ``c_released_drop``
+     - A released prefetch is dequeued as a drop in a port reset
+     - ``bm_released_reset``
    * - ``wts_tas_gcl_chk``
      - ``c_switchover``
      - A gate list switchover swaps the banks

@@ -253,8 +253,8 @@ The states of a port's prefetch are these:
        drop
      - idle, the copy continues
    * - held, released
-     - any other dequeue on the express stream, a dequeue of the same head
-       on the port's other stream, or ``csr_port_rst`` of the port
+     - any other dequeue on the express stream, or a dequeue of the same head
+       on the port's other stream
      - aborted
    * - held
      - ``tas_pf_valid`` low without a release
@@ -529,7 +529,8 @@ only, one per refused copy, and no frame drop.
      - retirement while the replication FIFO of one of its pools is full
      - ``REPL_FULL``
    * - copy
-     - dequeue with ``qm_deq_drop``
+     - dequeue with ``qm_deq_drop``, except that of a released prefetch that
+       has read a beat (see Port reset)
      - ``PORT_FLUSH`` if the egress port is in reset, else ``QUEUE_MAX_SDU``
 
 No event is ever lost, whatever the load, because no two drops compete for
@@ -595,10 +596,15 @@ port enters reset. While ``csr_port_rst_req[p]`` or ``csr_port_rst[p]`` is
 high, no copy of port ``p`` is held, and every copy of the port that is held
 with ``bm_pf_hold`` high is aborted, also when its own dequeue comes in that
 cycle. Its held beats leave the output queue uncounted. A released prefetch
-(``bm_pf_hold`` low) is not aborted by the request alone. ``wts_tx`` then
-treats its beats as a queued frame that it discards or cuts and counts, and
-the dequeue takes the copy over as usual. Admission and the drop reason of a
-drop dequeue follow ``csr_port_rst`` only.
+(``bm_pf_hold`` low) is aborted neither by the request nor by
+``csr_port_rst``, only by a dequeue. ``wts_tx`` treats its beats as a queued
+frame that it discards or cuts and counts, and a dequeue that is not a drop
+takes the copy over as usual. When the port enters reset first, the copy comes
+as a drop dequeue. It then gives no copy drop on ``bm_drop`` if the prefetch
+has read a beat, because ``wts_tx`` has counted the copy, and the
+``PORT_FLUSH`` copy drop otherwise. Its cells are released as for any drop
+dequeue. Admission and the drop reason of a drop dequeue follow
+``csr_port_rst`` only.
 
 A copy that the request alone aborts is parked after its ``bm_pf_discard``
 pulse. The request alone means that in the cycle of the abort

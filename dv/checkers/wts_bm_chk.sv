@@ -38,10 +38,14 @@ module wts_bm_chk #(
     input logic [3:0] qm_pf_port,
     input logic [2:0] qm_pf_tc,
     input logic qm_pf_ct,
+    input logic qm_deq_drop,
     input logic qm_deq_ct,
+    input logic [3:0] qm_deq_port,
+    input logic [CELL_W-1:0] qm_deq_head,
     input logic pf_ct_load,
     input logic probe_hit,
     input logic open_waiting,
+    input logic [NUM_STREAMS-1:0] queue_drop_pending,
     input logic [NUM_STREAMS-1:0] tx_stream_busy,
     input logic pf_park_load,
     input logic deq_merge,
@@ -527,6 +531,70 @@ module wts_bm_chk #(
   c_open_waits_prefetch :
   cover property (open_waiting && qm_pf_valid && qm_pf_ct);
 
+  // A prefetch released by the selection belongs to wts_tx, which counts it
+  // once it has its first beat. Only its dequeue ends it, and a drop dequeue
+  // of it in a port reset adds a copy drop only when no beat was read.
+  logic [NUM_STREAMS-1:0] released;
+  logic [NUM_STREAMS-1:0] read_since_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released <= '0;
+      read_since_load <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s += 2) begin
+        if (qm_deq_valid && int'(qm_deq_port) == s / 2) begin
+          released[s] <= 1'b0;
+        end else if (tas_pf_release[s/2] && hs_live[s] && hs_pf[s] && bm_pf_hold[s] &&
+                     !held_port_reset[s/2]) begin
+          released[s] <= 1'b1;
+        end
+      end
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        if ((load_valid && int'(load_stream) == s) || open_mask[s] || hs_restart[s]) begin
+          read_since_load[s] <= 1'b0;
+        end else if (rd_take[s]) begin
+          read_since_load[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_released
+    logic drop_of_released;
+    logic dropped_q;
+    logic read_q;
+    logic [4:0] stream_q;
+
+    assign drop_of_released = released[2*p] && qm_deq_valid && qm_deq_drop &&
+        int'(qm_deq_port) == p && qm_deq_head == head_loaded[2*p];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) dropped_q <= 1'b0;
+      else dropped_q <= drop_of_released;
+    end
+
+    always_ff @(posedge clk) begin
+      read_q   <= read_since_load[2*p] || rd_take[2*p];
+      stream_q <= qm_deq_stream;
+    end
+
+    a_released_kept :
+    assert property (released[2*p] |-> hs_live[2*p] && !bm_pf_hold[2*p])
+    else $error("wts_bm: released prefetch of port %0d ended before its dequeue", p);
+
+    a_released_counted_once :
+    assert property (dropped_q && read_q |-> !queue_drop_pending[stream_q])
+    else $error("wts_bm: released prefetch of port %0d counted in wts_tx and as a drop", p);
+
+    a_released_unread_dropped :
+    assert property (dropped_q && !read_q |-> queue_drop_pending[stream_q])
+    else $error("wts_bm: drop dequeue of the unread released prefetch of port %0d not counted", p);
+  end
+
+  c_released_drop :
+  cover property (released != '0 && qm_deq_valid && qm_deq_drop);
+
 endmodule
 
 bind wts_bm wts_bm_chk #(
@@ -563,10 +631,14 @@ bind wts_bm wts_bm_chk #(
     .qm_pf_port(qm_pf_desc[WTS_DESC_PORT_LSB+:WTS_PORT_W]),
     .qm_pf_tc(qm_pf_desc[WTS_DESC_TC_LSB+:WTS_TC_W]),
     .qm_pf_ct(qm_pf_desc[WTS_DESC_CT_LSB]),
+    .qm_deq_drop(qm_deq_drop),
     .qm_deq_ct(qm_deq_desc[WTS_DESC_CT_LSB]),
+    .qm_deq_port(qm_deq_desc[WTS_DESC_PORT_LSB+:WTS_PORT_W]),
+    .qm_deq_head(qm_deq_desc[WTS_DESC_HEAD_LSB+:CELL_W]),
     .pf_ct_load(u_read.pf_load && u_read.pf_in_ct),
     .probe_hit(probe_hit),
     .open_waiting(u_read.u_open.op_valid),
+    .queue_drop_pending(queue_drop_pending),
     .tx_stream_busy(tx_stream_busy),
     .pf_park_load(u_read.pf_load && u_read.pf_park),
     .deq_merge(u_read.deq_merge),

@@ -269,6 +269,7 @@ module wts_bm (
   wire deq_release_sched;
   wire [FW-1:0] deq_release_cells;
   wire [NUM_STREAMS-1:0] ctx_busy;
+  wire deq_tx_counted;
   wire [NUM_STREAMS-1:0] read_ctx_free;
   wire [NUM_STREAMS-1:0] queue_drop_pending;
   wire end_rd_en;
@@ -596,6 +597,7 @@ module wts_bm (
       .bm_rd_mask(bm_rd_mask),
       .bm_rd_ctx_free(read_ctx_free),
       .ctx_busy(ctx_busy),
+      .deq_tx_counted(deq_tx_counted),
       .bm_pf_hold(bm_pf_hold),
       .bm_pf_discard(bm_pf_discard),
       .bm_pf_busy(bm_pf_busy)
@@ -655,6 +657,7 @@ module wts_bm (
   wire [WTS_REASON_W-1:0] deq_drop_reason =
       deq_port_in_reset ? WTS_DROP_PORT_FLUSH : WTS_DROP_QUEUE_MAX_SDU;
 
+  // Leave out the drop dequeue of a released prefetch, which wts_tx counts
   wts_bm_drop #(
       .NUM_PORTS(NUM_PORTS)
   ) u_drop (
@@ -670,7 +673,7 @@ module wts_bm (
       .retire_valid(retire_drop_valid),
       .retire_port(retire_drop_port),
       .retire_reason(retire_drop_reason),
-      .queue_valid(qm_deq_valid && qm_deq_drop),
+      .queue_valid(qm_deq_valid && qm_deq_drop && !deq_tx_counted),
       .queue_stream(qm_deq_stream),
       .queue_reason(deq_drop_reason),
       .queue_tc(qm_deq_desc[WTS_DESC_TC_LSB+:WTS_TC_W]),

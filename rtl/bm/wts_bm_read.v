@@ -91,6 +91,7 @@ module wts_bm_read (
     bm_rd_mask,
     bm_rd_ctx_free,
     ctx_busy,
+    deq_tx_counted,
     bm_pf_hold,
     bm_pf_discard,
     bm_pf_busy
@@ -214,6 +215,7 @@ module wts_bm_read (
   output wire [NUM_STREAMS-1:0] bm_rd_mask;
   output wire [NUM_STREAMS-1:0] bm_rd_ctx_free;
   output wire [NUM_STREAMS-1:0] ctx_busy;
+  output wire deq_tx_counted;
   output wire [NUM_STREAMS-1:0] bm_pf_hold;
   output wire [NUM_STREAMS-1:0] bm_pf_discard;
   output wire [NUM_PORTS-1:0] bm_pf_busy;
@@ -617,6 +619,7 @@ module wts_bm_read (
       .hs_rend_now(hs_rend_now),
       .hs_parked(hs_parked),
       .hs_restart(hs_restart),
+      .deq_tx_counted(deq_tx_counted),
       .hs_reads(hs_reads),
       .hs_heads(hs_heads),
       .owed_any(owed_any),

@@ -39,6 +39,7 @@ module wts_bm_read_held (
     hs_rend_now,
     hs_parked,
     hs_restart,
+    deq_tx_counted,
     hs_reads,
     hs_heads,
     owed_any,
@@ -116,6 +117,7 @@ module wts_bm_read_held (
   output reg [NUM_STREAMS-1:0] hs_rend_now;
   output reg [NUM_STREAMS-1:0] hs_parked;
   output reg [NUM_STREAMS-1:0] hs_restart;
+  output wire deq_tx_counted;
   output wire [NUM_STREAMS * HS_COUNT_W-1:0] hs_reads;
   output wire [NUM_STREAMS * CELL_W-1:0] hs_heads;
   output wire owed_any;
@@ -219,8 +221,10 @@ module wts_bm_read_held (
           ((deq_port == s_port[s]) && (deq_head == hs_head[s])));
       hs_cancel[s] = port_rst[s/2] || hs_dequeued[s] ||
           (hs_pf[s] && (tas_pf_release[s/2] || !tas_pf_valid[s/2]));
-      hs_abort_now[s] = hs_live[s] && !hs_merge_here[s] && (port_rst[s/2] || hs_flushed[s] ||
-          hs_dequeued[s] ||
+      // A port reset ends a copy whose hold is up through hs_flushed. A
+      // released prefetch belongs to the egress, which discards or cuts it at
+      // a reset request, so only a dequeue ends it.
+      hs_abort_now[s] = hs_live[s] && !hs_merge_here[s] && (hs_flushed[s] || hs_dequeued[s] ||
           (hs_pf[s] && (hs_state[s] == HS_HELD) && !tas_pf_release[s/2] && !tas_pf_valid[s/2]));
       hs_restart[s] = (hs_state[s] == HS_PARKED) && !hs_cancel[s] && !port_rst_req[s/2] &&
           !hs_hold[s] && restart_free[s];
@@ -229,6 +233,19 @@ module wts_bm_read_held (
       hs_rend_now[s] = hs_merge_here[s] && hs_ct[s] && (hs_last[s] || hs_last_now[s]);
     end
   end
+
+  // The egress counts a released prefetch once its first beat is read, so
+  // the drop dequeue of that copy in a port reset reports no drop of its own
+  reg [NUM_STREAMS-1:0] hs_tx_owns;
+
+  always @(*) begin
+    for (s = 0; s < NUM_STREAMS; s = s + 1) begin
+      hs_tx_owns[s] = (hs_state[s] == HS_RELEASED) && ((hs_count[s] != {HS_COUNT_W{1'b0}}) ||
+          hs_read_now[s]) && (deq_port == s_port[s]) && (deq_head == hs_head[s]);
+    end
+  end
+
+  assign deq_tx_counted = qm_deq_valid && !deq_read && (|hs_tx_owns);
 
   // Step the held copies
   always @(posedge clk or negedge rst_n) begin

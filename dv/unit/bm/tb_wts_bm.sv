@@ -2413,6 +2413,120 @@ module tb_wts_bm;
     check_ledger();
   endtask
 
+  // An express prefetch of class 6 on port 1, a stored copy of 400 bytes or
+  // a cut-through copy of 600 bytes committed while the stream was busy, is
+  // held with its first beats and then released with its choice. A reset
+  // request of port 1 rises 2 cycles before to 4 cycles after the release,
+  // and the port enters reset 1 or 2 cycles after the request. The dequeue
+  // comes as a drop in the port reset, or before the request. The copy must
+  // count exactly once: left whole, discarded by the egress, or dropped from
+  // its queue with PORT_FLUSH, where the egress discards a released copy and
+  // a copy held with its hold up is dropped from its queue.
+  task automatic test_released_reset();
+    Frame f;
+    int cases = 0;
+    int egress_counts = 0;
+    int queue_counts = 0;
+    int queue = 1 * WTS_NUM_TC + 6;
+    decide_min = 1;
+    decide_max = 1;
+    uniform_edits = 1'b1;
+    ct_setup(WTS_SPEED_10G);
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int mode = 0; mode < 2; mode++) begin
+        for (int offset = -2; offset <= 4; offset++) begin
+          automatic int gap = 1 + (offset + 2) % 2;
+          automatic int flush_before = copy_drop_queue[WTS_DROP_PORT_FLUSH][queue];
+          automatic int dropped_before = deq_dropped[1];
+          automatic int merges;
+          automatic int waited = 0;
+          automatic int flushes;
+          automatic bit dropped;
+          automatic string what = (kind == 0) ? "stored prefetch" : "cut-through prefetch";
+          automatic string name = (mode == 0) ?
+              $sformatf("%s, request %0d after the release, dequeue in the port reset", what,
+                        offset) :
+              $sformatf("%s, dequeue first, request %0d after it", what, offset + 2);
+          beat_percent = 100;
+          if (kind == 0) begin
+            deq_held[1] = 1'b1;
+            send_one(0, 400, 4'b0010, 6, 1'b0, 1'b0, name, f);
+          end else begin
+            commit_on_busy(600, name, f);
+          end
+          while (queues[queue].size() == 0) @(posedge clk);
+          choose_class6(name);
+          while (!f.ended) @(posedge clk);
+          wait_cycles(40);
+          merges = held_merges;
+
+          // Release the copy with the choice falling after it, as the
+          // selection does, and raise the request around the release or
+          // 0 to 6 cycles after the dequeue
+          if (mode == 0) begin
+            for (int c = -2; c <= 6; c++) begin
+              @(negedge clk);
+              pf_drive(1, c <= 0, 6, c == 0);
+              if (c == offset) csr_port_rst_req[1] = 1'b1;
+              if (c == offset + gap) csr_port_rst[1] = 1'b1;
+            end
+          end else begin
+            for (int c = -2; c <= 1; c++) begin
+              @(negedge clk);
+              pf_drive(1, c <= 0, 6, c == 0);
+              if (c == 0) deq_held[1] = 1'b0;
+            end
+            while (held_merges == merges && waited < 50) begin
+              @(negedge clk);
+              waited++;
+            end
+            check(held_merges > merges, $sformatf("%s: dequeue took over the held copy", name));
+            repeat (offset + 2) @(negedge clk);
+            csr_port_rst_req[1] = 1'b1;
+            repeat (gap) @(negedge clk);
+            csr_port_rst[1] = 1'b1;
+          end
+          repeat (2) @(negedge clk);
+          csr_port_rst_req[1] = 1'b0;
+          waited = 0;
+          while (!bm_port_flushed[1] && waited < 2000) begin
+            @(negedge clk);
+            waited++;
+          end
+          csr_port_rst[1] = 1'b0;
+          deq_held[1] = 1'b0;
+          drain(5000);
+
+          // Take back the drop and its event that the model expects for a
+          // copy that the egress has counted
+          flushes = copy_drop_queue[WTS_DROP_PORT_FLUSH][queue] - flush_before;
+          dropped = deq_dropped[1] != dropped_before;
+          if (dropped && f.tx_discarded[1]) begin
+            deq_dropped[1]--;
+            deq_drop_events_expected[queue]--;
+          end
+          check(int'(f.delivered[1]) + int'(f.tx_discarded[1]) + flushes == 1, $sformatf(
+                "%s: %0d whole, %0d discarded in the egress, %0d PORT_FLUSH drops", name,
+                f.delivered[1], f.tx_discarded[1], flushes));
+          check(flushes == int'(dropped && !f.tx_discarded[1]), $sformatf(
+                "%s: %0d PORT_FLUSH drops, the copy discarded %0d times in the egress", name,
+                flushes, f.tx_discarded[1]));
+          check_held_idle(name);
+          if (f.tx_discarded[1]) egress_counts++;
+          if (flushes > 0) queue_counts++;
+          cases++;
+        end
+      end
+    end
+    $display("[%0d] released reset: %0d cases, %0d copies counted by the egress, %0d dropped from their queue",
+             cycle, cases, egress_counts, queue_counts);
+    check(egress_counts > 0 && queue_counts > 0, "copies counted by the egress and by the queue");
+    fixed_dest = -1;
+    fixed_stream = -1;
+    fixed_prio = -1;
+    check_ledger();
+  endtask
+
   // Release a held prefetch with its choice, and let the queue model
   // dequeue port 1
   task automatic held_release(int kind);
@@ -2674,6 +2788,10 @@ module tb_wts_bm;
       end
       "pf_ct": begin
         test_pf_ct();
+        report_ct();
+      end
+      "released_reset": begin
+        test_released_reset();
         report_ct();
       end
       "ct_cut": begin

@@ -200,3 +200,11 @@ bm_pf_ct_FLAGS := $(BM_LAYOUT_FLAGS)
 bm_pf_ct_BUILD := bm_layout
 bm_pf_ct_ARGS := +seed=28 +test=pf_ct
 
+# A released express prefetch, stored or cut through, whose port gets a
+# reset request around the release, dequeued in the reset or before it
+WTS_TESTS += bm_released_reset
+bm_released_reset_TOP := tb_wts_bm
+bm_released_reset_SRCS := $(BM_SRCS)
+bm_released_reset_FLAGS := $(BM_LAYOUT_FLAGS)
+bm_released_reset_BUILD := bm_layout
+bm_released_reset_ARGS := +seed=29 +test=released_reset
