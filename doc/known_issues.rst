@@ -126,6 +126,11 @@ Weaknesses
   ``wts_tx_stream_chk`` fired. Ports 5 and 11 read through the same read
   port of the beat store. The committed test does not reproduce it, and the
   cause has not been traced.
+- The drop dequeue of a released express prefetch that has read no beat yet
+  gives a ``PORT_FLUSH`` copy drop, because ``wts_tx`` never saw the copy.
+  No test reaches this case, since a prefetch reads its first beat within a
+  few cycles of its descriptor. ``a_released_unread_dropped`` of the buffer
+  manager checker asserts it.
 - A bank of the ``wts_tx`` beat store offers a freed entry for allocation
   one cycle late when it has no other free entry. The next choice
   (``alloc_onehot``, ``alloc_ok``) is taken from the free map of the cycle
