@@ -59,30 +59,6 @@ Failing tests and missed targets
   word before its last beat, which at these speeds means 22 cycles plus one
   word time after its third output beat (see the design document, Lower
   port speeds). These tests fail and stay in.
-- The express target of 4 cycles is missed by a cut-through express copy
-  that commits while another frame holds its express stream. Behind a
-  600-byte class 6 frame that ends about 2,000 cycles before class 7 opens,
-  the class 7 copy starts 14 cycles after the opening at 2.5 Gb/s and 15
-  cycles at 5 Gb/s (10 cycles for a 64-byte frame) in
-  ``top_express_ct_busy`` and ``top_layout_express_ct_busy``. Without the
-  class 6 frame it starts after 4 cycles. Such a copy is not opened at its
-  commit because its stream is busy, and the express prefetch takes only
-  stored heads, so it is read from its dequeue after the gate opens.
-- A released express prefetch is counted twice when its port enters reset
-  before its dequeue. In ``top_port_reset_opening``, with the port's class 7
-  dequeue behind those of the other 11 ports, a reset request that rises 2
-  cycles after class 7 opens counts the copy in ``TX_DISCARDS`` and in
-  ``QUEUE_DROP[7]``, and one that rises 3 to 6 cycles after it counts the
-  copy, cut with the error word, in ``TX_ERRORS`` and in ``QUEUE_DROP[7]``,
-  on ports 0, 5, 8 and 11. In the 4-port build
-  (``top_layout_port_reset_opening``) only the offset of 2 cycles counts
-  twice, on all four ports. Where the round-robin puts the dequeue first,
-  every offset counts once. The specification does not say which single
-  counter a copy takes that ``wts_tx`` discarded after its release and that
-  is then drained as a drop dequeue. The Resets section of the interface
-  specification releases a held frame with ``PORT_FLUSH``, and the port
-  reset section of ``wts_bm`` lets ``wts_tx`` count a released one, so the
-  test accepts either.
 - ``.ci/run`` does not meet its budget of 60 minutes on two cores with a
   cold compiler cache. A run on two cores of the shared machine, with the
   tests in the coverage builds, had passed 90 of its 199 tests after 101

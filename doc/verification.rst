@@ -1386,11 +1386,6 @@ given from the management bus.
      - In all 5 tries at each speed of each build the class 7 frame starts
        4 cycles after the opening at 10 and 2.5 Gb/s, with the request and
        without it
-   * - ``top_express_ct_busy``
-     - Pass
-     - In all 5 tries at each speed the class 7 frame starts 3 cycles after
-       the opening at 5 and 2.5 Gb/s. Without the cut-through prefetch it
-       started 10 to 15 cycles after it
    * - ``top_ct_latency_10g``, ``top_layout_ct_latency_10g``
      - Pass
      - 39 cycles (``CT_LATENCY speed=10G``)
@@ -1456,29 +1451,19 @@ request.
      - Result
      - Measured
    * - ``top_express_ct_busy``, ``top_layout_express_ct_busy``
-     - Fail
-     - Behind the class 6 frame the class 7 frame starts 14 cycles after
-       the opening at 2.5 Gb/s and 15 cycles at 5 Gb/s, 10 cycles for the
-       64-byte frame at both speeds. Every control try starts after 4
-       cycles. The class 6 frame ends 2,161 cycles (2.5 Gb/s) and 2,094
-       cycles (5 Gb/s) before the opening, and every frame matches the model
-   * - ``top_port_reset_opening``
-     - Fail
-     - Every control try starts all 12 frames within 3 cycles of the
-       opening. With the dequeue where the round-robin puts it, offsets -4
-       to 0 count the copy once in ``QUEUE_DROP[7]``, offsets 1 and 2 once
-       in ``TX_DISCARDS``, and offsets 3 to 6 cut it after 8 to 32 bytes and
-       count it once in ``TX_ERRORS``. With the dequeue behind the other 11
-       ports, offsets -4 to 1 count once in ``QUEUE_DROP[7]``, offset 2
-       counts in ``TX_DISCARDS`` and ``QUEUE_DROP[7]``, and offsets 3 to 6
-       count in ``TX_ERRORS`` and ``QUEUE_DROP[7]``, on ports 0, 5, 8 and 11
-       (20 failed checks). Every other port delivers its frame
-   * - ``top_layout_port_reset_opening``
-     - Fail
-     - As in the full build, except that with the dequeue behind the other
-       3 ports only offset 2 counts twice (``TX_DISCARDS`` and
-       ``QUEUE_DROP[7]``) and offsets 3 to 6 count once in ``TX_ERRORS``,
-       on all four ports (4 failed checks)
+     - Pass
+     - Behind the class 6 frame the class 7 frame starts 3 cycles after
+       the opening at 2.5 and 5 Gb/s, every control try after 4 cycles, in
+       both builds, and every frame matches the model
+   * - ``top_port_reset_opening``, ``top_layout_port_reset_opening``
+     - Pass
+     - Every control try starts all frames within 3 cycles of the opening.
+       Every try counts the copy exactly once. Offsets -4 to 0 count it in
+       ``QUEUE_DROP[7]``, offsets 1 and 2 in ``TX_DISCARDS`` and offsets 3
+       to 6, which cut the frame with the error word, in ``TX_ERRORS``. With
+       the dequeue behind those of all other ports, offset 1 counts in
+       ``QUEUE_DROP[7]`` instead. The same holds on every port tried in both
+       builds
 
 Tests not written yet
 ---------------------
