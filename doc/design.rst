@@ -613,7 +613,7 @@ after the wait of the port speed, or as soon as the queue holds the beats of
 the port speed. A copy whose edits remove bytes (a popped tag in the test)
 waits for one ingress beat more, ``98.3 / R`` cycles.
 
-The wait cannot be shorter. The MAC may take the first 9 words of a frame at
+The wait cannot be shorter while a copy starts from whole beats. The MAC may take the first 9 words of a frame at
 once, the gearbox must present each word as soon as the one before is taken,
 and the last beat of a cut-through copy waits about 14 cycles for the end
 record, so the MAC must have 22 cycles of its line rate banked when the
@@ -623,6 +623,18 @@ one word time (47, 32 and 27 cycles at 1, 2.5 and 5 Gb/s). A read context
 that trails the writer by one beat banks the same time, so at 10 Gb/s, where
 the writer is ahead of every opened copy by the time of the header pipeline,
 it still trails and the copy starts as a stored one.
+
+Between two 1 Gb/s ports the target cannot be met by any start rule that
+keeps the transmit contract, whole beats or not. Once the MAC has taken the
+burst of 9 words, which it can do in the first 9 cycles of the frame,
+``tvalid`` must stay high, so word 10 must be valid 9 cycles after the first
+word. Word 10 holds ingress bytes up to 80 (84 with a popped tag), and these
+are known to be frame data rather than FCS only when ingress word 11 has
+arrived, 3 word times or 73.7 cycles after the word with byte 64. The first
+word can therefore come no earlier than about 65 cycles after byte 64 plus
+the path from the ingress word to the gearbox. At 2.5 and 5 Gb/s the same
+bound is 20.5 and 5.7 cycles plus that path, so there it is the beat
+granularity, not the contract, that misses the target.
 
 ``top_ct_start_speeds`` sends one 600- to 603-byte express frame at a time
 between two idle cut-through ports of the same speed, with the egress MAC

@@ -20,7 +20,8 @@ the receive staging, the output FIFOs and the held times into RAM and
 offsets. The case K1 was found by reasoning about the counter engines
 against the event rates of the receive unit, and the case K3 by reading the
 RTL of ``wts_frer_stat`` against those of the recovery unit, and the case
-K4 by measuring the cut-through latency at every port speed. The case T1
+K4 by measuring the cut-through latency at every port speed, and the case
+K5 by working the latency target through the transmit contract. The case T1
 comes from the timing of the full-size synthesis. The table keeps every
 finding with its failing case, its severity, the fix and the test or run
 that covers it. A test named here as not written yet is listed in
@@ -716,6 +717,22 @@ that covers it. A test named here as not written yet is listed in
        ``bm_ct_cut`` ends copies on the marker beat (``a_mark_beat``,
        ``c_ct_mark``), ``a_ct_start_banked`` checks the start, and
        ``top_ct_aligned`` (62) and ``top_ct_multicast`` (60) are unchanged.
+   * - K5
+     - Between two 1 Gb/s ports a cut-through copy cannot meet the latency
+       target of 64 cycles. The MAC may take words 1 to 9 in the first 9
+       cycles, and ``tvalid`` may not drop inside a frame, so word 10 must be
+       valid 9 cycles after the first word. Its bytes 77 to 80 are known to
+       be frame data only when ingress word 11 arrives, 73.7 cycles after the
+       word with byte 64, because the frame could end with them as its FCS.
+     - medium
+     - None within the transmit contract, which is kept because it lets the
+       MAC take a burst without a wait. The target is kept and listed as
+       missed at 1 Gb/s. At 2.5 and 5 Gb/s the same bound is 20.5 and 5.7
+       cycles plus the path to the gearbox, so the target can be met there
+       only by delivering bytes before their beat is whole.
+     - Worked by hand from the contract and the frame format. ``top_ct_latency_1g``
+       and ``top_ct_start_speeds`` measure the present figures and stay
+       listed.
    * - G1
      - ``top_gate_list`` failed with seed 1 and passed with seed 2: a 207-byte
        class 2 frame on port 9 seemed to start 109 ns before its close. With
