@@ -239,11 +239,11 @@ must change.
      - 1,033
    * - ``wts_tas``
      - ``make synth-tas``
-     - 235,801
-     - 26,721
+     - 243,010
+     - 27,121
      - 64
-     - 398
-     - 196
+     - 392
+     - 200
    * - ``wts_pre``
      - ``make synth-units``
      - 133
@@ -274,11 +274,11 @@ must change.
      - 899
    * - ``wts_bm``
      - ``make synth-bm``
-     - 103,546
-     - 10,537
+     - 103,272
+     - 10,541
      - 216
-     - -4,538
-     - 544
+     - -4,167
+     - 482
    * - ``wts_top``
      - ``make synth``
      - 2,617,561
@@ -295,13 +295,11 @@ The layout build carried 697 macros in all before the read copies of
 ``wts_csr`` were removed, which saved 81. The read copies of the drop and
 FRER engines and the denser FRER counters add 13 of them back (``make
 synth-csr``), and ``wts_bm`` and ``wts_prs`` hold
-more than 100 each. ``wts_tas`` was measured with the window limits of the
-operational maximum SDU, before the count of the bytes the express MAC holds
-was added. It maps 26,721 flops, against
-25,133 before the window limits and 47,514 when its times were full schedule
-times. Its worst buffered path is still the one into the start control, and
-every endpoint in the scan, the generators, the gate list control and the
-window limit has at least 612 ps of buffered slack.
+more than 100 each. ``wts_tas`` maps 27,121 flops on the present RTL,
+against 25,133 before the window limits of the operational maximum SDU and
+47,514 when its times were full schedule times. Its worst buffered paths run
+from ``csr_class_max_sdu`` into ``push_slack_q`` of the start control (200.3
+ps), and the selection follows with 448.2 ps.
 
 Each counter engine of ``wts_csr`` keeps its counters in one RAM, and the
 drop and FRER engines keep a second one that serves management reads. At
