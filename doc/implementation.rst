@@ -872,12 +872,12 @@ with two, and both runs were stopped before the machine ran out of memory.
      - 16.9
      - Detailed routing, memory
    * - ``wts_bm``
-     - 95,587
+     - 82,338
      - 100
      - Detailed placement, before the clock tree
-     - 139.5
+     - 265.9
      - not timed
-     - Clock tree, 14 buffers not placed
+     - Clock tree, 290 hold buffers not placed
 
 The other units have not been laid out with the present constraints.
 

@@ -20,11 +20,12 @@ Not built
   half way through the first pass with four threads and to 19.7 GB at 30 %
   with two, and was stopped both times before it exhausted the 24 GB of
   the build machine.
-- ``wts_bm`` is placed at its reduced size (2 ports, 512 cells, 95,587
-  cells and 100 macros) with 139.5 ps of setup slack before the clock tree,
+- ``wts_bm`` is placed at its reduced size (2 ports, 512 cells, 82,338
+  cells and 100 macros) with 265.9 ps of setup slack before the clock tree,
   but its clock tree does not complete. Detailed placement in the clock
-  tree step cannot place 14 of its buffers, which land on top of the macro
-  array of the cell data. At 15 % utilization the same step failed on one
+  tree step cannot place 290 of its hold buffers, which land on top of the
+  macro array of the cell data. An earlier RTL failed there on 14 clock
+  buffers. At 15 % utilization the same step failed on one
   hold buffer, and at 25 % the global router did not clear its overflow in
   80 minutes. Its detailed routing, which has not been tried, would by its
   cell count need more memory than that of ``wts_tx``.
