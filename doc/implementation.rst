@@ -686,19 +686,20 @@ design exceeds the flow's memory limit of 4,096 bits
 each of its 24 streams in a flop bank with a registered read for this
 reason, because as an array of 6,144 bits it was inferred as a memory.
 
-The figures below were measured on the present RTL. Yosys took 77 minutes
-with a peak of 7.4 GB. The netlist holds 2,628,665 cells, 268,773 flops
+The figures below were measured on the present RTL. Yosys took 70 minutes
+with a peak of 7.4 GB. The netlist holds 2,621,847 cells, 268,821 flops
 (budget 320,000) and 2,635 macros. Before buffering the worst slack is
--89,643 ps, on nets of more than 1,000 loads that are not yet buffered.
+-50,682 ps, on nets of more than 1,000 loads that are not yet buffered.
 
-Buffering brings the design to 3,053,100 cells. The worst slack is then
+Buffering brings the design to 3,045,096 cells. The worst slack is then
 224.7 ps and the total negative slack 0, so the full build meets the clock
 before placement. The worst path runs from the read row of the copy RAM of
 the replication FIFOs of ``wts_bm`` (``u_bm.u_repl``) into the queue cell
 counts of its admission stage (``u_bm.u_admit``).
 
 The flops of each unit, summed over its modules from the statistics of
-this run (``build/syn/full/reports/asap7/wts_top/base/synth_stat.txt``), are
+the run before the latest change of ``wts_bm`` and ``wts_tas`` (268,773 flops
+in all, ``build/syn/full/reports/asap7/wts_top/base/synth_stat.txt``), are
 78,965 in ``wts_tas`` (budget 84,000), 48,276 in ``wts_tx`` and 48,166 in
 ``wts_rx`` (budget 50,000 each), 42,393 in ``wts_csr``, 12,260 in
 ``wts_psfp``, 6,991 in ``wts_qm``, 4,247 in ``wts_frer``, 3,644 in
