@@ -613,8 +613,9 @@ after the wait of the port speed, or as soon as the queue holds the beats of
 the port speed. A copy whose edits remove bytes (a popped tag in the test)
 waits for one ingress beat more, ``98.3 / R`` cycles.
 
-The wait cannot be shorter while a copy starts from whole beats. The MAC may take the first 9 words of a frame at
-once, the gearbox must present each word as soon as the one before is taken,
+The wait cannot be shorter while a copy starts from whole beats. The MAC
+may take the first 9 words of a frame at once, the gearbox must present each
+word as soon as the one before is taken,
 and the last beat of a cut-through copy waits about 14 cycles for the end
 record, so the MAC must have 22 cycles of its line rate banked when the
 frame starts (8 of them margin). With 3 output beats banked the MAC has one

@@ -730,9 +730,9 @@ that covers it. A test named here as not written yet is listed in
        missed at 1 Gb/s. At 2.5 and 5 Gb/s the same bound is 20.5 and 5.7
        cycles plus the path to the gearbox, so the target can be met there
        only by delivering bytes before their beat is whole.
-     - Worked by hand from the contract and the frame format. ``top_ct_latency_1g``
-       and ``top_ct_start_speeds`` measure the present figures and stay
-       listed.
+     - Worked by hand from the contract and the frame format.
+       ``top_ct_latency_1g`` and ``top_ct_start_speeds`` measure the present
+       figures and stay listed.
    * - G1
      - ``top_gate_list`` failed with seed 1 and passed with seed 2: a 207-byte
        class 2 frame on port 9 seemed to start 109 ns before its close. With

@@ -281,11 +281,11 @@ must change.
      - 482
    * - ``wts_top``
      - ``make synth``
-     - 2,617,561
-     - 268,676
+     - 2,621,847
+     - 268,821
      - 2,635
-     - -79,844
-     - 183
+     - -50,682
+     - 225
 
 Every unit meets 2,604 ps at layout
 size once its high-fanout nets are buffered. Before buffering, ``wts_prs`` and ``wts_bm`` fail
@@ -850,8 +850,8 @@ last completed step at the slow corner. The flow buffers the long nets of
 ``wts_bm`` that cross its array of 100 cell data macros, and the buffers
 land on top of the array, so ``syn/pnr.mk`` lets detailed placement move a
 cell up to 3,000 um (``DETAIL_PLACEMENT_ARGS``). Detailed placement inside
-the clock tree step takes the default distance and fails on 14 clock
-buffers. The detailed router of ``wts_tx`` grows steadily through its
+the clock tree step takes the default distance and fails on 290 hold
+buffers (14 clock buffers on an earlier RTL). The detailed router of ``wts_tx`` grows steadily through its
 first pass, to 22.7 GB at half of it with four threads and 19.7 GB at 30 %
 with two, and both runs were stopped before the machine ran out of memory.
 

@@ -60,9 +60,8 @@ Failing tests and missed targets
   word before its last beat, which at these speeds means 22 cycles plus one
   word time after its third output beat (see the design document, Lower
   port speeds). Between two 1 Gb/s ports the target is out of reach under
-  the transmit contract for any start rule, because word 10 must be valid 9
-  cycles after the first word and its last bytes are known not to be FCS
-  only 73.7 cycles after byte 64. These tests fail and stay in.
+  the transmit contract for any start rule, as the same section shows.
+  These tests fail and stay in.
 - ``.ci/run`` does not meet its budget of 60 minutes on two cores with a
   cold compiler cache. A run on two cores of the shared machine, with the
   tests in the coverage builds, had passed 90 of its 199 tests after 101

@@ -118,7 +118,7 @@ unless the row says otherwise.
 | Twelve aligned express frames, last header token after the first | 11 slots, 12 while a table command waits for its management slot | 11 slots | `make test TESTS=rx_unit` |
 | Every unit alone at the layout size (4 ports, 1,024 cells), worst slack at 2,604 ps after buffering, slow corner, before placement | 200.3 ps or more (`wts_tas`, `make synth-tas`). `wts_tas`, `wts_bm` (482.1 ps, `make synth-bm`), `wts_psfp` (419.7 ps), `wts_csr` (1,402.8 ps, `make synth-csr`), `wts_frer` (1,388.5 ps, `make synth-frer`) and `wts_tx` (759.6 ps, `make synth-tx`) on the present RTL, the other units before the latest changes of their neighbours | 0 ps or more | `make synth-units` |
 | Whole switch at full size, flops and worst slack after buffering, slow corner, before placement | 268,821 flops, 2,635 macros, 224.7 ps, on the queue cell counts of the `wts_bm` admission stage | 320,000 flops, 0 ps or more | `make synth` |
-| Layout of the units at both corners (WC, BC), routed, router DRC, worst setup and hold slack | `wts_pre`: routed, 0 DRC, setup 1,937.0 ps (WC) and 2,017.2 ps (BC), hold 116.1 ps (WC) and 55.4 ps (BC). `wts_ptp`: routed, 0 DRC, setup 830.3 ps (WC) and 1,573.9 ps (BC), hold 51.2 ps (WC) and 18.5 ps (BC). `wts_frer`: routed, 0 DRC, setup 519.1 ps (WC) and 1,558.3 ps (BC), hold 40.6 ps (WC) and 11.2 ps (BC). Missed for `wts_tx` (one port), which is globally routed with 640.6 ps of setup slack (WC) but whose detailed routing outgrows 24 GB, and for `wts_bm` (2 ports, 512 cells), which is placed with 139.5 ps of setup slack (WC) but whose clock tree step cannot place 14 buffers. The other units are not laid out yet | every net routed, no DRC, no negative slack | `make pnr` |
+| Layout of the units at both corners (WC, BC), routed, router DRC, worst setup and hold slack | `wts_pre`: routed, 0 DRC, setup 1,937.0 ps (WC) and 2,017.2 ps (BC), hold 116.1 ps (WC) and 55.4 ps (BC). `wts_ptp`: routed, 0 DRC, setup 830.3 ps (WC) and 1,573.9 ps (BC), hold 51.2 ps (WC) and 18.5 ps (BC). `wts_frer`: routed, 0 DRC, setup 519.1 ps (WC) and 1,558.3 ps (BC), hold 40.6 ps (WC) and 11.2 ps (BC). Missed for `wts_tx` (one port), which is globally routed with 640.6 ps of setup slack (WC) but whose detailed routing outgrows 24 GB, and for `wts_bm` (2 ports, 512 cells), which is placed with 265.9 ps of setup slack (WC) but whose clock tree step cannot place 290 hold buffers. The other units are not laid out yet | every net routed, no DRC, no negative slack | `make pnr` |
 | Whole switch at layout size, synthesized netlist, control outputs known after reset from unknown state (Icarus) and the test `netlist_gates` (Verilator) | Synthesized, 1,250,113 cells in 59 minutes. Neither simulation fitted in 8 GB (Icarus compile past 5.5 GB, Verilator build past 6.5 GB), so both are not run. The test passes on the RTL at layout size (`make netlist-rtl`) | known outputs, test passes | `make netlist` |
 | `wts_tx` flops at full size, before mapping | 48,501 | 50,000 | `yosys -s syn/tx_flops.ys` (see the implementation document) |
 | `wts_rx` flops at full size, before mapping | 48,166 | 50,000 | `yosys -s syn/rx_flops.ys` (see the implementation document) |
